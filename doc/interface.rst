@@ -1,0 +1,577 @@
+Narmada-DBF interface specification
+===================================
+
+Narmada-DBF forms four beams from sixteen antenna elements. Every clock it
+takes two complex samples per element, passes them through a per-element
+calibration equalizer and forms each beam as a space-time dot product
+``y = wᴴx`` over sixteen elements and four taps. The weights ``w`` come from
+firmware or from the on-chip adaptation engine. This page says what is seen at
+the ports and in the registers, exactly enough to build the reference model
+and the tests from it. Sizes are given for the full build (16 elements, 4
+beams). A reduced build (parameters ``NumElem`` and ``NumBeam`` of
+``ndb_top``) has the same behaviour with fewer lanes and beams.
+
+All ports are synchronous to ``clk`` (368.64 MHz). Sample index ``n`` counts
+samples at 737.28 Msps. In this page ``rnd(v, s)`` is ``floor((v + 2^(s-1)) /
+2^s)`` for ``s > 0`` and ``v`` for ``s = 0`` (round half up, arithmetic shift),
+and ``satN(v)`` clamps ``v`` to the ``N``-bit two's complement range. Complex
+values are processed as separate real and imaginary integers, and a complex
+product is always the exact four-multiplier result.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 368.64 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Block reset, active low, asynchronous assertion, synchronized release
+   * - ``lane_data``
+     - in
+     - 16 × 48
+     - Lane ``l`` at bits ``[48l+47:48l]``: sample 0 I ``[11:0]``, sample 0 Q
+       ``[23:12]``, sample 1 I ``[35:24]``, sample 1 Q ``[47:36]``, two's
+       complement. Sample 0 is the earlier one
+   * - ``lane_valid``
+     - in
+     - 16
+     - Lane word valid
+   * - ``lane_marker``
+     - in
+     - 16
+     - Sample 0 of this word starts a frame
+   * - ``frame_pulse``
+     - in
+     - 1
+     - SYSREF-aligned frame pulse, one clock
+   * - ``m_axis_tdata``
+     - out
+     - 4 × 64
+     - Beam ``b`` at bits ``[64b+63:64b]``: sample 0 I ``[15:0]``, sample 0 Q
+       ``[31:16]``, sample 1 I ``[47:32]``, sample 1 Q ``[63:48]``
+   * - ``m_axis_tvalid``
+     - out
+     - 4
+     - Beat valid per beam
+   * - ``m_axis_tready``
+     - in
+     - 4
+     - Sink ready per beam
+   * - ``m_axis_tuser``
+     - out
+     - 4 × 8
+     - Beam ``b`` at ``[8b+7:8b]``, see Beam outputs
+   * - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``,
+       ``pprot``, ``prdata``, ``pready``, ``pslverr``
+     - 
+     - 18, 1, 1, 1, 32, 4, 3, 32, 1, 1
+     - APB4 slave. ``pprot`` is ignored
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - data 128, address 64, ID 4
+     - AXI4 master for capture drain and fill
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+
+
+The top module and its port names are:
+
+.. code-block:: systemverilog
+
+   module ndb_top #(
+       parameter int unsigned NumElem = 16,
+       parameter int unsigned NumBeam = 4
+   ) (
+       input  logic                      clk,
+       input  logic                      rst_n,
+       input  logic [NumElem*48-1:0]     lane_data,
+       input  logic [NumElem-1:0]        lane_valid,
+       input  logic [NumElem-1:0]        lane_marker,
+       input  logic                      frame_pulse,
+       output logic [NumBeam*64-1:0]     m_axis_tdata,
+       output logic [NumBeam-1:0]        m_axis_tvalid,
+       input  logic [NumBeam-1:0]        m_axis_tready,
+       output logic [NumBeam*8-1:0]      m_axis_tuser,
+       input  logic [17:0]               paddr,
+       input  logic                      psel,
+       input  logic                      penable,
+       input  logic                      pwrite,
+       input  logic [31:0]               pwdata,
+       input  logic [3:0]                pstrb,
+       input  logic [2:0]                pprot,
+       output logic [31:0]               prdata,
+       output logic                      pready,
+       output logic                      pslverr,
+       output logic [3:0]                m_axi_awid,
+       output logic [63:0]               m_axi_awaddr,
+       output logic [7:0]                m_axi_awlen,
+       output logic [2:0]                m_axi_awsize,
+       output logic [1:0]                m_axi_awburst,
+       output logic                      m_axi_awlock,
+       output logic [3:0]                m_axi_awcache,
+       output logic [2:0]                m_axi_awprot,
+       output logic [3:0]                m_axi_awqos,
+       output logic                      m_axi_awvalid,
+       input  logic                      m_axi_awready,
+       output logic [127:0]              m_axi_wdata,
+       output logic [15:0]               m_axi_wstrb,
+       output logic                      m_axi_wlast,
+       output logic                      m_axi_wvalid,
+       input  logic                      m_axi_wready,
+       input  logic [3:0]                m_axi_bid,
+       input  logic [1:0]                m_axi_bresp,
+       input  logic                      m_axi_bvalid,
+       output logic                      m_axi_bready,
+       output logic [3:0]                m_axi_arid,
+       output logic [63:0]               m_axi_araddr,
+       output logic [7:0]                m_axi_arlen,
+       output logic [2:0]                m_axi_arsize,
+       output logic [1:0]                m_axi_arburst,
+       output logic                      m_axi_arlock,
+       output logic [3:0]                m_axi_arcache,
+       output logic [2:0]                m_axi_arprot,
+       output logic [3:0]                m_axi_arqos,
+       output logic                      m_axi_arvalid,
+       input  logic                      m_axi_arready,
+       input  logic [3:0]                m_axi_rid,
+       input  logic [127:0]              m_axi_rdata,
+       input  logic [1:0]                m_axi_rresp,
+       input  logic                      m_axi_rlast,
+       input  logic                      m_axi_rvalid,
+       output logic                      m_axi_rready,
+       output logic                      irq
+   );
+
+Every output is driven by a flop or by a fixed value. No output depends
+combinationally on an input.
+
+Lane input and alignment
+------------------------
+
+A lane word is taken in every clock whether ``lane_valid`` is high or not. The
+ingest aligns the lanes to the frame pulse as follows.
+
+1. After ``rst_n`` is released, after a soft reset ends, after a ``CMD.REALIGN``
+   write and after a loss of alignment with ``CTRL.AUTO_REALIGN`` set, the
+   ingest is unaligned. Its lane FIFOs are empty and the element stream is
+   invalid.
+2. Frame pulses in the first 16 clocks after ``rst_n`` or a soft reset ends are
+   ignored. The first frame pulse after that, in clock ``P``, starts an
+   alignment. The lanes unmasked in clock ``P`` take part, and the others stay
+   at zero until the next alignment even if they are unmasked meanwhile.
+3. Each taking part lane ``l`` starts writing its FIFO in the first clock
+   ``m_l ≥ P`` in which both ``lane_valid`` and ``lane_marker`` are high, and
+   writes one word every clock from then on.
+4. In clock ``R = P + ING_CFG.RELEASE_DELAY`` the ingest checks that every taking
+   part lane has started (``m_l ≤ R``). If so, the lanes are released together.
+   The reads start in clock ``R + 1`` with the words written in clock ``m_l``,
+   so the first valid beat carries the marked word of every lane, and the
+   stream stays valid, one beat per clock, until alignment is lost.
+   ``ALIGN_CNT`` counts, ``STATUS.ALIGNED`` is set and ``IRQ_STATUS.ALIGNED``
+   is raised.
+5. If a lane has not started by ``R``, a marker error is counted for it, and the
+   ingest waits for the next frame pulse after ``R``.
+
+With a release delay ``D`` the lanes' markers may lie anywhere in clocks ``P``
+to ``P + D``, so ``D = 8`` tolerates 8 clocks of lane-to-lane skew. A FIFO
+holds ``R + 1 - m_l`` words, at most 16. The latency from the latest lane's
+marked word to the beam output is fixed and is measured by the top-level test
+(limit 48 clocks with ``D = 0``).
+
+While aligned, each taking part lane is checked in every clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+   * - ``lane_valid`` low
+     - The word is written as zero. ``VALID_ERR_CNT[l]`` and
+       ``LANE_VALID_ERR[l]`` are set, ``IRQ_STATUS.LANE_ERROR`` is raised.
+       Alignment is kept
+   * - ``FRAME_PERIOD`` not zero and ``lane_marker`` differs from the expected
+       marker (high exactly in clocks ``m_l + k·FRAME_PERIOD``), in a clock
+       with ``lane_valid`` high
+     - ``MARKER_ERR_CNT[l]`` counts, ``LANE_MARKER_ERR[l]`` is set,
+       ``IRQ_STATUS.LANE_ERROR`` is raised. With ``CTRL.AUTO_REALIGN`` the
+       alignment is lost, ``IRQ_STATUS.ALIGN_LOST`` is raised and the beat read
+       in the clock of the error is the last valid one
+
+A realignment, by command or on loss, discards the FIFO contents, so the
+stream is invalid until the next release. The sample index runs on through all
+of this.
+
+Element stream and sample index
+-------------------------------
+
+The ingest output carries one beat per clock. Beat ``c`` (counting the clocks
+from the first clock after ``rst_n`` is released as ``c = 0``) has index
+``n = 2c`` for sample 0 and ``2c + 1`` for sample 1, whether it is valid or not.
+Nothing else moves the index. ``INDEX_LO`` and ``INDEX_HI`` read it.
+
+Every downstream unit sees the beat with its index, so a sample keeps its
+index through the equalizer, combiner and beam outputs. The beam outputs carry
+no index, and firmware finds slot boundaries through ``FRAME_INDEX``, the index
+of the last valid beat whose sample 0 carried the lane frame marker.
+
+Per sample the ingest sets an overrange flag when the I or Q value of any
+unmasked element is at full scale (``-2048`` or ``2047``). ``OVR_CNT[l]`` counts
+those samples per lane (0 to 2 per clock, valid beats only) and
+``LANE_OVR[l]`` is set. A masked lane outputs zero and raises no flag. The
+effective mask is ``ELEM_MASK``. An APB write to it applies from a beat within
+4 clocks after the write. A timed mask change writes ``ELEM_MASK`` from its
+sample on, and when both meet in one clock the timed change wins.
+
+Invalid beats carry zero samples, and the equalizer and combiner shift them
+into their delay lines like any other beat. So the first valid outputs after an
+alignment are formed with zero history.
+
+Equalizer
+---------
+
+Each element ``e`` has an 8-tap complex FIR. With raw sample ``x_e[n]``
+(12-bit) and active coefficients ``c_e[t]`` (16-bit, ``t = 0`` to 7)
+
+``z_e[n] = sat16(rnd(Σ_t c_e[t]·x_e[n-t], 11))``
+
+so a coefficient of 16384 is unity gain and gives ``z = 8x``. In every clock in
+which any calibrated sample of a valid beat saturates, ``EQ_SAT_CNT`` counts
+one. After reset both banks hold ``c_e[0] = 16384`` and zero elsewhere.
+
+The coefficients used for output ``z_e[n]`` are those active at sample ``n``.
+An equalizer swap event at sample ``s`` copies every shadow coefficient into
+the active bank, for all elements, from output sample ``s`` on (an odd ``s``
+splits its beat). The shadow is left as it was, so firmware can change one
+element and swap again. The shadow bank is the window ``WIN_EQ_SHADOW`` (word
+``8e + t``, I in ``[15:0]``, Q in ``[31:16]``) and the active bank is read
+through ``WIN_EQ_ACTIVE``.
+
+Combiner
+--------
+
+Beam ``b`` at sample ``n`` is
+
+``Y_b[n] = Σ_e Σ_{t=0..3} conj(w_b[4e+t])·z_e[n-t]``
+
+``y_b[n] = sat16(rnd(Y_b[n], BEAM_CFG[b].SHIFT))``
+
+with the weights active at sample ``n`` (entry ``k = 4e + t``). The sum is exact
+(at most 39 bits). A sample that saturates sets its ``tuser`` flag and counts
+in ``BEAM_SAT_CNT[b]`` (0 to 2 per clock). The growth and rounding plan is in
+doc/precision.rst.
+
+Weight banks
+------------
+
+Each beam has an active and a shadow bank of 64 complex 16-bit weights in
+flops. Both banks are zero after ``rst_n``. Firmware writes the shadow through
+``WIN_WEIGHT_SHADOW`` (word ``64b + k``, I in ``[15:0]``, Q in ``[31:16]``) and
+reads the active bank through ``WIN_WEIGHT_ACTIVE``. A write to the shadow of a
+beam that is not frozen (``AD_STATUS.FROZEN`` low) completes with PSLVERR and
+changes nothing, because the engine owns it.
+
+A bank swap copies the shadow into the active bank. A scheduled or immediate
+swap acts from its sample on, so an odd index uses the old bank for sample 0 and
+the new one for sample 1 of that beat. An engine commit in auto-swap mode swaps
+on the clock after the commit write, from the next beat on. The first output
+sample formed with a new active bank carries the ``tuser`` new-bank flag, also
+when the swap fell on an invalid beat (the flag then goes with the next valid
+sample).
+
+Beam outputs
+------------
+
+Each beam is an AXI4-Stream master. Each valid beat of the combiner output is
+offered to a holding register per beam:
+
+* if the register is empty, or its beat is accepted in this clock
+  (``tvalid && tready``), the new beat is loaded;
+* otherwise the new beat is dropped, ``BEAM_DROP_CNT[b]`` counts one and
+  ``IRQ_STATUS.BEAM_DROP[b]`` is raised.
+
+So with a continuous stream, ``N`` clocks of ``tready`` low cost exactly ``N``
+beats, and the beat after the held one is the one that arrived in the clock it
+was accepted. A held beat never changes or drops ``tvalid`` before it is
+accepted.
+
+.. list-table:: ``tuser`` of beam ``b``
+   :header-rows: 1
+
+   * - Bits
+     - Meaning
+   * - ``[1:0]``
+     - Sample 0, sample 1 saturated in the combiner output
+   * - ``[3:2]``
+     - Sample 0, sample 1 is the first formed with a new active bank
+   * - ``[5:4]``
+     - Sample 0, sample 1 has an overrange flag on any element at tap 0
+   * - ``[7:6]``
+     - Zero
+
+Timed events
+------------
+
+Bank swaps, equalizer swaps, mask changes, engine control and capture start act
+on an exact sample. Each comes from a command pushed into the schedule, or from
+an immediate event. The ingest puts the event on the sample with the command's
+index, and the owning unit acts when that sample reaches it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode (``CMD_OP.OPCODE``)
+     - Operands
+     - Effect from the tagged sample on
+   * - 1 bank swap
+     - ``MASK[19:16]`` beams
+     - active ← shadow for each beam in the mask
+   * - 2 equalizer swap
+     -
+     - active ← shadow for all elements
+   * - 3 mask set
+     - ``MASK[31:16]`` elements
+     - ``ELEM_MASK`` ← mask
+   * - 4 engine control
+     - ``BEAM``, ``PAGE``, ``CLEAR_WA``, ``RUN``
+     - snapshots at or after the index see the new page and run state
+   * - 5 capture start
+     -
+     - first captured sample
+
+Opcodes 0 and 6 to 15, ``RUN = 3`` and a bank swap with an empty mask are
+invalid.
+
+Beam schedule
+-------------
+
+Firmware writes the index to ``CMD_INDEX_LO`` and ``CMD_INDEX_HI`` and pushes
+the command by writing ``CMD_OP``. The queue holds 32 commands in index order.
+Each target (each beam's bank, each beam's engine control, the equalizer, the
+mask and capture) has one armed slot. A bank swap with several beams has one
+target per beam.
+
+A push completes with PSLVERR, counts in ``PUSH_REJECT_CNT`` and changes
+nothing when any of these holds:
+
+* the opcode or its operands are invalid, or the datapath is in soft reset;
+* the queue is full;
+* its index is below the index of the last accepted command, including one
+  that has since left the queue, until a flush;
+* one of its targets has a queued or armed command whose index plus
+  ``SCHED_LOOKAHEAD`` is greater than the new index.
+
+So commands may share an index when their targets differ, and the head can
+always arm. Let ``I`` be the index of the beat at the ingest output. The head
+arms when its index is at most ``I + SCHED_LOOKAHEAD``, and fires on the sample
+with its index. A head whose index is below ``I + 16`` is late, is discarded,
+counts in ``LATE_CMD_CNT`` and raises ``IRQ_STATUS.LATE_CMD``. A lookahead below
+16 is treated as 16. ``EVENT_CNT`` counts fired targets. ``CMD.SCHED_FLUSH``
+empties the queue and the armed slots and forgets the last accepted index.
+``SCHED_STATUS`` gives the queue level and the armed slots, and
+``SCHED_NEXT`` the head's index (all ones when the queue is empty).
+
+A write to ``IMM_EVENT`` (``CMD_OP`` format) places the event on sample 0 of
+the first beat whose index is at least ``I + 16`` and records that index in
+``IMM_INDEX``. It is rejected with PSLVERR when the command is invalid or a
+target's slot is armed.
+
+Adaptation
+----------
+
+Each beam adapts as a generalized sidelobe canceller in folded form,
+``w = wd − B·wa``. Firmware writes a page per constraint set. The engine
+updates ``wa`` on decimated snapshots with normalized LMS and commits ``w``
+into the beam's shadow bank every ``K`` updates.
+
+Snapshots
+~~~~~~~~~
+
+With ``ENG_CTRL.SNAP_EN`` set, the snapshot former takes a snapshot at sample
+``SNAP_NEXT`` of the calibrated stream and then at every ``2·SNAP_INTERVAL``
+samples after it (an interval below 8 is treated as 8). A snapshot at sample
+``n`` holds ``x[4e+t] = z_e[n-t]``. Writing ``SNAP_NEXT_HI`` loads the 64-bit
+next index. If the next index has already passed, the former steps it forward
+by ``2·SNAP_INTERVAL`` per clock without snapshots until it lies ahead, so
+firmware should always write a future index. A snapshot is dropped, counted in
+``SNAP_DROP_CNT`` and raises ``IRQ_STATUS.SNAP_DROP`` when its beat is invalid
+or when both snapshot buffers are still owned by the engine.
+
+Engine-control events travel with the snapshots. An event at sample ``m`` is
+attached to the next accepted snapshot at or after ``m``. It is sent alone
+instead when that snapshot is dropped, when snapshots are disabled, or when a
+second event for the same beam arrives first. The engine takes snapshots and
+lone events in sample order.
+
+Pages
+~~~~~
+
+Each beam has two pages of 64 words, each word 64 complex 16-bit entries
+(entry ``k = 4e + t``). Word 0 is ``wd`` and words 1 to ``L`` are the columns of
+``B``, where ``L = AD_CFG.NUM_AUX`` (1 to 63, ``64 − M`` for ``M`` constraints,
+clamped to ``4·NumElem − 1``). Firmware fills the staging window
+``WIN_STAGING`` and writes ``PAGE_CMD`` with ``READ = 0`` to copy it into one
+word, or with ``READ = 1`` to load the staging window from a word. PREADY stays
+low until the copy is done, at most 80 clocks. A write to a page that an
+unfrozen beam uses, or that a pending engine-control event will select,
+completes with PSLVERR and writes nothing.
+
+Pass arithmetic
+~~~~~~~~~~~~~~~
+
+Each snapshot gives one pass to every beam that is not frozen, in beam order.
+A pass of beam ``b`` on its page ``c_j`` (word ``j``) computes, exactly in
+integers unless ``rnd`` or ``sat`` says otherwise:
+
+#. ``d = sat24(rnd(Σ_k conj(c_0[k])·x[k], 15))`` and, for ``l = 1..L``,
+   ``u_l = sat24(rnd(Σ_k conj(c_l[k])·x[k], 15))``.
+#. ``e = sat24(d − rnd(Σ_l conj(wa_l)·u_l, 20))``, where ``wa_l`` are 24-bit
+   complex with 20 fraction bits.
+#. ``q = Σ_l (Re(u_l)² + Im(u_l)²)``. If the power is marked for reload,
+   ``p ← q``, otherwise ``p ← p + floor((q − p) / 2^s)`` with ``s =
+   AD_STEP.SMOOTH``. The reload mark is set by ``rst_n``, soft reset,
+   clear-wa and thaw.
+#. ``D = p + AD_DELTA``, and ``D = 1`` if that is zero. ``n_z`` is the number of
+   leading zeros of ``D`` as a 64-bit value and ``M = floor(D·2^n_z / 2^40)``,
+   so ``2^23 ≤ M < 2^24``.
+#. The reciprocal ``R ≈ 2^47 / M``: the seed is ``R_0 = floor(2^47 / ((129 +
+   2i)·2^16))`` with ``i = floor(M / 2^17) mod 64``, then two Newton steps
+   ``R_{j+1} = floor(R_j·(2^48 − M·R_j) / 2^47)``, and ``R = R_2``.
+#. ``g = sat24(rnd(conj(e)·R, 24))``.
+#. With step shift ``k`` and leakage shift ``ℓ`` of the current setting, and
+   ``h = max(0, 43 + k − n_z)``, each weight becomes
+   ``wa_l ← sat24(wa_l − rnd(wa_l, ℓ) + rnd(u_l·g, h))``, with the leakage term
+   left out when ``ℓ = 0``.
+#. ``N = Σ_l (Re(wa_l)² + Im(wa_l)²)`` of the new weights. If ``floor(N /
+   2^24) > AD_GUARD`` the beam trips.
+
+This is ``wa ← (1 − 2^−ℓ)·wa + 2^−k·u·e*/(δ + p)``. ``AD_DELTA`` must be at least
+``2^20`` for the normalization to be exact. The current setting is the
+acquisition one (``ACQ_MU``, ``ACQ_LEAK``) for the first ``AD_ACQ_LEN`` updates
+after ``wa`` was cleared (by ``rst_n``, soft reset, clear-wa or a guard trip),
+and the tracking one (``TRK_MU``, ``TRK_LEAK``) after that. A thaw keeps ``wa``
+and its setting.
+
+Commits
+~~~~~~~
+
+A pass commits when the beam's commit countdown is zero. The countdown is zero
+after ``wa`` was cleared and reloads with ``AD_CFG.COMMIT_PERIOD`` (``K − 1``) at
+each commit, so the first pass after a clear and then every ``K``-th pass
+commit. A commit uses the ``wa`` that the pass started with:
+
+``w[k] = sat16(c_0[k] − rnd(Σ_{l=1..L} c_l[k]·wa_l, 20))``
+
+and writes all 64 weights into the beam's shadow bank in one clock, counts in
+``AD_COMMIT_CNT`` and, with ``AD_CFG.AUTO_SWAP``, swaps on the next clock.
+Otherwise a scheduled bank swap puts the weights live.
+
+Engine control and freeze
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine applies an engine-control event only after all work on earlier
+snapshots is finished, commit writes included. Then the beam's page becomes
+``PAGE``, ``CLEAR_WA`` clears ``wa`` and the commit countdown (so the next pass
+commits ``w = wd`` of the new page), ``RUN = 1`` freezes and ``RUN = 2`` thaws
+the beam. ``AD_STATUS`` changes at that moment. A frozen beam takes no passes
+and no commits, and its shadow bank belongs to firmware. ``rst_n`` leaves every
+beam frozen on page 0 with ``wa = 0``. A soft reset keeps each beam's page and
+freeze state and clears ``wa``, ``p`` and the countdowns as clear-wa does.
+
+Divergence guard
+~~~~~~~~~~~~~~~~
+
+When a beam trips, its new ``wa`` is discarded and ``wa`` is cleared. The engine
+then runs one pass that commits ``w = wd`` of the beam's page without a
+snapshot and swaps it live on the next clock in either swap mode, with the
+new-bank flag. The beam is then frozen, ``AD_STATUS.TRIPPED`` is set until the
+next thaw, ``AD_TRIP_CNT`` counts and ``IRQ_STATUS.GUARD_TRIP[b]`` is raised.
+
+Update rate
+~~~~~~~~~~~
+
+A pass takes ``L + 1`` clocks of page reads plus one idle clock, so a snapshot
+with four beams at ``L = 63`` is processed in at most 280 clocks, and with a
+snapshot interval of at most 256 clocks every beam is updated at least once per
+400 clocks.
+
+Covariance and capture
+----------------------
+
+The covariance estimator and the capture unit are not built yet. Their
+registers read as zero, writes to them are ignored, their windows complete
+with PSLVERR, and the AXI4 master is idle (every valid and ready output low).
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` must be
+``4'b1111`` for a write to a register or window, or the write completes with
+PSLVERR and does nothing. A read of a write-only register returns zero. An
+access to an unmapped address completes with PSLVERR, reads zero and changes
+nothing. Counters are 32-bit, saturate at ``2^32 − 1``, and any write clears
+one. An APB access takes at least one wait state (PREADY low in the first
+access clock). The wait is bounded: ``PAGE_CMD`` at most 80 clocks, every other
+access at most 4 clocks.
+
+.. include:: registers.rst
+
+Reset
+-----
+
+``rst_n`` resets the whole block. While it is low, and for the synchronizer's
+two clocks after its release, PREADY is low, every ``m_axis_tvalid`` and every
+AXI valid and ready output is low, and lane words are not taken. After it,
+registers hold their reset values, both weight banks are zero, both equalizer
+banks are unity, pages are not cleared, and every beam is frozen on page 0.
+
+``CTRL.SOFT_RESET`` holds the datapath in soft reset while it is 1. It clears
+the lane FIFOs and alignment, the equalizer and combiner pipelines, the
+snapshot former, the engine's ``wa``, ``p`` and countdowns, the schedule queue,
+slots and last index, and the capture state. It keeps configuration, both
+weight and equalizer banks, pages, counters, each beam's page and freeze state,
+and the sample index. APB accesses work as usual during soft reset, except that
+pushes and immediate events are rejected. A beat held in a beam output stays
+valid until it is accepted. No new beat is taken until the soft reset ends, and
+the first beat after it is the first valid beat of the next alignment.
+
+When requests meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one clock
+     - Outcome
+   * - Counter increment and APB clear
+     - The counter reads zero afterwards, the increment is lost
+   * - ``IRQ_STATUS`` write-one-to-clear and a new event on the same bit
+     - The bit stays set
+   * - Timed mask change and APB write of ``ELEM_MASK``
+     - The timed change wins
+   * - Bank swap and commit write for one beam
+     - The swap copies the shadow as it was before the write, so the active
+       bank is entirely old or entirely new, and the commit goes live at the
+       next swap
+   * - APB shadow write and bank swap for one beam
+     - The swap copies the shadow as it was before the write
+   * - APB shadow write and commit write for one beam
+     - Cannot meet, the APB write is rejected while the engine owns the shadow
+   * - Push and the head firing or being discarded
+     - Both take effect, the push sees the queue after the head left
+   * - ``CMD.SCHED_FLUSH`` and a slot firing
+     - The slot fires, then the flush empties the queue and slots
+   * - Engine page read and ``PAGE_CMD`` on one page macro
+     - The engine goes first and ``PAGE_CMD`` waits, at most 80 clocks
