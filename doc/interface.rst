@@ -507,12 +507,81 @@ with four beams at ``L = 63`` is processed in at most 280 clocks, and with a
 snapshot interval of at most 256 clocks every beam is updated at least once per
 400 clocks.
 
-Covariance and capture
-----------------------
+Covariance
+----------
 
-The covariance estimator and the capture unit are not built yet. Their
-registers read as zero, writes to them are ignored, their windows complete
-with PSLVERR, and the AXI4 master is idle (every valid and ready output low).
+The covariance estimator takes spatial snapshots (tap 0, all elements) of the
+raw stream (``COV_CFG.SOURCE = 0``, 12-bit values) or of the calibrated stream
+(``SOURCE = 1``). With ``v = COV_INTERVAL`` (5 to 15, a value below 5 is
+treated as 5) a snapshot is taken at every sample whose index is a multiple of
+``2^(v+1)``, on valid beats only. For ``i ≤ j`` it accumulates the 136 entries
+
+``P_ij = x_i·conj(x_j)``
+
+exactly. In block mode (``MODE = 0``) a block is the ``2^N`` snapshots (``N =
+LOG2_BLOCK``, 0 to 10) whose indices share ``floor(n / 2^(v+1+N))``, so blocks
+are aligned to the index. The first block after ``ENABLE`` is set, or after a
+block with an invalid beat, is incomplete and is discarded. A complete block
+gives ``R_ij = sat32(rnd(Σ P_ij, N))``. In exponential mode (``MODE = 1``) each
+snapshot updates ``A_ij ← A_ij + floor((P_ij·2^16 − A_ij) / 2^a)`` with ``a =
+EXP_SHIFT``, starting from zero when enabled, and a ``CMD.COV_LATCH`` latches
+``R_ij = sat32(rnd(A_ij, 16))``.
+
+A latched result sets ``COV_STATUS.VALID``, raises ``IRQ_STATUS.COV_READY`` and
+records in ``COV_INDEX`` the index of its last snapshot. ``WIN_COV`` reads entry
+``q`` (upper triangle in row order, ``q = 0`` for ``(0, 0)``, ``q = 1`` for
+``(0, 1)`` and so on) at words ``2q`` (real) and ``2q + 1`` (imaginary). The
+first read of ``WIN_COV`` holds the readout copy (``COV_STATUS.HELD``) until
+``CMD.COV_RELEASE``. While it is held, blocks that complete and latch requests
+are counted in ``COV_MISSED_CNT`` and not latched.
+
+Capture and playback
+--------------------
+
+The capture buffer holds 256 rows of 4,096 bits. Samples are stored as 32 bits
+(I in the low half, Q in the high half, raw values sign-extended to 16 bits).
+One state machine runs one mode at a time, selected by ``CAP_CTRL.MODE`` and
+started by writing 1 to ``CAP_START``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - What it does
+   * - 1 capture
+     - Writes ``CAP_LENGTH`` rows from the source, starting at the first valid
+       beat after the start, or at the capture event with ``ON_EVENT``. Element
+       sources pack sample 0 then sample 1 of each beat, the lanes of
+       ``CAP_LANES`` in ascending order. The beam source packs the 64-bit beat
+       of beam 0 to ``NumBeam − 1`` per valid beat. The trajectory source writes
+       one row per record: bits ``[1:0]`` beam, ``[63:32]`` update count,
+       ``[127:64]`` snapshot index, and the 64 weights from bit 128
+   * - 2 drain
+     - Writes rows 0 to ``CAP_LENGTH − 1`` to system memory from ``CAP_ADDR``
+   * - 3 fill
+     - Reads system memory from ``CAP_ADDR`` into rows 0 to ``CAP_LENGTH − 1``
+   * - 4 playback
+     - Replaces the lane data at the ingest with rows 0 to ``CAP_LENGTH − 1``
+       (raw all-lane element capture format), looping until stopped
+
+A ``CAP_LENGTH`` of 0 means 256 rows. Writing 2 to ``CAP_START`` stops capture
+and playback at once, and drain and fill after their outstanding transactions.
+Drain and fill use INCR bursts of 16 beats of 128 bits that never cross a
+4 KB boundary, at most 4 outstanding write bursts and 4 outstanding read
+bursts, with ID 0. ``CAP_ADDR`` must be 16-byte aligned. A SLVERR or DECERR
+response stops the transfer once the outstanding responses are in, sets
+``CAP_STATUS.ERROR`` and ``RESP``, records the burst address in
+``CAP_ERR_ADDR`` and raises ``IRQ_STATUS.CAP_AXI_ERR``. Every finished
+operation sets ``CAP_STATUS.DONE`` and raises ``IRQ_STATUS.CAP_DONE``.
+``WIN_CAPTURE`` reads and writes the buffer while the state machine is idle
+(word ``w`` holds row ``floor(w / 128)``, bits ``32·(w mod 128)`` upward). An
+access while it is busy completes at once with PSLVERR. A soft reset waits for
+outstanding AXI transactions, then returns the state machine to idle.
+
+The covariance estimator and the capture unit are not built in this release.
+Until they are, their registers read as zero, writes to them are ignored,
+their windows complete with PSLVERR and the AXI4 master is idle, with every
+valid and ready output low.
 
 Registers
 ---------

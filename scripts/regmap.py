@@ -129,10 +129,13 @@ REGS = [
         ("SOURCE", 2, 2, "0 raw, 1 calibrated"),
         ("LOG2_BLOCK", 7, 4, "Block of 2^n snapshots"),
         ("EXP_SHIFT", 11, 8, "Exponential shift a")]),
-    ("COV_INTERVAL", 0x504, "RW", 0x20, "Covariance snapshot interval in clocks, 32 or more", []),
+    ("COV_INTERVAL", 0x504, "RW", 0x5, "Covariance snapshot every 2^v clocks", [
+        ("LOG2_CLOCKS", 3, 0, "v, 5 to 15")]),
     ("COV_STATUS", 0x508, "RO", 0, "Covariance status", [
         ("HELD", 0, 0, "Readout copy held"),
         ("VALID", 1, 1, "A latched result exists")]),
+    ("COV_INDEX_LO", 0x50C, "RO", 0, "Index of the last snapshot of the latched result, low word; reading it captures the high word", []),
+    ("COV_INDEX_HI", 0x510, "RO", 0, "High word captured by the last COV_INDEX_LO read", []),
 
     ("CAP_CTRL", 0x600, "RW", 0, "Capture control", [
         ("MODE", 2, 0, "0 idle, 1 capture, 2 drain, 3 fill, 4 playback"),

@@ -190,7 +190,7 @@ package ndb_pkg;
     logic source;
     logic [3:0] log2_block;
     logic [3:0] exp_shift;
-    logic [15:0] interval;
+    logic [3:0] log2_interval;
     logic latch;  // pulse
     logic release_copy;  // pulse
   } cov_cfg_t;
@@ -200,6 +200,7 @@ package ndb_pkg;
     logic valid;
     logic ready;  // pulse, result latched
     logic missed;  // pulse, block finished while held
+    index_t index;  // last snapshot of the latched result
   } cov_stat_t;
 
   typedef struct packed {

@@ -1,0 +1,145 @@
+Narmada-DBF architecture
+========================
+
+Narmada-DBF is a sixteen-element, four-beam receive beamformer that adapts
+every beam on chip. It runs on one clock of 368.64 MHz and takes two samples
+per element per clock, so the full-rate path is a two-lane pipeline that never
+stalls. Each beam is a space-time dot product ``y = wᴴx`` over sixteen
+elements and four taps, which keeps the beam from squinting across the 600 MHz
+band the way a phase-only beamformer would.
+
+The weights come from firmware or from the adaptation engine. The engine runs
+a generalized sidelobe canceller in the folded form ``w = wd − B·wa`` that
+"An Optimal Digital Beamformer for mm-Wave Phased Arrays with 660MHz
+Instantaneous Bandwidth in 28nm CMOS" describes (its architecture section).
+The full-rate path only ever computes one dot product per beam, and the
+auxiliary path ``Bᴴx`` runs on decimated snapshots inside the engine.
+
+Data flow
+---------
+
+::
+
+   lanes ─► ingest ─► equalizer ─┬─► combiner ─► beam out ─► 4 × AXI4-Stream
+   frame      ▲          ▲       │      ▲
+              │          │       ├─► snapshot former ─► engine ─► commit
+              │          │       │       (pages in the constraint store)   │
+   schedule ──┘ timed events     │                                         ▼
+   APB ─► register file ─► every unit                  weight banks ──► combiner
+
+The ingest deskews the lanes to the frame pulse and stamps every beat with the
+64-bit sample index. Everything timed rides on that index. The schedule arms a
+command shortly before its index, the ingest sets an event bit on exactly that
+sample, and the unit that owns the state acts when the sample reaches it. An
+action on an odd index splits its beat, because the two samples of a beat are
+separate lanes all the way down the pipeline.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - What it does
+   * - Element ingest
+     - ``ndb_ingest``
+     - Per-lane 16-word elastic FIFOs released together at the frame pulse plus
+       a release delay, marker and valid checks, masking, overrange flags,
+       sample index, event insertion
+   * - Beam schedule
+     - ``ndb_schedule``
+     - 32-entry command queue, one armed slot per target, late and push checks
+   * - Calibration equalizer
+     - ``ndb_equalizer``
+     - 8-tap complex FIR per element, shadow and active coefficient banks
+   * - Space-time combiner
+     - ``ndb_combiner``
+     - 512 complex multipliers, pipelined adder trees, shift, round, saturate
+   * - Weight banks
+     - ``ndb_weight_bank``
+     - Shadow and active bank per beam in flops, swaps at exact samples
+   * - Beam output
+     - ``ndb_beam_out``
+     - AXI4-Stream holding register and drop accounting per beam
+   * - Snapshot former
+     - ``ndb_snapshot``
+     - 64-entry space-time snapshots at a programmed interval, ping-pong
+       buffers, engine events in sample order
+   * - Adaptation engine
+     - ``ndb_engine``
+     - Constraint store (``ndb_cstore``), MAC array and pass sequencer
+       (``ndb_adapt``), NLMS tail (``ndb_adapt_tail``, ``ndb_recip``) and
+       commit path (``ndb_commit``)
+   * - Register file
+     - ``ndb_regs``
+     - APB4 slave, configuration, counters, interrupt, window routing
+
+Units are connected through SystemVerilog interfaces (``ndb_elem_if`` for the
+element stream, ``ndb_beam_if``, ``ndb_weight_if``, ``ndb_event_if``,
+``ndb_snap_if``, ``ndb_page_if``, ``ndb_commit_if``, ``ndb_traj_if``,
+``ndb_playback_if`` and ``ndb_mem_if`` for register and window accesses). The
+register file talks to each unit through packed configuration and status
+structures defined in ``ndb_pkg``, and to each memory window over its own
+``ndb_mem_if``.
+
+Full-rate path
+--------------
+
+The element stream carries, per clock, a valid bit, the index of sample 0,
+both samples of every element and per-sample overrange and event bits. Invalid
+beats carry zeros, and every filter shifts them in like any other beat, so
+the delay lines flush themselves after a realignment or a reset. We ignore
+frame pulses for 16 clocks after a reset for the same reason.
+
+The equalizer and the combiner use exact products and exact sums, and round
+once at their outputs (round half up). The growth and rounding plan, and the
+finite-precision study behind it, are in doc/precision.rst. The weight banks
+are flops because the combiner reads all 256 complex active weights every
+clock. The weight bank hands the combiner one weight set per sample lane, so a
+swap on an odd index is no special case for the combiner.
+
+The beam output never stalls the datapath. It keeps one holding register per
+beam and drops, and counts, any beat that finds the register full.
+
+Adaptation
+----------
+
+The snapshot former copies the current and three previous calibrated samples
+of every element into one of two buffers at each programmed snapshot index.
+The engine takes snapshots in order and, for each, runs one pass per
+unfrozen beam. A pass reads the beam's page from the constraint store, one
+2,048-bit word per clock (``wd`` first, then the ``L`` columns of ``B``), and the
+64-lane MAC array turns each word into ``d`` or one ``u_l``. The tail forms the
+error, smooths the auxiliary power, takes the reciprocal with a seed table and
+two Newton steps, and updates ``wa`` one entry per clock while the next beam's
+pass runs. The commit path listens to the same page words and, every ``K``
+updates, forms ``w = wd − B·wa`` with the ``wa`` that the pass started with and
+writes the 64 weights to the shadow bank in one clock.
+
+The step size is a power of two. Because the power of two strong interferers
+dwarfs the noise, one step cannot both clear a random starting ``wa`` quickly
+and keep the misadjustment low, so each beam starts with an acquisition
+setting (a larger step with leakage) and then moves to a tracking setting.
+
+Engine-control events (page, clear-wa, freeze and thaw) travel with the
+snapshots and are applied only after the engine has finished every earlier
+snapshot, commit writes included. That is what makes a freeze hand the
+shadow bank to firmware safely.
+
+Timing
+------
+
+The target is 368.64 MHz (2.713 ns) at the ASAP7 slow corner, where a 32-bit
+add takes about 1.1 ns and a 16 × 16 multiply about 1.5 ns. So every
+multiplier output is registered, adder trees take two or three operands per
+stage, and every 64-bit compare or add on the index is split over two clocks.
+The latency budget from the latest lane to the beam output is 48 clocks.
+
+Memories
+--------
+
+Arrays of up to 4,096 bits are flops. Larger ones go through ``ndb_ram_sp``,
+which builds them from the single-port 256 × 256 macros of the ASAP7 platform.
+The constraint store is 8 pages of 64 words of 2,048 bits, 16 macros.

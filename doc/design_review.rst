@@ -1,0 +1,122 @@
+Design review
+=============
+
+The plan was broken against concrete cases before design work started. Each
+row is one case that failed the plan, the fix that went into the
+specification, and the test that covers it. A test named here runs in
+``make test``. Cases whose unit is not built yet say so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Re-steering an adaptive beam put a page select and a thaw for one beam
+       on the same slot index. Both needed the beam's one engine-control slot,
+       so the second went late and held up the swaps of other beams behind it.
+     - high
+     - Page, clear-wa and freeze or thaw are fields of one engine-control
+       command. A push within one lookahead of a queued or armed command on
+       the same target is rejected, so the head can always arm.
+     - ``sched_rules``
+   * - DR-2
+     - A freeze reached the engine mid-round, firmware wrote new quiescent
+       weights at once, and a pass on an earlier snapshot then committed over
+       them.
+     - high
+     - Events are applied only after all work on earlier snapshots, commit
+       writes included, and the frozen status changes only then.
+     - ``freeze_then_write`` (engine testbench)
+   * - DR-3
+     - A capture window read during looping playback held PREADY low for good,
+       so the write that stops playback could never be issued.
+     - high
+     - A window access while the capture state machine is busy completes at
+       once with PSLVERR, and every PREADY wait has a stated bound.
+     - Capture is not built yet. The bound on every other wait is checked by
+       the APB checker in every top-level test
+   * - DR-4
+     - On a guard trip the fallback ``w = wd`` could not be committed, since
+       ``wd`` had streamed past and frozen beams take no passes.
+     - medium
+     - One commit-only pass over the page commits ``w = wd`` and swaps it live
+       in every swap mode, then the beam freezes.
+     - ``guard_trip`` (engine testbench)
+   * - DR-5
+     - A soft reset dropped ``tvalid`` of a held beat without a handshake.
+     - medium
+     - A held beat stays valid through a soft reset, no new beat is taken, and
+       the first beat after it is the first of the next alignment.
+     - ``reset_soft``
+   * - DR-6
+     - A posted column commit was overtaken by firmware refilling the staging
+       register, writing a half-old column.
+     - high
+     - ``PAGE_CMD`` is not posted. PREADY stays low until the word is written,
+       at most 80 clocks.
+     - Engine testbench page loading through ``PAGE_CMD``
+   * - DR-7
+     - A covariance readout took longer than a block and mixed two blocks.
+     - medium
+     - The readout copy is held from the first access until released, and
+       blocks that end meanwhile are counted.
+     - Covariance is not built yet
+   * - DR-8
+     - No single power-of-two step both clears a random starting ``wa`` within
+       4,096 updates and keeps the misadjustment within 3 dB.
+     - high
+     - Acquisition and tracking settings per beam, and ``p`` loaded with the
+       first ``uᴴu``.
+     - ``uc1_converge`` (engine testbench)
+   * - DR-9
+     - At smoothing 0 the NLMS cannot diverge, so the guard could not be
+       tested.
+     - medium
+     - Default smoothing ``s = 4`` and an abruptly appearing interferer 30 dB
+       above the user.
+     - ``guard_trip`` (engine testbench)
+   * - DR-10
+     - The plan miscounted the weights the combiner reads per clock.
+     - low
+     - Text corrected to 256 complex weights, no size changed.
+     - None needed
+   * - R2-1
+     - With the queue empty and swap A for beam 0 armed at 4,900, a push of B
+       for beam 0 at 4,500 passed every check, then could neither arm nor
+       wait without losing A or blocking the queue.
+     - high
+     - A push below the last accepted index is rejected, also when that
+       command has left the queue, until a flush.
+     - ``sched_rules``
+   * - R2-2
+     - A thaw restarted acquisition on a converged beam, and the large step
+       and leakage undid its nulls.
+     - high
+     - Acquisition starts only after ``wa`` was cleared (reset, clear-wa or a
+       guard trip). A thaw that keeps ``wa`` resumes with the tracking setting.
+     - ``thaw_resume`` (engine testbench)
+   * - R2-3
+     - An equalizer swap read as a bank flip restored stale coefficients on
+       every element but the one firmware had rewritten.
+     - high
+     - The swap copies shadow into active and leaves the shadow unchanged.
+     - ``eq_swap_copy``
+   * - R2-4
+     - Firmware could not learn the index of a slot boundary, because nothing
+       recorded the index at the frame pulse.
+     - high
+     - ``FRAME_INDEX`` holds the index of the last frame start, read
+       coherently through its low word.
+     - ``uc2_bitexact`` and every top-level test that aligns on it
+   * - R2-5
+     - A soft reset could be read as unfreezing beams and returning them to
+       page 0, putting an old user's ``wd`` live.
+     - medium
+     - A soft reset keeps each beam's page and freeze state. ``rst_n`` leaves
+       every beam frozen on page 0.
+     - Engine reset behaviour in the engine testbench
