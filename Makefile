@@ -1,0 +1,94 @@
+# Narmada-DBF checks and builds, run from the repository root
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+TOP ?= ndb_top
+BUILD := build
+JOBS ?= $(shell nproc)
+
+RTL_FILES := rtl/ndb.f
+SIM_FILES := rtl/ndb_sim.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+# Reduced build for layout, beside the full size given by the defaults
+REDUCED_PARAMS := NumElem=4 NumBeam=1
+
+# Liberty views of the memory macros, read as black boxes
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+MACRO_LIBS := $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+VERILATOR_LINT := --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_FILES)
+SLANG_LINT := --top $(TOP) -Weverything -Werror -f $(SIM_FILES)
+
+# slang waivers. The packages hold every shared constant, type and function,
+# and each unit uses only its own subset of them.
+SLANG_LINT += -Wno-unused-package-parameter
+SLANG_LINT += -Wno-unused-package-typedef
+SLANG_LINT += -Wno-unused-package-subroutine
+
+# Verilator needs unused bits gathered into unused_* signals, which slang then
+# reports as set and never read. Verilator's UNUSEDSIGNAL does this check.
+SLANG_LINT += -Wno-unused-but-set-variable
+
+LINT_BUILDS := full reduced
+full_VERILATOR_PARAMS :=
+full_SLANG_PARAMS :=
+reduced_VERILATOR_PARAMS := $(addprefix -G,$(REDUCED_PARAMS))
+reduced_SLANG_PARAMS := $(addprefix -G ,$(REDUCED_PARAMS))
+
+LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(LINT_BUILDS))
+
+TEST_DIRS := tb engine_tb
+TESTS := $(addprefix test-,$(TEST_DIRS))
+
+.PHONY: all lint elab test mutants mutants-ci clean
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(TESTS)
+
+all: lint elab test
+
+# Lint
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) $(VERILATOR_LINT) $($*_VERILATOR_PARAMS) 2>&1 | tee $(BUILD)/lint/verilator-$*.log
+
+$(LINT_SLANG): lint-slang-%:
+	@mkdir -p $(BUILD)/lint
+	$(SLANG) $(SLANG_LINT) $($*_SLANG_PARAMS) 2>&1 | tee $(BUILD)/lint/slang-$*.log
+
+# Elaboration
+elab:
+	@for lib in $(MACRO_LIBS); do \
+	  test -f "$$lib" || { echo "elab: macro Liberty $$lib not found, set FLOW_HOME" >&2; exit 1; }; \
+	done
+	@mkdir -p $(BUILD)/elab
+	ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_FILES) ELAB_LIBS="$(MACRO_LIBS)" \
+	  ELAB_DIR=$(BUILD)/elab ELAB_REDUCED="$(REDUCED_PARAMS)" TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl || \
+	  { grep -E -i -A3 'error|warning|undriven' $(BUILD)/elab/elab.log | head -60; exit 1; }
+	@grep '^== ' $(BUILD)/elab/elab.log
+
+# Tests
+test: $(TESTS)
+
+$(TESTS): test-%:
+	@test -f dv/$*/Makefile || { echo "test: dv/$*/Makefile is missing" >&2; exit 1; }
+	$(MAKE) -C dv/$* test
+
+# Mutants, deliberate test bugs applied to copies under build/mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+mutants-ci:
+	$(PYTHON) scripts/mutants.py run --ci --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)
