@@ -1,0 +1,200 @@
+// Space-time combiner: every beam sample is the exact sum of 64 complex
+// products conj(w[4e+t])·z_e[n−t] over a four-deep history per element. The
+// weights for each sample arrive with the beat, so a bank swap on sample 1
+// changes only that sample. Products are registered and summed in three-term
+// adder trees, and the programmable shift, the rounding and the saturation
+// to 16 bits follow in their own stages.
+module ndb_combiner
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+          ndb_elem_if.sink                                         in,
+          ndb_weight_if.combiner                                   weights,
+    input logic                  [NumBeam-1:0][BeamShiftWidth-1:0] shift,
+          ndb_beam_if.source                                       out
+);
+
+  // Pipeline
+  localparam int unsigned NumWeights = NumElem * StTaps;
+  localparam int unsigned WindowLen = StTaps + SamplesPerClk - 1;
+  localparam int unsigned ProductWidth = WeightWidth + CalWidth;
+  localparam int unsigned NumTerms = 2 * NumWeights + 1;
+  localparam int unsigned SumWidth = ProductWidth + $clog2(NumTerms);
+  localparam int unsigned TreeLevels = 5;  // 129 terms at full size, three per node
+  localparam int unsigned Latency = TreeLevels + 4;
+  localparam int unsigned PartRe = 0;
+  localparam int unsigned PartIm = 1;
+
+  typedef struct packed {
+    logic valid;
+    index_t index;
+    logic [SamplesPerClk-1:0] overrange;
+    logic [SamplesPerClk-1:0] ev_capture;
+    logic [NumBeam-1:0][SamplesPerClk-1:0] new_bank;
+    logic [NumBeam-1:0][BeamShiftWidth-1:0] shift;
+  } sideband_t;
+
+  // Sideband pipeline
+  sideband_t sideband_in;
+  sideband_t sideband_q  [Latency];
+
+  always_comb begin
+    sideband_in.valid = in.valid;
+    sideband_in.index = in.index;
+    sideband_in.ev_capture = in.ev_capture;
+    sideband_in.shift = shift;
+    for (int s = 0; s < SamplesPerClk; s++) begin
+      sideband_in.overrange[s] = |in.overrange[s];
+      for (int b = 0; b < NumBeam; b++) begin
+        sideband_in.new_bank[b][s] = weights.new_bank[s][b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < Latency; k++) begin
+        sideband_q[k] <= '0;
+      end
+    end else begin
+      sideband_q[0] <= sideband_in;
+      for (int k = 1; k < Latency; k++) begin
+        sideband_q[k] <= sideband_q[k-1];
+      end
+    end
+  end
+
+  // Sample history, newest first, and the weights of the beat
+  cplx16_t [NumElem-1:0][WindowLen-1:0] window;
+  cplx16_t [SamplesPerClk-1:0][NumBeam-1:0][NumWeights-1:0] weight_q;
+
+  always_ff @(posedge clk) begin
+    weight_q <= weights.weight;
+    for (int e = 0; e < NumElem; e++) begin
+      window[e][0] <= in.data[1][e];
+      window[e][1] <= in.data[0][e];
+      for (int m = 2; m < WindowLen; m++) begin
+        window[e][m] <= window[e][m-2];
+      end
+    end
+  end
+
+  // Constant terms: the rounding half of each beam's shift, and on the
+  // imaginary part one for each complemented product (see ndb_cmac)
+  logic [NumBeam-1:0][ProductWidth-1:0] round_half;
+  logic [NumBeam-1:0][ProductWidth-1:0] const_re;
+  logic [NumBeam-1:0][ProductWidth-1:0] const_im;
+
+  always_comb begin
+    for (int b = 0; b < NumBeam; b++) begin
+      if (sideband_q[0].shift[b] == '0) begin
+        round_half[b] = '0;
+      end else begin
+        round_half[b] = ProductWidth'(1) << (sideband_q[0].shift[b] - 1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBeam; b++) begin
+      const_re[b] <= round_half[b];
+      const_im[b] <= round_half[b] + ProductWidth'(NumWeights);
+    end
+  end
+
+  // Products
+  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][NumTerms-1:0][ProductWidth-1:0] terms;
+
+  for (genvar b = 0; b < NumBeam; b++) begin : g_beam
+    for (genvar s = 0; s < SamplesPerClk; s++) begin : g_sample
+      for (genvar e = 0; e < NumElem; e++) begin : g_elem
+        for (genvar t = 0; t < StTaps; t++) begin : g_tap
+          localparam int unsigned K = StTaps * e + t;
+
+          logic [1:0][ProductWidth-1:0] re_terms;
+          logic [1:0][ProductWidth-1:0] im_terms;
+
+          ndb_cmac #(
+              .AWidth(WeightWidth),
+              .BWidth(CalWidth),
+              .ConjA (1'b1)
+          ) u_cmac (
+              .clk     (clk),
+              .a_re    (weight_q[s][b][K].re),
+              .a_im    (weight_q[s][b][K].im),
+              .b_re    (window[e][t+SamplesPerClk-1-s].re),
+              .b_im    (window[e][t+SamplesPerClk-1-s].im),
+              .re_terms(re_terms),
+              .im_terms(im_terms)
+          );
+
+          assign terms[b][s][PartRe][2*K]   = re_terms[0];
+          assign terms[b][s][PartRe][2*K+1] = re_terms[1];
+          assign terms[b][s][PartIm][2*K]   = im_terms[0];
+          assign terms[b][s][PartIm][2*K+1] = im_terms[1];
+        end
+      end
+
+      assign terms[b][s][PartRe][2*NumWeights] = const_re[b];
+      assign terms[b][s][PartIm][2*NumWeights] = const_im[b];
+    end
+  end
+
+  // Sums, shift and saturation
+  localparam logic signed [SumWidth-1:0] BeamMax = SumWidth'(2 ** (BeamWidth - 1) - 1);
+  localparam logic signed [SumWidth-1:0] BeamMin = -SumWidth'(2 ** (BeamWidth - 1));
+
+  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][ SumWidth-1:0] shifted;
+  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][BeamWidth-1:0] beam_data;
+  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0]                sat_flags;
+
+  for (genvar b = 0; b < NumBeam; b++) begin : g_sum_beam
+    for (genvar s = 0; s < SamplesPerClk; s++) begin : g_sum_sample
+      for (genvar part = 0; part < 2; part++) begin : g_part
+        logic signed [SumWidth-1:0] sum;
+
+        ndb_adder_tree #(
+            .NumTerms(NumTerms),
+            .InWidth (ProductWidth),
+            .Levels  (TreeLevels)
+        ) u_tree (
+            .clk  (clk),
+            .terms(terms[b][s][part]),
+            .sum  (sum)
+        );
+
+        always_ff @(posedge clk) begin
+          shifted[b][s][part] <= sum >>> sideband_q[TreeLevels+1].shift[b];
+        end
+
+        always_ff @(posedge clk) begin
+          if ($signed(shifted[b][s][part]) > BeamMax) begin
+            beam_data[b][s][part] <= BeamMax[BeamWidth-1:0];
+            sat_flags[b][s][part] <= 1'b1;
+          end else if ($signed(shifted[b][s][part]) < BeamMin) begin
+            beam_data[b][s][part] <= BeamMin[BeamWidth-1:0];
+            sat_flags[b][s][part] <= 1'b1;
+          end else begin
+            beam_data[b][s][part] <= shifted[b][s][part][BeamWidth-1:0];
+            sat_flags[b][s][part] <= 1'b0;
+          end
+        end
+      end
+
+      assign out.data[b][s] = {beam_data[b][s][PartIm], beam_data[b][s][PartRe]};
+      assign out.saturated[b][s] = |sat_flags[b][s];
+    end
+  end
+
+  // Output
+  assign out.valid = sideband_q[Latency-1].valid;
+  assign out.index = sideband_q[Latency-1].index;
+  assign out.new_bank = sideband_q[Latency-1].new_bank;
+  assign out.overrange = sideband_q[Latency-1].overrange;
+  assign out.ev_capture = sideband_q[Latency-1].ev_capture;
+
+endmodule
