@@ -170,11 +170,13 @@ ingest aligns the lanes to the frame pulse as follows.
    invalid.
 2. Frame pulses in the first 16 clocks after ``rst_n`` or a soft reset ends are
    ignored. The first frame pulse after that, in clock ``P``, starts an
-   alignment. The lanes unmasked in clock ``P`` take part, and the others stay
+   alignment with the ``ING_CFG.RELEASE_DELAY`` and ``FRAME_PERIOD`` of that
+   clock. The lanes unmasked in clock ``P`` take part, and the others stay
    at zero until the next alignment even if they are unmasked meanwhile.
 3. Each taking part lane ``l`` starts writing its FIFO in the first clock
    ``m_l ≥ P`` in which both ``lane_valid`` and ``lane_marker`` are high, and
-   writes one word every clock from then on.
+   writes one word every clock from then on, a word with ``lane_valid`` low as
+   zero.
 4. In clock ``R = P + ING_CFG.RELEASE_DELAY`` the ingest checks that every taking
    part lane has started (``m_l ≤ R``). If so, the lanes are released together.
    The reads start in clock ``R + 1`` with the words written in clock ``m_l``,
@@ -187,11 +189,14 @@ ingest aligns the lanes to the frame pulse as follows.
 
 With a release delay ``D`` the lanes' markers may lie anywhere in clocks ``P``
 to ``P + D``, so ``D = 8`` tolerates 8 clocks of lane-to-lane skew. A FIFO
-holds ``R + 1 - m_l`` words, at most 16. The latency from the latest lane's
+holds ``R + 1 - m_l`` words, at most 16. Counting clocks as for the sample
+index, the first valid beat is at the ingest output in clock ``R + 4``, so its
+sample 0 has index ``2R + 8``. The latency from the latest lane's
 marked word to the beam output is fixed and is measured by the top-level test
 (limit 48 clocks with ``D = 0``).
 
-While aligned, each taking part lane is checked in every clock:
+While aligned, from clock ``R + 1`` on, each taking part lane is checked in
+every clock:
 
 .. list-table::
    :header-rows: 1
@@ -225,7 +230,8 @@ Nothing else moves the index. ``INDEX_LO`` and ``INDEX_HI`` read it.
 Every downstream unit sees the beat with its index, so a sample keeps its
 index through the equalizer, combiner and beam outputs. The beam outputs carry
 no index, and firmware finds slot boundaries through ``FRAME_INDEX``, the index
-of the last valid beat whose sample 0 carried the lane frame marker.
+of the last valid beat whose sample 0 carried the frame marker of a lane
+taking part.
 
 Per sample the ingest sets an overrange flag when the I or Q value of any
 unmasked element is at full scale (``-2048`` or ``2047``). ``OVR_CNT[l]`` counts
@@ -270,8 +276,9 @@ Beam ``b`` at sample ``n`` is
 
 with the weights active at sample ``n`` (entry ``k = 4e + t``). The sum is exact
 (at most 39 bits). A sample that saturates sets its ``tuser`` flag and counts
-in ``BEAM_SAT_CNT[b]`` (0 to 2 per clock). The growth and rounding plan is in
-doc/precision.rst.
+in ``BEAM_SAT_CNT[b]`` (0 to 2 per clock). A write to ``BEAM_CFG[b].SHIFT``
+takes effect between two beats, so no beat mixes the old and the new shift.
+The growth and rounding plan is in doc/precision.rst.
 
 Weight banks
 ------------
@@ -351,8 +358,8 @@ index, and the owning unit acts when that sample reaches it.
      -
      - first captured sample
 
-Opcodes 0 and 6 to 15, ``RUN = 3`` and a bank swap with an empty mask are
-invalid.
+Opcodes 0 and 6 to 15, ``RUN = 3``, a bank swap with an empty mask and a beam
+that the build lacks are invalid.
 
 Beam schedule
 -------------
@@ -376,17 +383,21 @@ nothing when any of these holds:
 So commands may share an index when their targets differ, and the head can
 always arm. Let ``I`` be the index of the beat at the ingest output. The head
 arms when its index is at most ``I + SCHED_LOOKAHEAD``, and fires on the sample
-with its index. A head whose index is below ``I + 16`` is late, is discarded,
-counts in ``LATE_CMD_CNT`` and raises ``IRQ_STATUS.LATE_CMD``. A lookahead below
-16 is treated as 16. ``EVENT_CNT`` counts fired targets. ``CMD.SCHED_FLUSH``
+with its index. The head is examined once per clock and waits while a slot of
+one of its targets is still armed. A head whose index is below ``I + 16`` is
+late, is discarded, counts in ``LATE_CMD_CNT`` and raises
+``IRQ_STATUS.LATE_CMD``. A lookahead below 16 is treated as 16. With 16 a head
+arms only in the clock in which ``I + 16`` equals its index, so a command on an
+odd index is late. ``EVENT_CNT`` counts fired targets. ``CMD.SCHED_FLUSH``
 empties the queue and the armed slots and forgets the last accepted index.
 ``SCHED_STATUS`` gives the queue level and the armed slots, and
 ``SCHED_NEXT`` the head's index (all ones when the queue is empty).
 
 A write to ``IMM_EVENT`` (``CMD_OP`` format) places the event on sample 0 of
 the first beat whose index is at least ``I + 16`` and records that index in
-``IMM_INDEX``. It is rejected with PSLVERR when the command is invalid or a
-target's slot is armed.
+``IMM_INDEX``. It is rejected with PSLVERR when the command is invalid, the
+datapath is in soft reset, or one of its targets has a queued or armed command.
+A queued command therefore never waits behind an immediate event.
 
 Adaptation
 ----------
@@ -588,12 +599,15 @@ Registers
 
 Registers are 32 bits wide at word-aligned byte addresses. ``pstrb`` must be
 ``4'b1111`` for a write to a register or window, or the write completes with
-PSLVERR and does nothing. A read of a write-only register returns zero. An
-access to an unmapped address completes with PSLVERR, reads zero and changes
-nothing. Counters are 32-bit, saturate at ``2^32 − 1``, and any write clears
-one. An APB access takes at least one wait state (PREADY low in the first
-access clock). The wait is bounded: ``PAGE_CMD`` at most 80 clocks, every other
-access at most 4 clocks.
+PSLVERR and does nothing. A read of a write-only register returns zero, and a
+write to a read-only register or window completes with PSLVERR and changes
+nothing. An access to an unmapped address completes with PSLVERR, reads zero
+and changes nothing. In a reduced build the registers, counters and window
+words of lanes and beams that the build lacks are unmapped. Counters are
+32-bit, saturate at ``2^32 − 1``, and any write clears one. An APB access
+takes at least one wait state (PREADY low in the first access clock). The wait
+is bounded: ``PAGE_CMD`` at most 80 clocks, every other access at most 4
+clocks.
 
 .. include:: registers.rst
 
@@ -636,11 +650,17 @@ When requests meet
        next swap
    * - APB shadow write and bank swap for one beam
      - The swap copies the shadow as it was before the write
+   * - APB equalizer shadow write and equalizer swap
+     - The swap copies the shadow as it was before the write
    * - APB shadow write and commit write for one beam
      - Cannot meet, the APB write is rejected while the engine owns the shadow
+   * - APB read of an active window and a swap of that bank
+     - Order free, the read returns the bank from before or after the swap
    * - Push and the head firing or being discarded
      - Both take effect, the push sees the queue after the head left
    * - ``CMD.SCHED_FLUSH`` and a slot firing
      - The slot fires, then the flush empties the queue and slots
+   * - ``CMD.SCHED_FLUSH`` and a late head
+     - The flush empties the queue, and the head is not counted as late
    * - Engine page read and ``PAGE_CMD`` on one page macro
      - The engine goes first and ``PAGE_CMD`` waits, at most 80 clocks
