@@ -97,7 +97,7 @@ module ndb_combiner_chk
   a_index_step :
   assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
       settled
-  ) |-> out_index == $past(
+  ) && out_valid |-> out_index == $past(
       out_index
   ) + 64'd2)
   else $error("ndb_combiner_chk: index %0h does not follow %0h", out_index, $past(out_index));

@@ -1,0 +1,188 @@
+// Top-level testbench classes and the reference model imports
+package ndb_tb_pkg;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  import ndb_regmap_pkg::*;
+
+  localparam int unsigned MaxElem = 16;
+  localparam int unsigned MaxBeam = 4;
+  localparam int unsigned NumWeights = 64;
+  localparam int unsigned EqTaps = 8;
+  localparam int unsigned LatencyLimit = 48;
+  localparam int unsigned ApbWaitLimit = 4;
+
+  // Opcodes in the CMD_OP format
+  localparam int unsigned OpBankSwap = 1;
+  localparam int unsigned OpEqSwap = 2;
+  localparam int unsigned OpMaskSet = 3;
+  localparam int unsigned OpEngineCtl = 4;
+  localparam int unsigned OpCaptureStart = 5;
+
+  // Model counters
+  localparam int CntOvr = 0;
+  localparam int CntBeamSat = 1;
+  localparam int CntEqSat = 2;
+  localparam int CntEvent = 3;
+  localparam int CntDrop = 4;
+  localparam int CntDelivered = 5;
+  localparam int CntBeats = 6;
+
+  // Reference model
+  import "DPI-C" function void ndb_dpi_init(
+    int elems,
+    int beams,
+    int seed
+  );
+  import "DPI-C" function void ndb_dpi_model_reset();
+  import "DPI-C" function void ndb_dpi_clear_pipeline();
+  import "DPI-C" function void ndb_dpi_clear_counts();
+  import "DPI-C" function void ndb_dpi_set_shift(
+    int beam,
+    int shift
+  );
+  import "DPI-C" function void ndb_dpi_set_mask(int mask);
+  import "DPI-C" function int ndb_dpi_mask();
+  import "DPI-C" function void ndb_dpi_set_lanes(int lanes);
+  import "DPI-C" function void ndb_dpi_write_weight(
+    int beam,
+    int k,
+    int word
+  );
+  import "DPI-C" function void ndb_dpi_write_coef(
+    int elem,
+    int tap,
+    int word
+  );
+  import "DPI-C" function int ndb_dpi_weight(
+    int beam,
+    int k,
+    int active
+  );
+  import "DPI-C" function int ndb_dpi_coef(
+    int elem,
+    int tap,
+    int active
+  );
+  import "DPI-C" function int ndb_dpi_event(
+    longint index,
+    int op
+  );
+  import "DPI-C" function void ndb_dpi_feed(
+    longint index,
+    longint u
+  );
+  import "DPI-C" function int ndb_dpi_out_step(
+    int beam,
+    int has_offer,
+    int tready
+  );
+  import "DPI-C" function int ndb_dpi_out_full(int beam);
+  import "DPI-C" function longint ndb_dpi_out_data(int beam);
+  import "DPI-C" function int ndb_dpi_out_user(int beam);
+  import "DPI-C" function longint ndb_dpi_out_u(int beam);
+  import "DPI-C" function longint ndb_dpi_out_index(int beam);
+  import "DPI-C" function longint ndb_dpi_count(
+    int which,
+    int n
+  );
+  import "DPI-C" function int ndb_dpi_lane_ovr();
+  import "DPI-C" function string ndb_dpi_error();
+
+  // Lane stimulus
+  import "DPI-C" function void ndb_dpi_stim_amplitude(int amplitude);
+  import "DPI-C" function void ndb_dpi_stim_zero(
+    int lanes,
+    longint u0,
+    longint u1
+  );
+  import "DPI-C" function void ndb_dpi_stim_saturate(
+    int lane,
+    longint u0,
+    longint u1
+  );
+  import "DPI-C" function void ndb_dpi_stim_tone(
+    longint u0,
+    longint u1,
+    real angle_deg,
+    real freq_hz,
+    real amplitude
+  );
+  import "DPI-C" function int ndb_dpi_stim_scene(
+    longint u0,
+    longint u1,
+    real angle_deg,
+    real backoff_db,
+    int seed
+  );
+  import "DPI-C" function void ndb_dpi_stim_gap(
+    int lane,
+    longint u0,
+    longint u1
+  );
+  import "DPI-C" function int ndb_dpi_stim_valid(
+    int lane,
+    longint u
+  );
+  import "DPI-C" function longint ndb_dpi_stim_word(
+    int lane,
+    longint u
+  );
+
+  // Optimum weights
+  import "DPI-C" function int ndb_dpi_optimum(
+    real look_deg,
+    real int1_deg,
+    real int2_deg,
+    real int_db,
+    real snr_db,
+    real half_band_hz
+  );
+  import "DPI-C" function int ndb_dpi_optimum_word(int k);
+  import "DPI-C" function real ndb_dpi_optimum_depth(int which);
+
+  // Error log shared by every component
+  class ndb_log;
+    static int errors = 0;
+    static int printed = 0;
+    static longint cycle = 0;
+    static int max_printed = 40;
+
+    static function void error(string text);
+      errors++;
+      if (printed < max_printed) begin
+        $display("ERROR @%0d: %s", cycle, text);
+        printed++;
+      end else if (printed == max_printed) begin
+        $display("ERROR @%0d: further errors not printed", cycle);
+        printed++;
+      end
+    endfunction
+
+    static function void info(string text);
+      $display("INFO  @%0d: %s", cycle, text);
+    endfunction
+
+    // Cover points, printed at the end of the test
+    static int covers[string];
+
+    static function void hit(string name, int count = 1);
+      if (covers.exists(name)) covers[name] += count;
+      else covers[name] = count;
+    endfunction
+
+    static function void report_covers();
+      foreach (covers[name]) $display("COVER %s %0d", name, covers[name]);
+    endfunction
+  endclass
+
+  `include "ndb_rng.sv"
+  `include "ndb_lane_driver.sv"
+  `include "ndb_stream_sink.sv"
+  `include "ndb_apb_master.sv"
+  `include "ndb_axi_memory.sv"
+  `include "ndb_scoreboard.sv"
+  `include "ndb_env.sv"
+  `include "ndb_tests.sv"
+
+endpackage
