@@ -195,6 +195,9 @@ sample 0 has index ``2R + 8``. The latency from the latest lane's
 marked word to the beam output is fixed and is measured by the top-level test
 (limit 48 clocks with ``D = 0``).
 
+``FRAME_PERIOD`` and ``RELEASE_DELAY`` are taken at the start of an alignment, so a change applies from
+the next alignment on.
+
 While aligned, from clock ``R + 1`` on, each taking part lane is checked in
 every clock:
 
@@ -241,9 +244,11 @@ effective mask is ``ELEM_MASK``. An APB write to it applies from a beat within
 4 clocks after the write. A timed mask change writes ``ELEM_MASK`` from its
 sample on, and when both meet in one clock the timed change wins.
 
-Invalid beats carry zero samples, and the equalizer and combiner shift them
-into their delay lines like any other beat. So the first valid outputs after an
-alignment are formed with zero history.
+Invalid beats carry zero samples into the equalizer, which shifts them into
+its delay line like any other beat. Its output for an invalid beat is the FIR
+result on that zero input, and the combiner shifts that in. So the first valid
+outputs after an alignment are formed with zero history once 16 invalid beats
+have passed.
 
 Equalizer
 ---------

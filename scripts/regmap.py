@@ -85,8 +85,8 @@ REGS = [
     ("SCHED_STATUS", 0x210, "RO", 0, "Queue level and armed slots", [
         ("LEVEL", 5, 0, "Commands in the queue"),
         ("ARMED", 31, 16, "Armed slots: bank 0-3, engine 4-7, equalizer 8, mask 9, capture 10")]),
-    ("SCHED_NEXT_LO", 0x214, "RO", 0, "Index of the head, low word; reading it captures the high word", []),
-    ("SCHED_NEXT_HI", 0x218, "RO", 0, "Index of the head, high word", []),
+    ("SCHED_NEXT_LO", 0x214, "RO", 0xFFFFFFFF, "Index of the head, low word; reading it captures the high word", []),
+    ("SCHED_NEXT_HI", 0x218, "RO", 0xFFFFFFFF, "Index of the head, high word", []),
 
     ("ENG_CTRL", 0x300, "RW", 0, "Adaptation control", [
         ("SNAP_EN", 0, 0, "Snapshot former enabled"),
