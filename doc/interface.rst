@@ -283,7 +283,10 @@ with the weights active at sample ``n`` (entry ``k = 4e + t``). The sum is exact
 (at most 39 bits). A sample that saturates sets its ``tuser`` flag and counts
 in ``BEAM_SAT_CNT[b]`` (0 to 2 per clock). A write to ``BEAM_CFG[b].SHIFT``
 takes effect between two beats, so no beat mixes the old and the new shift.
-The growth and rounding plan is in doc/precision.rst.
+The growth and rounding plan is in doc/precision.rst. The reset shift of 15
+gives unity gain for weights whose look-direction response is ``2^15``.
+Weights scaled so that their largest component is near full scale need a
+shift of 17 to keep the headroom that the null-depth study assumes.
 
 Weight banks
 ------------

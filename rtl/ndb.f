@@ -10,3 +10,20 @@ rtl/if/ndb_page_if.sv
 rtl/if/ndb_commit_if.sv
 rtl/if/ndb_traj_if.sv
 rtl/if/ndb_playback_if.sv
+rtl/common/ndb_ram_sp.sv
+rtl/common/ndb_reset_sync.sv
+rtl/common/ndb_sat_counter.sv
+rtl/combiner/ndb_cmac.sv
+rtl/combiner/ndb_adder_tree.sv
+rtl/equalizer/ndb_eq_fir.sv
+rtl/equalizer/ndb_equalizer.sv
+rtl/combiner/ndb_combiner.sv
+rtl/weight_bank/ndb_weight_bank.sv
+rtl/beam_out/ndb_beam_out.sv
+rtl/regs/ndb_regs_pkg.sv
+rtl/regs/ndb_regs_counters.sv
+rtl/regs/ndb_regs.sv
+rtl/ingest/ndb_ingest_lane.sv
+rtl/ingest/ndb_ingest.sv
+rtl/schedule/ndb_schedule.sv
+rtl/top/ndb_top.sv
