@@ -198,8 +198,9 @@ marked word to the beam output is fixed and is measured by the top-level test
 ``FRAME_PERIOD`` and ``RELEASE_DELAY`` are taken at the start of an alignment, so a change applies from
 the next alignment on.
 
-While aligned, from clock ``R + 1`` on, each taking part lane is checked in
-every clock:
+While aligned, from clock ``R + 1`` on, each taking part lane that is not
+masked is checked in every clock (a lane masked later is no longer checked, so
+a failed element can be masked without disturbing the others):
 
 .. list-table::
    :header-rows: 1

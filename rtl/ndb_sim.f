@@ -1,0 +1,14 @@
+-f rtl/ndb.f
+dv/models/fakeram7_256x256.sv
+rtl/assert/ndb_ram_sp_chk.sv
+rtl/assert/ndb_sat_counter_chk.sv
+rtl/assert/ndb_weight_bank_chk.sv
+rtl/assert/ndb_beam_out_chk.sv
+rtl/assert/ndb_regs_chk.sv
+rtl/assert/ndb_top_chk.sv
+rtl/assert/ndb_equalizer_chk.sv
+rtl/assert/ndb_combiner_chk.sv
+rtl/assert/ndb_ingest_lane_chk.sv
+rtl/assert/ndb_ingest_chk.sv
+rtl/assert/ndb_schedule_chk.sv
+rtl/assert/ndb_bind.sv
