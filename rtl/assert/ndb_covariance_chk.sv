@@ -1,0 +1,88 @@
+// Checks on ndb_covariance: snapshot timing, accumulator port, hold and window
+module ndb_covariance_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic take,
+    input logic snap_pending,
+    input logic issuing,  // rows of a snapshot pass
+    input logic acc_read,
+    input logic acc_write,
+    input logic read_issue,
+    input logic flip,
+    input logic release_copy,
+    input logic mem_req,
+    input logic mem_done,
+    input logic held,
+    input logic valid,
+    input logic ready,
+    input logic missed
+);
+
+  localparam int unsigned WindowBound = 3;
+
+  // A snapshot is taken only once the previous one has started its pass, and
+  // never while a snapshot pass issues rows from the snapshot register. A latch
+  // pass does not use the register.
+  a_snapshot_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !snap_pending && !issuing)
+  else $error("ndb_covariance_chk: snapshot taken before the previous pass started");
+
+  // One access per clock on the accumulator RAMs
+  a_acc_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acc_read && acc_write))
+  else $error("ndb_covariance_chk: accumulator read and write in one clock");
+
+  // Hold from the first read, swap only when not held
+  a_hold_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read_issue |=> held)
+  else $error("ndb_covariance_chk: read did not hold the copy");
+
+  a_hold_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) held && !release_copy |=> held)
+  else $error("ndb_covariance_chk: hold dropped without a release");
+
+  a_ready_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n) flip |=> ready == !($past(
+      held
+  ) || $past(
+      read_issue
+  )))
+  else $error("ndb_covariance_chk: result swap against the hold");
+
+  a_valid_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |=> valid)
+  else $error("ndb_covariance_chk: VALID dropped");
+
+  a_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |-> valid)
+  else $error("ndb_covariance_chk: ready without VALID");
+
+  // Window answers within the bound
+  int unsigned window_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !mem_req || mem_done) begin
+      window_wait <= 0;
+    end else begin
+      window_wait <= window_wait + 1;
+    end
+  end
+
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) window_wait <= WindowBound)
+  else $error("ndb_covariance_chk: window read open for %0d clocks", window_wait);
+
+  a_window_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_done |=> !mem_done)
+  else $error("ndb_covariance_chk: window done longer than one clock");
+
+  c_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) ready);
+
+  c_missed :
+  cover property (@(posedge clk) disable iff (!rst_n) missed);
+
+  c_swap_against_read :
+  cover property (@(posedge clk) disable iff (!rst_n) flip && read_issue);
+
+endmodule
