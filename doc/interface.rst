@@ -424,10 +424,10 @@ With ``ENG_CTRL.SNAP_EN`` set, the snapshot former takes a snapshot at sample
 samples after it (an interval below 8 is treated as 8). A snapshot at sample
 ``n`` holds ``x[4e+t] = z_e[n-t]``. Writing ``SNAP_NEXT_HI`` loads the 64-bit
 next index. If the next index has already passed, the former steps it forward
-by ``2·SNAP_INTERVAL`` per clock without snapshots until it lies ahead, so
-firmware should always write a future index. A snapshot is dropped, counted in
-``SNAP_DROP_CNT`` and raises ``IRQ_STATUS.SNAP_DROP`` when its beat is invalid
-or when both snapshot buffers are still owned by the engine.
+by ``2·SNAP_INTERVAL`` every three clocks without snapshots until it lies
+ahead, so firmware should always write a future index. A snapshot is dropped,
+counted in ``SNAP_DROP_CNT`` and raises ``IRQ_STATUS.SNAP_DROP`` when its beat
+is invalid or when both snapshot buffers are still owned by the engine.
 
 Engine-control events travel with the snapshots. An event at sample ``m`` is
 attached to the next accepted snapshot at or after ``m``. It is sent alone
@@ -441,9 +441,10 @@ Pages
 Each beam has two pages of 64 words, each word 64 complex 16-bit entries
 (entry ``k = 4e + t``). Word 0 is ``wd`` and words 1 to ``L`` are the columns of
 ``B``, where ``L = AD_CFG.NUM_AUX`` (1 to 63, ``64 − M`` for ``M`` constraints,
-clamped to ``4·NumElem − 1``). Firmware fills the staging window
-``WIN_STAGING`` and writes ``PAGE_CMD`` with ``READ = 0`` to copy it into one
-word, or with ``READ = 1`` to load the staging window from a word. PREADY stays
+clamped to ``4·NumElem − 1``, and 0 is taken as 1). Firmware fills the
+staging window ``WIN_STAGING`` and writes ``PAGE_CMD`` with ``READ = 0`` to
+copy it into one word, or with ``READ = 1`` to load the staging window from a
+word. PREADY stays
 low until the copy is done, at most 80 clocks. A write to a page that an
 unfrozen beam uses, or that a pending engine-control event will select,
 completes with PSLVERR and writes nothing.
@@ -481,8 +482,10 @@ This is ``wa ← (1 − 2^−ℓ)·wa + 2^−k·u·e*/(δ + p)``. ``AD_DELTA`` m
 ``2^20`` for the normalization to be exact. The current setting is the
 acquisition one (``ACQ_MU``, ``ACQ_LEAK``) for the first ``AD_ACQ_LEN`` updates
 after ``wa`` was cleared (by ``rst_n``, soft reset, clear-wa or a guard trip),
-and the tracking one (``TRK_MU``, ``TRK_LEAK``) after that. A thaw keeps ``wa``
-and its setting.
+and the tracking one (``TRK_MU``, ``TRK_LEAK``) after that. Updates count only
+while the beam runs. A thaw keeps ``wa`` and the count of acquisition updates
+left, so a converged beam resumes with the tracking setting, and only a
+cleared ``wa`` starts a new acquisition.
 
 Commits
 ~~~~~~~
@@ -497,6 +500,13 @@ commit. A commit uses the ``wa`` that the pass started with:
 and writes all 64 weights into the beam's shadow bank in one clock, counts in
 ``AD_COMMIT_CNT`` and, with ``AD_CFG.AUTO_SWAP``, swaps on the next clock.
 Otherwise a scheduled bank swap puts the weights live.
+
+Every commit also offers a trajectory record of the beam, its update count
+(passes since ``rst_n``), the snapshot index and the 64 weights. With
+``ENG_CTRL.TRAJ_PER_UPDATE`` a record is offered for every pass instead, with
+the ``w`` formed from the ``wa`` that the pass started with, whether the pass
+commits or not. The guard commit below is recorded only per commit, with the
+count and index of the pass that tripped.
 
 Engine control and freeze
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -518,6 +528,8 @@ then runs one pass that commits ``w = wd`` of the beam's page without a
 snapshot and swaps it live on the next clock in either swap mode, with the
 new-bank flag. The beam is then frozen, ``AD_STATUS.TRIPPED`` is set until the
 next thaw, ``AD_TRIP_CNT`` counts and ``IRQ_STATUS.GUARD_TRIP[b]`` is raised.
+The pass that tripped counts as an update with ``wa = 0``, and the guard commit
+counts in ``AD_COMMIT_CNT``.
 
 Update rate
 ~~~~~~~~~~~
@@ -525,7 +537,8 @@ Update rate
 A pass takes ``L + 1`` clocks of page reads plus one idle clock, so a snapshot
 with four beams at ``L = 63`` is processed in at most 280 clocks, and with a
 snapshot interval of at most 256 clocks every beam is updated at least once per
-400 clocks.
+400 clocks. The next pass of a beam waits until the write-back of its previous
+pass is done, about 190 clocks after that pass started at ``L = 63``.
 
 Covariance
 ----------
@@ -540,20 +553,23 @@ treated as 5) a snapshot is taken at every sample whose index is a multiple of
 
 exactly. In block mode (``MODE = 0``) a block is the ``2^N`` snapshots (``N =
 LOG2_BLOCK``, 0 to 10) whose indices share ``floor(n / 2^(v+1+N))``, so blocks
-are aligned to the index. The first block after ``ENABLE`` is set, or after a
-block with an invalid beat, is incomplete and is discarded. A complete block
-gives ``R_ij = sat32(rnd(Σ P_ij, N))``. In exponential mode (``MODE = 1``) each
+are aligned to the index. A block is complete only when all its snapshots were
+taken, so the block under way when ``ENABLE`` is set and a block with an
+invalid beat at a snapshot sample are discarded. A complete block gives
+``R_ij = sat32(rnd(Σ P_ij, N))``. In exponential mode (``MODE = 1``) each
 snapshot updates ``A_ij ← A_ij + floor((P_ij·2^16 − A_ij) / 2^a)`` with ``a =
 EXP_SHIFT``, starting from zero when enabled, and a ``CMD.COV_LATCH`` latches
-``R_ij = sat32(rnd(A_ij, 16))``.
+``R_ij = sat32(rnd(A_ij, 16))``. A change of ``COV_CFG`` or ``COV_INTERVAL``
+while enabled starts the estimate over as setting ``ENABLE`` does.
 
 A latched result sets ``COV_STATUS.VALID``, raises ``IRQ_STATUS.COV_READY`` and
 records in ``COV_INDEX`` the index of its last snapshot. ``WIN_COV`` reads entry
 ``q`` (upper triangle in row order, ``q = 0`` for ``(0, 0)``, ``q = 1`` for
-``(0, 1)`` and so on) at words ``2q`` (real) and ``2q + 1`` (imaginary). The
-first read of ``WIN_COV`` holds the readout copy (``COV_STATUS.HELD``) until
-``CMD.COV_RELEASE``. While it is held, blocks that complete and latch requests
-are counted in ``COV_MISSED_CNT`` and not latched.
+``(0, 1)`` and so on, numbered for 16 elements in every build) at words ``2q``
+(real) and ``2q + 1`` (imaginary). The first read of ``WIN_COV`` holds the
+readout copy (``COV_STATUS.HELD``) until ``CMD.COV_RELEASE``. While it is held,
+blocks that complete and latch requests are counted in ``COV_MISSED_CNT`` and
+not latched.
 
 Capture and playback
 --------------------
@@ -570,33 +586,44 @@ started by writing 1 to ``CAP_START``.
      - What it does
    * - 1 capture
      - Writes ``CAP_LENGTH`` rows from the source, starting at the first valid
-       beat after the start, or at the capture event with ``ON_EVENT``. Element
-       sources pack sample 0 then sample 1 of each beat, the lanes of
-       ``CAP_LANES`` in ascending order. The beam source packs the 64-bit beat
-       of beam 0 to ``NumBeam − 1`` per valid beat. The trajectory source writes
-       one row per record: bits ``[1:0]`` beam, ``[63:32]`` update count,
-       ``[127:64]`` snapshot index, and the 64 weights from bit 128
+       beat after the start, or at the capture event with ``ON_EVENT``, and
+       skips invalid beats. Element sources pack, per beat, sample 0 of the
+       lanes of ``CAP_LANES`` in ascending order and then sample 1 of the same
+       lanes, and the words run on from row to row. An event on sample 1
+       starts an element capture with that sample. The beam source packs the
+       64-bit beat of beam 0 to ``NumBeam − 1`` per valid beat, from the beat
+       that carries the event. The trajectory source writes one row per record,
+       from the first record after the start or, with ``ON_EVENT``, the first
+       whose snapshot index is at or after the event: bits ``[1:0]`` beam,
+       ``[63:32]`` update count, ``[127:64]`` snapshot index, and the 64
+       weights from bit 128
    * - 2 drain
      - Writes rows 0 to ``CAP_LENGTH − 1`` to system memory from ``CAP_ADDR``
    * - 3 fill
      - Reads system memory from ``CAP_ADDR`` into rows 0 to ``CAP_LENGTH − 1``
    * - 4 playback
      - Replaces the lane data at the ingest with rows 0 to ``CAP_LENGTH − 1``
-       (raw all-lane element capture format), looping until stopped
+       (raw all-lane element capture format, the low 12 bits of I and Q),
+       looping until stopped
 
-A ``CAP_LENGTH`` of 0 means 256 rows. Writing 2 to ``CAP_START`` stops capture
-and playback at once, and drain and fill after their outstanding transactions.
-Drain and fill use INCR bursts of 16 beats of 128 bits that never cross a
-4 KB boundary, at most 4 outstanding write bursts and 4 outstanding read
-bursts, with ID 0. ``CAP_ADDR`` must be 16-byte aligned. A SLVERR or DECERR
-response stops the transfer once the outstanding responses are in, sets
+A ``CAP_LENGTH`` of 0 or above 256 means 256 rows. Writing 2 to ``CAP_START``
+stops capture and playback at once, and drain and fill after their outstanding
+transactions. Drain and fill use INCR bursts of up to 16 beats of 128 bits, at
+most 4 outstanding write bursts and 4 outstanding read bursts, with ID 0, cache
+type ``0011`` and zero lock, protection and QoS. A burst ends at the next
+256-byte boundary at the latest, so no burst crosses a 4 KB boundary and every
+burst has 16 beats when ``CAP_ADDR`` is 256-byte aligned. ``CAP_ADDR`` must be
+16-byte aligned, and its low four bits are ignored. A SLVERR or DECERR response
+stops the transfer once the outstanding responses are in, sets
 ``CAP_STATUS.ERROR`` and ``RESP``, records the burst address in
 ``CAP_ERR_ADDR`` and raises ``IRQ_STATUS.CAP_AXI_ERR``. Every finished
-operation sets ``CAP_STATUS.DONE`` and raises ``IRQ_STATUS.CAP_DONE``.
-``WIN_CAPTURE`` reads and writes the buffer while the state machine is idle
-(word ``w`` holds row ``floor(w / 128)``, bits ``32·(w mod 128)`` upward). An
-access while it is busy completes at once with PSLVERR. A soft reset waits for
-outstanding AXI transactions, then returns the state machine to idle.
+operation, also one ended by a stop, sets ``CAP_STATUS.DONE`` and raises
+``IRQ_STATUS.CAP_DONE``. ``WIN_CAPTURE`` reads and writes the buffer while the
+state machine is idle (word ``w`` holds row ``floor(w / 128)``, bits
+``32·(w mod 128)`` upward). An access while it is busy completes at once with
+PSLVERR. A soft reset waits for outstanding AXI transactions, then returns the
+state machine to idle without setting ``DONE``, and a start written during a
+soft reset is ignored.
 
 The covariance estimator and the capture unit are not built in this release.
 Until they are, their registers read as zero, writes to them are ignored,
@@ -631,11 +658,13 @@ banks are unity, pages are not cleared, and every beam is frozen on page 0.
 
 ``CTRL.SOFT_RESET`` holds the datapath in soft reset while it is 1. It clears
 the lane FIFOs and alignment, the equalizer and combiner pipelines, the
-snapshot former, the engine's ``wa``, ``p`` and countdowns, the schedule queue,
-slots and last index, and the capture state. It keeps configuration, both
-weight and equalizer banks, pages, counters, each beam's page and freeze state,
-and the sample index. APB accesses work as usual during soft reset, except that
-pushes and immediate events are rejected. A beat held in a beam output stays
+snapshot former (except its next snapshot index), the engine-control events not
+yet applied, the engine's ``wa``, ``p`` and countdowns, the schedule queue,
+slots and last index, the covariance accumulation and the capture state. It
+keeps configuration, both weight and equalizer banks, pages, counters, each
+beam's page and freeze state, the covariance readout copy and the sample
+index. APB accesses work as usual during soft reset, except that pushes and
+immediate events are rejected. A beat held in a beam output stays
 valid until it is accepted. No new beat is taken until the soft reset ends, and
 the first beat after it is the first valid beat of the next alignment.
 

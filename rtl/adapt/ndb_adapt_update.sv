@@ -1,0 +1,427 @@
+// wa update stage of the adaptation tail, one entry per clock
+//
+// A pass's g and shift wait here, one result per u buffer, until the stage is
+// free. Each entry then becomes sat24(wa - rnd(wa, leak) + rnd(u * g, h)) and
+// is written back, and the new norm is summed for the divergence guard. The
+// stage also holds wa for every beam and answers the sequencer's reads.
+module ndb_adapt_update
+  import ndb_pkg::*;
+#(
+    parameter  int unsigned NumElem = 16,
+    parameter  int unsigned NumBeam = 4,
+    localparam int unsigned Entries = NumElem * StTaps,
+    localparam int unsigned MaxAux  = Entries - 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // g and h of a finished pass
+    input logic          result_valid,
+    input logic          result_slot,
+    input cplx24_t       result_in_gain,
+    input logic    [5:0] result_in_exp,
+
+    // Pass context and u values per u buffer
+    input logic    [1:0][       1:0] slot_beam,
+    input logic    [1:0][       5:0] slot_num_aux,
+    input logic    [1:0][       4:0] slot_leak,
+    input logic    [1:0][      31:0] slot_guard,
+    input cplx24_t [1:0][MaxAux-1:0] ubuf,
+
+    // wa read for the pass issue, data two clocks later
+    input  logic    [1:0] rd_beam,
+    input  logic    [5:0] rd_entry,
+    output cplx24_t       rd_wa,
+
+    input logic [NumBeam-1:0] clear_wa,
+
+    output logic [1:0] slot_release,
+    output logic       done_valid,
+    output logic [1:0] done_beam,
+    output logic       done_trip,
+
+    output logic                              update_valid,
+    output logic [        1:0]                update_beam,
+    output logic [Entries-1:0][2*WaWidth-1:0] update_wa
+);
+
+  localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
+  localparam int unsigned EntryWidth = 6;
+  localparam int unsigned Half = 12;
+  localparam int unsigned ProdWidth = 48;
+  localparam int unsigned AccWidth = 56;
+  localparam int unsigned AccLow = 28;
+  localparam int unsigned NormShift = 24;
+
+  typedef logic signed [ProdWidth-1:0] prod_t;
+
+  function automatic logic signed [WaWidth-1:0] sat24(input logic signed [63:0] value);
+    if (value > 64'sd8388607) return 24'sh7FFFFF;
+    if (value < -64'sd8388608) return 24'sh800000;
+    return value[WaWidth-1:0];
+  endfunction
+
+  // Split signed 24x24 product, a times the signed high and the unsigned
+  // low half of b
+  // The low half is widened by a size cast, not by {1'b0, b_low}, because the
+  // concatenation is sign-extended inside a signed product by Verilator 5.052.
+  function automatic logic signed [Half+WaWidth-1:0] mul_high(input logic signed [WaWidth-1:0] a,
+                                                              input logic signed [Half-1:0] b_high);
+    return (Half + WaWidth)'(a) * (Half + WaWidth)'(b_high);
+  endfunction
+
+  function automatic logic signed [Half+WaWidth:0] mul_low(input logic signed [WaWidth-1:0] a,
+                                                           input logic [Half-1:0] b_low);
+    return (Half + WaWidth + 1)'(a) * $signed((Half + WaWidth + 1)'(b_low));
+  endfunction
+
+  function automatic prod_t combine(input logic signed [Half+WaWidth-1:0] high,
+                                    input logic signed [Half+WaWidth:0] low);
+    prod_t value;
+    logic signed [Half+WaWidth-1:0] upper;
+    upper = high + (Half + WaWidth)'(low >>> Half);
+    value = {upper, low[Half-1:0]};
+    return value;
+  endfunction
+
+  cplx24_t [NumBeam-1:0][MaxAux-1:0] wa_mem;
+
+  // wa read for the issue
+  cplx24_t [NumBeam-1:0]             rd_entry_q;
+  logic    [        1:0]             rd_beam_q;
+
+  always_ff @(posedge clk) begin
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      rd_entry_q[beam] <= wa_mem[beam][rd_entry];
+    end
+    rd_beam_q <= rd_beam;
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      if (rd_beam_q == 2'(beam)) begin
+        rd_wa <= rd_entry_q[beam];
+      end
+    end
+  end
+
+  // Results waiting for the update stage, one per u buffer
+  logic [1:0] result_ready;
+  cplx24_t [1:0] result_gain;
+  logic [1:0][5:0] result_exp;
+
+  // Update stage
+  logic update_active;
+  logic update_slot;
+  logic update_next_slot;
+  logic [EntryWidth-1:0] update_entry;
+  logic [EntryWidth-1:0] update_last;
+  logic [1:0] update_beam_q;
+  cplx24_t update_gain;
+  logic [5:0] update_exp;
+  logic [4:0] update_leak;
+  logic [31:0] update_guard;
+  logic [5:0] update_num_aux;
+  logic update_start;
+
+  assign update_start = !update_active && result_ready[update_next_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      result_ready <= '0;
+      update_active <= 1'b0;
+      update_next_slot <= 1'b0;
+      slot_release <= '0;
+    end else begin
+      slot_release <= '0;
+      if (result_valid) begin
+        result_ready[result_slot] <= 1'b1;
+      end
+      if (update_start) begin
+        result_ready[update_next_slot] <= 1'b0;
+        slot_release[update_next_slot] <= 1'b1;
+        update_active <= 1'b1;
+        update_next_slot <= !update_next_slot;
+      end else if (update_active && update_entry == update_last) begin
+        update_active <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_valid) begin
+      result_gain[result_slot] <= result_in_gain;
+      result_exp[result_slot]  <= result_in_exp;
+    end
+    if (update_start) begin
+      update_slot    <= update_next_slot;
+      update_entry   <= '0;
+      update_last    <= EntryWidth'(slot_num_aux[update_next_slot] - 1'b1);
+      update_beam_q  <= slot_beam[update_next_slot];
+      update_gain    <= result_gain[update_next_slot];
+      update_exp     <= result_exp[update_next_slot];
+      update_leak    <= slot_leak[update_next_slot];
+      update_guard   <= slot_guard[update_next_slot];
+      update_num_aux <= slot_num_aux[update_next_slot];
+    end else if (update_active) begin
+      update_entry <= update_entry + 1'b1;
+    end
+  end
+
+  // Update pipeline, one wa entry per clock
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic [EntryWidth-1:0] entry;
+    logic [1:0] beam;
+    cplx24_t gain;
+    logic [5:0] exp;
+    logic [4:0] leak;
+    logic [31:0] guard;
+    logic [5:0] num_aux;
+  } update_tag_t;
+
+  localparam int unsigned UpdateStages = 14;
+
+  logic [UpdateStages:1] u_valid;
+  update_tag_t [UpdateStages:1] u_tag;
+  update_tag_t issue_tag;
+
+  assign issue_tag = '{
+          first: update_entry == '0,
+          last: update_entry == update_last,
+          entry: update_entry,
+          beam: update_beam_q,
+          gain: update_gain,
+          exp: update_exp,
+          leak: update_leak,
+          guard: update_guard,
+          num_aux: update_num_aux
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      u_valid <= '0;
+    end else begin
+      u_valid <= {u_valid[UpdateStages-1:1], update_active};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    u_tag <= {u_tag[UpdateStages-1:1], issue_tag};
+  end
+
+  cplx24_t u1_u;
+  cplx24_t u1_wa;
+
+  logic signed [Half+WaWidth-1:0] u2_high[4];
+  logic signed [Half+WaWidth:0] u2_low[4];
+  logic signed [WaWidth-1:0] u2_leak_re;
+  logic signed [WaWidth-1:0] u2_leak_im;
+  cplx24_t u2_wa;
+
+  prod_t [3:0] u3_prod;
+  logic signed [WaWidth-1:0] u3_leak_re;
+  logic signed [WaWidth-1:0] u3_leak_im;
+  cplx24_t u3_wa;
+
+  logic signed [ProdWidth:0] u4_ug_re;
+  logic signed [ProdWidth:0] u4_ug_im;
+  logic signed [WaWidth:0] u4_wl_re;
+  logic signed [WaWidth:0] u4_wl_im;
+
+  logic signed [ProdWidth:0] u5_ug_re;
+  logic signed [ProdWidth:0] u5_ug_im;
+  logic signed [WaWidth:0] u5_wl_re;
+  logic signed [WaWidth:0] u5_wl_im;
+
+  logic signed [ProdWidth:0] u6_ug_re;
+  logic signed [ProdWidth:0] u6_ug_im;
+  logic signed [WaWidth:0] u6_wl_re;
+  logic signed [WaWidth:0] u6_wl_im;
+
+  logic signed [ProdWidth:0] u7_step_re;
+  logic signed [ProdWidth:0] u7_step_im;
+  logic signed [WaWidth:0] u7_wl_re;
+  logic signed [WaWidth:0] u7_wl_im;
+
+  logic signed [ProdWidth+1:0] u8_sum_re;
+  logic signed [ProdWidth+1:0] u8_sum_im;
+
+  cplx24_t u9_wa;
+
+  logic signed [Half+WaWidth-1:0] u10_high[2];
+  logic signed [Half+WaWidth:0] u10_low[2];
+  prod_t [1:0] u11_square;
+  logic [ProdWidth:0] u12_norm;
+
+  logic [AccLow-1:0] n_low;
+  logic n_carry;
+  logic [AccWidth-AccLow-1:0] n_term_high;
+  logic [AccWidth-AccLow-1:0] n_high;
+
+  always_ff @(posedge clk) begin
+    logic [5:0] shift;
+
+    // U1, read u and the old wa
+    u1_u <= ubuf[update_slot][update_entry];
+    u1_wa <= wa_mem[BeamIndexWidth'(update_beam_q)][update_entry];
+
+    // U2, u * g partial products, leakage shift
+    u2_high[0] <= mul_high(u1_u.re, u_tag[1].gain.re[WaWidth-1:Half]);
+    u2_low[0] <= mul_low(u1_u.re, u_tag[1].gain.re[Half-1:0]);
+    u2_high[1] <= mul_high(u1_u.im, u_tag[1].gain.im[WaWidth-1:Half]);
+    u2_low[1] <= mul_low(u1_u.im, u_tag[1].gain.im[Half-1:0]);
+    u2_high[2] <= mul_high(u1_u.re, u_tag[1].gain.im[WaWidth-1:Half]);
+    u2_low[2] <= mul_low(u1_u.re, u_tag[1].gain.im[Half-1:0]);
+    u2_high[3] <= mul_high(u1_u.im, u_tag[1].gain.re[WaWidth-1:Half]);
+    u2_low[3] <= mul_low(u1_u.im, u_tag[1].gain.re[Half-1:0]);
+    u2_leak_re <= u1_wa.re >>> (u_tag[1].leak - 1'b1);
+    u2_leak_im <= u1_wa.im >>> (u_tag[1].leak - 1'b1);
+    u2_wa <= u1_wa;
+
+    // U3, products, rnd(wa, leak)
+    for (int prod = 0; prod < 4; prod++) begin
+      u3_prod[prod] <= combine(u2_high[prod], u2_low[prod]);
+    end
+    u3_leak_re <= (u_tag[2].leak == '0) ? '0 : WaWidth'(((WaWidth + 1)'(u2_leak_re) + (WaWidth + 1)'(1)) >>> 1);
+    u3_leak_im <= (u_tag[2].leak == '0) ? '0 : WaWidth'(((WaWidth + 1)'(u2_leak_im) + (WaWidth + 1)'(1)) >>> 1);
+    u3_wa <= u2_wa;
+
+    // U4, u * g, wa - rnd(wa, leak)
+    u4_ug_re <= (ProdWidth + 1)'(u3_prod[0]) - (ProdWidth + 1)'(u3_prod[1]);
+    u4_ug_im <= (ProdWidth + 1)'(u3_prod[2]) + (ProdWidth + 1)'(u3_prod[3]);
+    u4_wl_re <= (WaWidth + 1)'(u3_wa.re) - (WaWidth + 1)'(u3_leak_re);
+    u4_wl_im <= (WaWidth + 1)'(u3_wa.im) - (WaWidth + 1)'(u3_leak_im);
+
+    // U5 and U6, shift by h - 1 in two steps
+    shift = u_tag[4].exp - 1'b1;
+    if (u_tag[4].exp == '0) begin
+      u5_ug_re <= u4_ug_re;
+      u5_ug_im <= u4_ug_im;
+    end else begin
+      u5_ug_re <= u4_ug_re >>> {shift[5:3], 3'b000};
+      u5_ug_im <= u4_ug_im >>> {shift[5:3], 3'b000};
+    end
+    u5_wl_re <= u4_wl_re;
+    u5_wl_im <= u4_wl_im;
+
+    shift = u_tag[5].exp - 1'b1;
+    if (u_tag[5].exp == '0) begin
+      u6_ug_re <= u5_ug_re;
+      u6_ug_im <= u5_ug_im;
+    end else begin
+      u6_ug_re <= u5_ug_re >>> shift[2:0];
+      u6_ug_im <= u5_ug_im >>> shift[2:0];
+    end
+    u6_wl_re <= u5_wl_re;
+    u6_wl_im <= u5_wl_im;
+
+    // U7, finish rnd(u * g, h)
+    if (u_tag[6].exp == '0) begin
+      u7_step_re <= u6_ug_re;
+      u7_step_im <= u6_ug_im;
+    end else begin
+      u7_step_re <= (u6_ug_re + (ProdWidth + 1)'(1)) >>> 1;
+      u7_step_im <= (u6_ug_im + (ProdWidth + 1)'(1)) >>> 1;
+    end
+    u7_wl_re <= u6_wl_re;
+    u7_wl_im <= u6_wl_im;
+
+    // U8, sum
+    u8_sum_re <= (ProdWidth + 2)'(u7_wl_re) + (ProdWidth + 2)'(u7_step_re);
+    u8_sum_im <= (ProdWidth + 2)'(u7_wl_im) + (ProdWidth + 2)'(u7_step_im);
+
+    // U9, saturate; the same value goes to wa_mem below
+    u9_wa.re <= sat24(64'(u8_sum_re));
+    u9_wa.im <= sat24(64'(u8_sum_im));
+
+    // U10 to U12, |wa|^2
+    u10_high[0] <= mul_high(u9_wa.re, u9_wa.re[WaWidth-1:Half]);
+    u10_low[0] <= mul_low(u9_wa.re, u9_wa.re[Half-1:0]);
+    u10_high[1] <= mul_high(u9_wa.im, u9_wa.im[WaWidth-1:Half]);
+    u10_low[1] <= mul_low(u9_wa.im, u9_wa.im[Half-1:0]);
+
+    u11_square[0] <= combine(u10_high[0], u10_low[0]);
+    u11_square[1] <= combine(u10_high[1], u10_low[1]);
+
+    u12_norm <= (ProdWidth + 1)'(u11_square[0]) + (ProdWidth + 1)'(u11_square[1]);
+  end
+
+  // U13 and U14, norm sum over the entries
+  always_ff @(posedge clk) begin
+    logic [AccLow:0] low_sum;
+    low_sum = (AccLow + 1)'(u_tag[12].first ? '0 : n_low) + (AccLow + 1)'(u12_norm[AccLow-1:0]);
+    if (u_valid[12]) begin
+      n_low <= low_sum[AccLow-1:0];
+    end
+    n_carry <= low_sum[AccLow];
+    n_term_high <= (AccWidth - AccLow)'(u12_norm[ProdWidth:AccLow]);
+    if (u_valid[13]) begin
+      n_high <= (u_tag[13].first ? '0 : n_high) + n_term_high + (AccWidth - AccLow)'(n_carry);
+    end
+  end
+
+  // U15, guard on floor(N / 2^24)
+  logic [AccWidth-NormShift-1:0] norm_high;
+  assign norm_high = {n_high, n_low[AccLow-1:NormShift]};
+
+  logic u15_done;
+  logic u15_trip;
+  logic [1:0] u15_beam;
+  logic [5:0] u15_num_aux;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      u15_done <= 1'b0;
+    end else begin
+      u15_done <= u_valid[14] && u_tag[14].last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    u15_trip    <= 64'(norm_high) > 64'(u_tag[14].guard);
+    u15_beam    <= u_tag[14].beam;
+    u15_num_aux <= u_tag[14].num_aux;
+  end
+
+  assign done_valid = u15_done;
+  assign done_beam  = u15_beam;
+  assign done_trip  = u15_trip;
+
+  // wa write-back and clears
+  always_ff @(posedge clk) begin
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      if (!rst_n || flush || clear_wa[beam] || (u15_done && u15_trip && u15_beam == 2'(beam))) begin
+        wa_mem[beam] <= '0;
+      end else if (u_valid[8] && u_tag[8].beam == 2'(beam)) begin
+        wa_mem[beam][u_tag[8].entry].re <= sat24(64'(u8_sum_re));
+        wa_mem[beam][u_tag[8].entry].im <= sat24(64'(u8_sum_im));
+      end
+    end
+  end
+
+  // Update report, one clock after the guard decision so a trip shows wa = 0
+  logic [5:0] report_num_aux;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      update_valid <= 1'b0;
+    end else begin
+      update_valid <= u15_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    update_beam    <= u15_beam;
+    report_num_aux <= u15_num_aux;
+  end
+
+  always_comb begin
+    update_wa = '0;
+    for (int entry = 0; entry < MaxAux; entry++) begin
+      if (6'(entry) < report_num_aux) begin
+        update_wa[entry] = wa_mem[BeamIndexWidth'(update_beam)][entry];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,186 @@
+// Adaptation cluster: sequencer and MAC array, constraint store, commit path
+//
+// The cluster takes snapshot descriptors from the former, runs the passes, and
+// writes committed weights into the shadow banks. It also answers the staging
+// window and PAGE_CMD, and locks every page that an unfrozen beam uses or that
+// an engine-control event on its way will select.
+module ndb_engine
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+
+    input  adapt_cfg_t  cfg,
+    output adapt_stat_t stat,
+
+    ndb_snap_if.engine snap,
+
+    input logic [NumBeam-1:0] pending_valid,
+    input logic [NumBeam-1:0] pending_page,
+
+    ndb_commit_if.commit commit,
+    ndb_traj_if.engine   traj,
+    ndb_mem_if.unit      mem,
+
+    output logic                                     update_valid,
+    output logic [               1:0]                update_beam,
+    output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa
+);
+
+  localparam int unsigned Entries = NumElem * StTaps;
+  localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
+
+  ndb_page_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) page_bus ();
+
+  logic                                  rd_en;
+  logic   [        1:0]                  rd_beam;
+  logic                                  rd_page;
+  logic   [        5:0]                  rd_word;
+  logic   [Entries-1:0][2*CoefWidth-1:0] rd_data;
+
+  logic                                  commit_done;
+  logic   [        1:0]                  commit_done_beam;
+  logic                                  commit_done_commit;
+  logic                                  commit_done_guard;
+  logic                                  commit_idle;
+
+  logic   [NumBeam-1:0]                  frozen;
+  logic   [NumBeam-1:0]                  page_sel;
+  logic   [NumBeam-1:0]                  tripped;
+  logic   [NumBeam-1:0]                  acquiring;
+  logic   [NumBeam-1:0][            1:0] page_held;
+  logic   [NumBeam-1:0]                  trip_pulse;
+  index_t [NumBeam-1:0]                  pass_index;
+  logic   [NumBeam-1:0][           31:0] pass_count;
+
+  logic   [NumBeam-1:0][            1:0] page_lock;
+  logic   [NumBeam-1:0]                  pending_valid_q;
+  logic   [NumBeam-1:0]                  pending_page_q;
+  logic   [NumBeam-1:0]                  auto_swap;
+
+  // Sequencer, MAC array and tail
+  ndb_adapt #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) u_adapt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .soft_rst         (soft_rst),
+      .cfg              (cfg),
+      .snap             (snap),
+      .rd_en            (rd_en),
+      .rd_beam          (rd_beam),
+      .rd_page          (rd_page),
+      .rd_word          (rd_word),
+      .rd_data          (rd_data),
+      .page             (page_bus.engine),
+      .commit_done      (commit_done),
+      .commit_done_beam (commit_done_beam),
+      .commit_done_guard(commit_done_guard),
+      .commit_idle      (commit_idle),
+      .frozen           (frozen),
+      .page_sel         (page_sel),
+      .tripped          (tripped),
+      .acquiring        (acquiring),
+      .page_held        (page_held),
+      .trip_pulse       (trip_pulse),
+      .pass_index       (pass_index),
+      .pass_count       (pass_count),
+      .update_valid     (update_valid),
+      .update_beam      (update_beam),
+      .update_wa        (update_wa)
+  );
+
+  // Page locks. An event moves from the former to the engine in one clock, so
+  // the former's report is also held for one clock to cover the hand-over.
+  always_ff @(posedge clk) begin
+    pending_valid_q <= pending_valid;
+    pending_page_q  <= pending_page;
+  end
+
+  always_comb begin
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      for (int page = 0; page < 2; page++) begin
+        page_lock[beam][page] = (!frozen[beam] && page_sel[beam] == 1'(page))
+            || page_held[beam][page]
+            || (pending_valid[beam] && pending_page[beam] == 1'(page))
+            || (pending_valid_q[beam] && pending_page_q[beam] == 1'(page));
+      end
+    end
+  end
+
+  ndb_cstore #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) u_cstore (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mem      (mem),
+      .rd_en    (rd_en),
+      .rd_beam  (rd_beam),
+      .rd_page  (rd_page),
+      .rd_word  (rd_word),
+      .rd_data  (rd_data),
+      .page_lock(page_lock)
+  );
+
+  // Commit path
+  always_comb begin
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      auto_swap[beam] = cfg.beam[beam].auto_swap;
+    end
+  end
+
+  ndb_commit #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) u_commit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .soft_rst   (soft_rst),
+      .page       (page_bus.commit),
+      .auto_swap  (auto_swap),
+      .owned      (~frozen),
+      .commit     (commit),
+      .done_valid (commit_done),
+      .done_beam  (commit_done_beam),
+      .done_commit(commit_done_commit),
+      .done_guard (commit_done_guard),
+      .idle       (commit_idle)
+  );
+
+  // Trajectory records, per commit or per update
+  logic [BeamIndexWidth-1:0] done_index;
+  assign done_index = BeamIndexWidth'(commit_done_beam);
+
+  assign traj.valid = cfg.traj_per_update ? (commit_done && !commit_done_guard)
+                                          : (commit_done && commit_done_commit);
+  assign traj.beam = commit_done_beam;
+  assign traj.update_count = pass_count[done_index];
+  assign traj.index = pass_index[done_index];
+  assign traj.weight = commit.weight;
+
+  // Status
+  always_comb begin
+    stat = '0;
+    stat.frozen = '1;
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      stat.frozen[beam]    = frozen[beam];
+      stat.page[beam]      = page_sel[beam];
+      stat.tripped[beam]   = tripped[beam];
+      stat.acquiring[beam] = acquiring[beam];
+      stat.update[beam]    = update_valid && BeamIndexWidth'(update_beam) == BeamIndexWidth'(beam);
+      stat.commit[beam]    = commit.valid && BeamIndexWidth'(commit.beam) == BeamIndexWidth'(beam);
+      stat.trip[beam]      = trip_pulse[beam];
+    end
+    stat.snap_drop = 1'b0;
+  end
+
+endmodule
