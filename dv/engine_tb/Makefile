@@ -1,0 +1,84 @@
+# Adaptation engine testbench: make build, make test
+REPO ?= $(abspath ../..)
+BUILD ?= $(REPO)/build/engine_tb
+JOBS ?= 2
+TIMEOUT ?= 900
+SEED ?= 1
+
+TESTS := $(shell sed -e 's/\#.*//' tests.txt)
+KNOWN := known_fail.txt
+SIM := $(BUILD)/Vndb_engine_tb
+LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
+
+# The engine cluster and what it instantiates, with its own checkers only
+ENGINE_UNITS := ndb_engine ndb_adapt ndb_adapt_tail ndb_recip ndb_cstore ndb_commit ndb_snapshot \
+                ndb_ram_sp ndb_sat_counter
+RTL := $(REPO)/rtl/pkg/ndb_pkg.sv $(REPO)/rtl/pkg/ndb_regmap_pkg.sv $(wildcard $(REPO)/rtl/if/*.sv) \
+       $(wildcard $(REPO)/rtl/common/*.sv) $(wildcard $(REPO)/rtl/adapt/*.sv) \
+       $(REPO)/dv/models/fakeram7_256x256.sv
+CHECKERS := $(wildcard $(foreach unit,$(ENGINE_UNITS),$(REPO)/rtl/assert/$(unit)_chk.sv))
+TB := $(addprefix $(REPO)/dv/engine_tb/,ndb_engine_tb_if.sv ndb_engine_tb_pkg.sv ndb_engine_env_pkg.sv \
+        ndb_engine_tb.sv)
+CSRC := $(REPO)/dv/engine_tb/ndb_engine_dpi.c $(REPO)/dv/model/ndb_engine_model.c \
+        $(REPO)/dv/model/ndb_scene.c
+BIND := $(BUILD)/ndb_engine_bind.sv
+
+CLIB := $(BUILD)/c/libndb_engine_tb.a
+CFLAGS := -O2 -std=c11 -Wall -Wextra -I$(REPO)/dv/model
+
+VFLAGS := --binary --timing --timescale 1ns/1ps --assert -O3 -j $(JOBS) -Wno-fatal \
+          --x-assign unique --x-initial unique --top-module ndb_engine_tb -Mdir $(BUILD)/obj \
+          -o $(SIM) -LDFLAGS -lm
+
+.PHONY: build test clean
+
+build: $(SIM)
+
+# bind lines of the engine's units only, the others' modules are not built here
+$(BIND): $(wildcard $(REPO)/rtl/assert/ndb_bind.sv)
+	@mkdir -p $(@D)
+	@awk -v units='$(ENGINE_UNITS)' \
+	  'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) keep[list[i]] = 1 } \
+	   $$1 == "bind" { copy = ($$2 in keep) } copy { print } /;/ { copy = 0 }' \
+	  $(REPO)/rtl/assert/ndb_bind.sv > $@
+
+# The model is C, which Verilator would compile as C++, so it goes in as a library
+$(CLIB): $(CSRC) $(REPO)/dv/model/ndb_engine_model.h $(REPO)/dv/model/ndb_scene.h
+	@mkdir -p $(@D)
+	@for f in $(CSRC); do gcc $(CFLAGS) -c $$f -o $(@D)/$$(basename $$f .c).o || exit 1; done
+	@rm -f $@
+	@ar rcs $@ $(patsubst %.c,$(@D)/%.o,$(notdir $(CSRC)))
+
+$(SIM): $(RTL) $(CHECKERS) $(TB) $(BIND) $(CLIB)
+	@mkdir -p $(BUILD)
+	@echo "verilator, log in $(BUILD)/build.log"
+	@verilator $(VFLAGS) $(RTL) $(CHECKERS) $(BIND) $(TB) $(CLIB) > $(BUILD)/build.log 2>&1 || \
+	  { grep -E '%Error' $(BUILD)/build.log | head -20; tail -5 $(BUILD)/build.log; exit 1; }
+
+test: build
+	@rm -f $(LOGS)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(LOGS)
+	@passed=0; failed=0; blocking=0; \
+	for t in $(TESTS); do \
+	  log=$(BUILD)/logs/$$t.log; \
+	  reason=$$(sed -e 's/#.*//' $(KNOWN) | awk -v t=$$t '$$1 == t { $$1 = ""; sub(/^ /, ""); print }'); \
+	  if grep -q "^TEST RESULT: PASS $$t$$" $$log && grep -q "^simulator exit 0$$" $$log; then \
+	    passed=$$((passed + 1)); echo "PASS $$t"; \
+	    if [ -n "$$reason" ]; then echo "  note: listed as a known failure but passed"; fi; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    if [ -n "$$reason" ]; then echo "FAIL $$t (known issue: $$reason)"; \
+	    else echo "FAIL $$t"; blocking=$$((blocking + 1)); fi; \
+	    grep -E "^(ERROR|TEST RESULT|simulator exit)|%Error" $$log | head -5 | sed -e 's/^/  /'; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$blocking -eq 0 ]
+
+$(BUILD)/logs/%.log: $(SIM)
+	@mkdir -p $(@D)
+	@cd $(BUILD) && timeout $(TIMEOUT) $(SIM) +TEST=$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  > $@ 2>&1; echo "simulator exit $$?" >> $@
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1400 @@
+// Engine testbench environment: stimulus, checks and the tests
+package ndb_engine_env_pkg;
+  import ndb_pkg::*;
+  import ndb_regmap_pkg::AddrWidth;
+  import ndb_regmap_pkg::AddrPageCmd;
+  import ndb_regmap_pkg::WinStagingBase;
+  import ndb_engine_tb_pkg::*;
+
+  localparam int unsigned NumElem = 16;
+  localparam int unsigned NumBeam = 4;
+  localparam int unsigned Entries = NumElem * StTaps;
+  localparam int SnapshotClocks = 256;
+  localparam int PageCmdLimit = 80;
+  localparam int UpdateGapLimit = 400;
+  localparam int StallLimit = 20000;
+  localparam int DefaultGuard = 32'h0010_0000;
+  localparam int DefaultDelta = 32'h0010_0000;
+  localparam int MaxUpdates = 4096;
+  localparam int HoldUpdates = 1024;
+  localparam realtime SamplePoint = 0.5ns;
+
+  typedef struct {
+    int num_aux;
+    int commit_period;
+    int auto_swap;
+    int acq_mu;
+    int acq_leak;
+    int trk_mu;
+    int trk_leak;
+    int smooth;
+    int acq_len;
+    int delta;
+    int guard;
+  } setting_t;
+
+  typedef virtual ndb_engine_tb_if tb_vif_t;
+  typedef virtual ndb_snap_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) snap_vif_t;
+  typedef virtual ndb_commit_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) commit_vif_t;
+  typedef virtual ndb_traj_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) traj_vif_t;
+  typedef virtual ndb_mem_if mem_vif_t;
+
+  typedef enum int {
+    TrackOff,
+    TrackConverge,
+    TrackWindow
+  } track_e;
+
+  class engine_env;
+    tb_vif_t tb;
+    snap_vif_t snap;
+    commit_vif_t commit;
+    mem_vif_t mem;
+    traj_vif_t traj;
+
+    engine_scoreboard board;
+    setting_t setting[NumBeam];
+    longint cycle;
+    longint max_cycles;
+    longint last_activity;
+    bit buffer_free[2];
+    bit buffer_released[2];
+    longint index_next;
+    string test_name;
+    int unsigned seed;
+    bit debug;
+
+    int update_count[NumBeam];
+    int stat_update_count[NumBeam];
+    int stat_commit_count[NumBeam];
+    int stat_trip_count[NumBeam];
+    bit gap_enable;
+    longint last_update_cycle[NumBeam];
+    int update_gap_max[NumBeam];
+    int page_cmd_max;
+    int staging_max;
+    int late_descriptors;
+
+    // SINR tracking of committed weights
+    track_e track_mode;
+    int track_first;
+    int track_window;
+    real last_sinr[NumBeam];
+    real last_optimum[NumBeam];
+    int reach_update[NumBeam];
+    int last_commit_update[NumBeam];
+    real window_sinr_sum[NumBeam];
+    real window_optimum_sum[NumBeam];
+    int window_count[NumBeam];
+    real min_sinr[NumBeam];
+
+    function new(tb_vif_t tb, snap_vif_t snap, commit_vif_t commit, mem_vif_t mem, traj_vif_t traj);
+      this.tb = tb;
+      this.snap = snap;
+      this.commit = commit;
+      this.mem = mem;
+      this.traj = traj;
+      board = new();
+      cycle = 0;
+      last_activity = 0;
+      index_next = 0;
+      page_cmd_max = 0;
+      staging_max = 0;
+      gap_enable = 1'b0;
+      track_mode = TrackOff;
+      late_descriptors = 0;
+      if (!$value$plusargs("TEST=%s", test_name)) test_name = "bitexact_wa";
+      debug = $test$plusargs("DEBUG");
+      if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 64'd40_000_000;
+      seed = 32'h5EED_0000;
+      for (int i = 0; i < test_name.len(); i++) seed = seed * 31 + 32'(test_name[i]);
+    endfunction
+
+    // Inputs are driven at the falling edge and outputs are sampled there
+    // too, half a clock after the DUT updates them. Sampling at the rising
+    // edge raced the DUT's own updates in Verilator.
+    task monitor();
+      forever begin
+        @(negedge tb.clk);
+        cycle++;
+        if (cycle > max_cycles) begin
+          board.error($sformatf("cycle limit %0d reached", max_cycles));
+          finish_test();
+        end
+
+        if (debug && (snap.valid || snap.ready || snap.release_buffer != 0)) begin
+          $display("cycle %0d: valid %0d ready %0d release %b", cycle, snap.valid, snap.ready,
+                   snap.release_buffer);
+        end
+        // outputs in reset are not checked, the work they belong to is cancelled
+        if (tb.rst_n && !tb.soft_rst) begin
+          if (tb.update_valid) begin
+            board.check_update(int'(tb.update_beam), tb.update_wa, cycle);
+            update_count[tb.update_beam]++;
+            last_activity = cycle;
+            if (gap_enable && last_update_cycle[tb.update_beam] >= 0) begin
+              if (cycle - last_update_cycle[tb.update_beam] > longint'(update_gap_max[tb.update_beam]))
+                update_gap_max[tb.update_beam] = int'(cycle - last_update_cycle[tb.update_beam]);
+            end
+            last_update_cycle[tb.update_beam] = cycle;
+          end
+
+          if (commit.valid) begin
+            board.check_commit(int'(commit.beam), commit.swap, commit.weight, cycle);
+            last_activity = cycle;
+            if (!commit.owned[commit.beam]) begin
+              board.error(
+                  $sformatf(
+                  "cycle %0d: commit of beam %0d while the shadow is not owned", cycle, commit.beam
+                  ));
+            end
+            if (track_mode != TrackOff) track_commit(int'(commit.beam));
+          end
+
+          if (traj.valid) begin
+            board.check_traj(int'(traj.beam), traj.update_count, longint'(traj.index), traj.weight,
+                             cycle);
+            last_activity = cycle;
+          end
+
+          for (int b = 0; b < NumBeam; b++) begin
+            if (tb.stat.update[b]) stat_update_count[b]++;
+            if (tb.stat.commit[b]) stat_commit_count[b]++;
+            if (tb.stat.trip[b]) stat_trip_count[b]++;
+          end
+
+          // a released buffer may be written from the next clock on
+          for (int i = 0; i < 2; i++) begin
+            if (buffer_released[i]) begin
+              buffer_free[i] = 1'b1;
+              buffer_released[i] = 1'b0;
+            end
+            if (snap.release_buffer[i]) begin
+              if (buffer_free[i]) begin
+                board.error($sformatf("cycle %0d: buffer %0d released while free", cycle, i));
+              end
+              buffer_released[i] = 1'b1;
+              last_activity = cycle;
+            end
+          end
+
+          if (!board.idle() && cycle - last_activity > longint'(StallLimit)) begin
+            board.error(
+                $sformatf(
+                "cycle %0d: no engine output for %0d clocks with work pending", cycle, StallLimit));
+            report_pending();
+            finish_test();
+          end
+        end
+      end
+    endtask
+
+    function void report_pending();
+      for (int b = 0; b < NumBeam; b++) begin
+        $display("  beam %0d: %0d updates and %0d commits outstanding", b,
+                 board.update_queue[b].size(), board.commit_queue[b].size());
+      end
+    endfunction
+
+    function void track_commit(int beam);
+      int  snapshot = board.last_commit_snapshot[beam];
+      int  updates = snapshot - track_first;
+      real sinr;
+      real optimum;
+      if (updates < 0) return;
+      if (track_mode == TrackWindow && updates < track_window) return;
+      sinr = ndb_sc_sinr_db(beam, board.last_commit_re[beam], board.last_commit_im[beam], snapshot);
+      optimum = ndb_sc_optimum_db(beam, snapshot);
+      last_sinr[beam] = sinr;
+      last_optimum[beam] = optimum;
+      last_commit_update[beam] = updates;
+      if (sinr < min_sinr[beam]) min_sinr[beam] = sinr;
+      if (sinr >= optimum - 3.0) begin
+        if (reach_update[beam] < 0) reach_update[beam] = updates;
+      end else begin
+        reach_update[beam] = -1;
+      end
+      if (track_mode == TrackWindow && updates >= track_window) begin
+        window_sinr_sum[beam] += sinr;
+        window_optimum_sum[beam] += optimum;
+        window_count[beam]++;
+      end
+    endfunction
+
+    function void gap_start();
+      gap_enable = 1'b1;
+      for (int b = 0; b < NumBeam; b++) begin
+        last_update_cycle[b] = -1;
+        update_gap_max[b] = 0;
+      end
+    endfunction
+
+    function void track_start(track_e mode, int window);
+      track_mode   = mode;
+      track_first  = ndb_em_snapshots();
+      track_window = window;
+      for (int b = 0; b < NumBeam; b++) begin
+        reach_update[b] = -1;
+        last_commit_update[b] = -1;
+        last_sinr[b] = -999.0;
+        min_sinr[b] = 999.0;
+        window_sinr_sum[b] = 0.0;
+        window_optimum_sum[b] = 0.0;
+        window_count[b] = 0;
+      end
+    endfunction
+
+    // Small helpers
+    task tick(input int count = 1);
+      repeat (count) @(negedge tb.clk);
+    endtask
+
+    function int rand_range(input int low, input int high);
+      return low + int'($urandom % 32'(high - low + 1));
+    endfunction
+
+    function int rand_signed(input int bits);
+      if (bits <= 0) return 0;
+      return $signed($urandom) >>> (32 - bits);
+    endfunction
+
+    function ectl_t make_op(input run_e run, input bit clear, input bit page);
+      ectl_t op;
+      op.run = run;
+      op.clear_wa = clear;
+      op.page = page;
+      return op;
+    endfunction
+
+    function setting_t default_setting();
+      setting_t s;
+      s.num_aux = 63;
+      s.commit_period = 0;
+      s.auto_swap = 0;
+      s.acq_mu = 3;
+      s.acq_leak = 6;
+      s.trk_mu = 7;
+      s.trk_leak = 0;
+      s.smooth = 4;
+      s.acq_len = 128;
+      s.delta = DefaultDelta;
+      s.guard = DefaultGuard;
+      return s;
+    endfunction
+
+    // Configuration is changed only while the engine is idle, so the engine
+    // and the model apply it to the same passes
+    task apply_setting(input int beam, input setting_t s);
+      setting[beam] = s;
+      tb.cfg.beam[beam].num_aux = 6'(s.num_aux);
+      tb.cfg.beam[beam].commit_period = 8'(s.commit_period);
+      tb.cfg.beam[beam].auto_swap = s.auto_swap[0];
+      tb.cfg.beam[beam].acq_mu = 4'(s.acq_mu);
+      tb.cfg.beam[beam].acq_leak = 5'(s.acq_leak);
+      tb.cfg.beam[beam].trk_mu = 4'(s.trk_mu);
+      tb.cfg.beam[beam].trk_leak = 5'(s.trk_leak);
+      tb.cfg.beam[beam].smooth = 4'(s.smooth);
+      tb.cfg.beam[beam].acq_len = 16'(s.acq_len);
+      tb.cfg.beam[beam].delta = 32'(s.delta);
+      tb.cfg.beam[beam].guard = 32'(s.guard);
+      ndb_em_set_cfg(beam, s.num_aux, s.commit_period, s.auto_swap, s.acq_mu, s.acq_leak, s.trk_mu,
+                     s.trk_leak, s.smooth, s.acq_len, s.delta, s.guard);
+    endtask
+
+    task set_traj_per_update(input bit per_update);
+      tb.cfg.traj_per_update = per_update;
+      ndb_em_set_traj_per_update(int'(per_update));
+    endtask
+
+    task reset_dut();
+      tb.rst_n = 1'b0;
+      tb.soft_rst = 1'b0;
+      tb.pending_valid = '0;
+      tb.pending_page = '0;
+      snap.valid = 1'b0;
+      snap.has_data = 1'b0;
+      snap.buffer = 1'b0;
+      snap.index = '0;
+      snap.event_valid = '0;
+      snap.event_op = '0;
+      snap.x = '0;
+      mem.req = 1'b0;
+      mem.write = 1'b0;
+      mem.addr = '0;
+      mem.wdata = '0;
+      mem.strb = '0;
+      tb.cfg = '0;
+      tb.cfg.snap_interval = 16'(SnapshotClocks);
+      tick(8);
+      ndb_em_reset();
+      ndb_em_set_traj_per_update(0);
+      board.clear();
+      buffer_free[0] = 1'b1;
+      buffer_free[1] = 1'b1;
+      buffer_released[0] = 1'b0;
+      buffer_released[1] = 1'b0;
+      for (int b = 0; b < NumBeam; b++) begin
+        apply_setting(b, default_setting());
+        update_count[b] = 0;
+        stat_update_count[b] = 0;
+        stat_commit_count[b] = 0;
+        stat_trip_count[b] = 0;
+        last_update_cycle[b] = -1;
+        update_gap_max[b] = 0;
+      end
+      tb.rst_n = 1'b1;
+      tick(8);
+    endtask
+
+    // Soft reset empties the engine's descriptors, so both buffers return
+    task soft_reset(input int settle = 4);
+      tb.soft_rst = 1'b1;
+      tick(4);
+      board.flush();
+      ndb_em_soft_reset();
+      buffer_free[0] = 1'b1;
+      buffer_free[1] = 1'b1;
+      buffer_released[0] = 1'b0;
+      buffer_released[1] = 1'b0;
+      tb.soft_rst = 1'b0;
+      tick(settle);
+    endtask
+
+    // rst_n with the configuration kept
+    task hard_reset(input int settle = 0);
+      tb.rst_n   = 1'b0;
+      snap.valid = 1'b0;
+      tick(4);
+      ndb_em_reset();
+      board.clear();
+      buffer_free[0] = 1'b1;
+      buffer_free[1] = 1'b1;
+      buffer_released[0] = 1'b0;
+      buffer_released[1] = 1'b0;
+      for (int b = 0; b < NumBeam; b++) begin
+        update_count[b] = 0;
+        stat_update_count[b] = 0;
+        stat_commit_count[b] = 0;
+        stat_trip_count[b] = 0;
+      end
+      tb.rst_n = 1'b1;
+      tick(settle);
+    endtask
+
+    // Register and window accesses through the memory bus, with req held
+    // through the clock of done and one idle clock after it
+    task mem_write(input logic [AddrWidth-1:0] address, input logic [31:0] data, output bit error,
+                   output int clocks);
+      mem.req = 1'b1;
+      mem.write = 1'b1;
+      mem.addr = address;
+      mem.wdata = data;
+      mem.strb = 4'hF;
+      clocks = 0;
+      forever begin
+        #(SamplePoint);
+        clocks++;
+        if (mem.done || clocks > 4 * PageCmdLimit) break;
+        @(negedge tb.clk);
+      end
+      if (!mem.done) board.error($sformatf("memory write to 0x%0h not done", address));
+      error = mem.error;
+      @(negedge tb.clk);
+      mem.req   = 1'b0;
+      mem.write = 1'b0;
+      @(negedge tb.clk);
+    endtask
+
+    // Stages one word and copies it into the page. When check is set the
+    // outcome must match the model's write protection.
+    task write_page_word(input int beam, input int page, input int word, input int re[64],
+                         input int im[64], input bit check, output bit rejected);
+      bit error;
+      int clocks;
+      int blocked;
+      for (int k = 0; k < Entries; k++) begin
+        mem_write(WinStagingBase + AddrWidth'(4 * k), {im[k][15:0], re[k][15:0]}, error, clocks);
+        if (error) board.error($sformatf("staging write %0d rejected", k));
+        if (clocks > staging_max) staging_max = clocks;
+      end
+      blocked = ndb_em_page_blocked(beam, page, int'(tb.pending_valid), int'(tb.pending_page));
+      mem_write(AddrPageCmd, 32'(word) | (32'(page) << 8) | (32'(beam) << 12), rejected, clocks);
+      if (clocks > page_cmd_max) page_cmd_max = clocks;
+      if (clocks > PageCmdLimit) begin
+        board.error($sformatf("PAGE_CMD took %0d clocks, limit %0d", clocks, PageCmdLimit));
+      end
+      if (check && rejected != (blocked != 0)) begin
+        board.error($sformatf(
+                    "page write beam %0d page %0d word %0d: rejected %0d, expected %0d",
+                    beam,
+                    page,
+                    word,
+                    rejected,
+                    blocked
+                    ));
+      end
+      if (!rejected) void'(ndb_em_write_page(beam, page, word, re, im, 0, 0));
+    endtask
+
+    task write_random_word(input int beam, input int page, input int word, input int bits,
+                           input bit check, output bit rejected);
+      int re[64];
+      int im[64];
+      for (int k = 0; k < Entries; k++) begin
+        re[k] = rand_signed(bits);
+        im[k] = rand_signed(bits);
+      end
+      write_page_word(beam, page, word, re, im, check, rejected);
+    endtask
+
+    task load_scenario_pages(input int page, input bit start_page);
+      int re[64];
+      int im[64];
+      bit rejected;
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int w = 0; w <= ndb_sc_aux(); w++) begin
+          if (w == 0 && start_page) ndb_sc_start_word(b, re, im);
+          else ndb_sc_page_word(b, w, re, im);
+          write_page_word(b, page, w, re, im, 1'b1, rejected);
+        end
+      end
+    endtask
+
+    // Descriptors. The model takes the events and the snapshot when the
+    // descriptor is offered, so its records are queued before the engine
+    // can produce them.
+    task send(input bit has_data, input int x_re[64], input int x_im[64],
+              input logic [NumBeam-1:0] event_valid, input ectl_t event_op[NumBeam]);
+      int chosen = 0;
+      longint offered = cycle;
+      last_activity = cycle;
+      if (has_data) begin
+        while (!buffer_free[0] && !buffer_free[1]) @(negedge tb.clk);
+        chosen = buffer_free[0] ? 0 : 1;
+        buffer_free[chosen] = 1'b0;
+        for (int k = 0; k < Entries; k++) begin
+          snap.x[chosen][k] = {x_im[k][15:0], x_re[k][15:0]};
+        end
+      end
+
+      for (int b = 0; b < NumBeam; b++) begin
+        if (event_valid[b]) begin
+          ndb_em_event(b, int'(event_op[b].run), int'(event_op[b].clear_wa),
+                       int'(event_op[b].page));
+        end
+      end
+      if (has_data) begin
+        board.snapshot_index[ndb_em_snapshots()] = index_next;
+        ndb_em_snapshot(x_re, x_im);
+      end
+      board.collect();
+
+      if (debug) begin
+        $display("cycle %0d: descriptor data %0d buffer %0d events %b", cycle, has_data, chosen,
+                 event_valid);
+      end
+      snap.valid = 1'b1;
+      snap.has_data = has_data;
+      snap.buffer = chosen[0];
+      snap.index = index_t'(index_next);
+      snap.event_valid = event_valid;
+      for (int b = 0; b < NumBeam; b++) snap.event_op[b] = event_op[b];
+      index_next += 2 * SnapshotClocks;
+
+      // ready is looked at a quarter clock after the drive, so a ready that
+      // follows valid combinationally is seen in the same clock
+      forever begin
+        #(SamplePoint);
+        if (snap.ready) break;
+        @(negedge tb.clk);
+      end
+      @(negedge tb.clk);
+      snap.valid = 1'b0;
+      snap.event_valid = '0;
+      if (cycle - offered > longint'(SnapshotClocks)) late_descriptors++;
+      last_activity = cycle;
+    endtask
+
+    task send_snapshot(input int x_re[64], input int x_im[64]);
+      ectl_t none[NumBeam];
+      for (int b = 0; b < NumBeam; b++) none[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+      send(1'b1, x_re, x_im, '0, none);
+    endtask
+
+    task send_events(input logic [NumBeam-1:0] event_valid, input ectl_t event_op[NumBeam]);
+      int zero[64];
+      for (int k = 0; k < Entries; k++) zero[k] = 0;
+      send(1'b0, zero, zero, event_valid, event_op);
+    endtask
+
+    task send_all(input run_e run, input bit clear, input bit page);
+      ectl_t ops[NumBeam];
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(run, clear, page);
+      send_events('1, ops);
+    endtask
+
+    task random_snapshot(output int x_re[64], output int x_im[64]);
+      int pick = rand_range(0, 19);
+      int bits = pick < 7 ? 16 : pick < 12 ? 14 : pick < 16 ? 11 : pick < 19 ? 6 : 0;
+      for (int k = 0; k < Entries; k++) begin
+        x_re[k] = rand_signed(bits);
+        x_im[k] = rand_signed(bits);
+      end
+    endtask
+
+    // Waits until every expected record is seen and both buffers are back
+    task wait_idle(input int settle = 64);
+      longint start = cycle;
+      while (!(board.idle() && buffer_free[0] && buffer_free[1])) begin
+        @(negedge tb.clk);
+        if (cycle - start > longint'(4 * StallLimit)) begin
+          board.error("engine did not finish its work");
+          report_pending();
+          break;
+        end
+      end
+      tick(settle);
+    endtask
+
+    task check_status(input string where);
+      int frozen, page, tripped, acquiring, updates, commits, trips;
+      for (int b = 0; b < NumBeam; b++) begin
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        if (tb.stat.frozen[b] !== frozen[0] || tb.stat.page[b] !== page[0] ||
+          tb.stat.tripped[b] !== tripped[0] || tb.stat.acquiring[b] !== acquiring[0]) begin
+          board.error($sformatf(
+                      "%s: beam %0d status frozen/page/tripped/acquiring %0d%0d%0d%0d, expected %0d%0d%0d%0d",
+                      where,
+                      b,
+                      tb.stat.frozen[b],
+                      tb.stat.page[b],
+                      tb.stat.tripped[b],
+                      tb.stat.acquiring[b],
+                      frozen,
+                      page,
+                      tripped,
+                      acquiring
+                      ));
+        end
+        if (commit.owned[b] !== !frozen[0]) begin
+          board.error($sformatf(
+                      "%s: beam %0d owned %0d, expected %0d", where, b, commit.owned[b], !frozen[0]
+                      ));
+        end
+        if (stat_trip_count[b] != trips) begin
+          board.error($sformatf(
+                      "%s: beam %0d shows %0d trip pulses, expected %0d",
+                      where,
+                      b,
+                      stat_trip_count[b],
+                      trips
+                      ));
+        end
+        if (stat_commit_count[b] != board.commits_seen[b]) begin
+          board.error($sformatf(
+                      "%s: beam %0d shows %0d commit pulses for %0d commits",
+                      where,
+                      b,
+                      stat_commit_count[b],
+                      board.commits_seen[b]
+                      ));
+        end
+        if (stat_update_count[b] != update_count[b]) begin
+          board.error($sformatf(
+                      "%s: beam %0d shows %0d update pulses for %0d updates",
+                      where,
+                      b,
+                      stat_update_count[b],
+                      update_count[b]
+                      ));
+        end
+      end
+    endtask
+
+    function void finish_test();
+      $display("compared with the model: %0d updates, %0d commits and %0d trajectory records",
+               board.checked_updates, board.checked_commits, board.checked_trajs);
+      if (board.count_known[0]) begin
+        $display("trajectory update count of beam 0 is the model's pass count plus %0d",
+                 board.count_offset[0]);
+      end
+      $display("PAGE_CMD longest %0d clocks, staging write longest %0d clocks, cycles %0d",
+               page_cmd_max, staging_max, cycle);
+      if (board.errors == 0) $display("TEST RESULT: PASS %s", test_name);
+      else $display("TEST RESULT: FAIL %s (%0d errors)", test_name, board.errors);
+      $finish;
+    endfunction
+
+    // Random events that keep to what the specification settles
+    function void random_events(input int percent, output logic [NumBeam-1:0] valid,
+                                output ectl_t ops[NumBeam]);
+      int frozen, page, tripped, acquiring, updates, commits, trips;
+      valid = '0;
+      for (int b = 0; b < NumBeam; b++) begin
+        ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+        if (rand_range(0, 99) >= percent) continue;
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        valid[b] = 1'b1;
+        if (frozen != 0) begin
+          if (rand_range(0, 9) < 6)
+            ops[b] = make_op(
+                RUN_THAW, tripped != 0 || rand_range(0, 1) == 1, rand_range(0, 1) == 1
+            );
+          else ops[b] = make_op(RUN_KEEP, rand_range(0, 1) == 1, rand_range(0, 1) == 1);
+        end else begin
+          case (rand_range(
+              0, 3
+          ))
+            0: ops[b] = make_op(RUN_FREEZE, rand_range(0, 3) == 0, page[0]);
+            1: ops[b] = make_op(RUN_KEEP, 1'b1, page[0]);
+            default: ops[b] = make_op(RUN_KEEP, rand_range(0, 1) == 1, rand_range(0, 1) == 1);
+          endcase
+        end
+      end
+    endfunction
+
+    function setting_t random_setting(input int phase);
+      setting_t s;
+      int pick;
+      s.num_aux = phase == 0 ? 63 : (rand_range(0, 4) == 0 ? rand_range(1, 4) : rand_range(1, 63));
+      pick = rand_range(0, 9);
+      s.commit_period = pick < 3 ? 0 :
+          pick < 5 ? rand_range(1, 3) : pick < 9 ? rand_range(4, 9) : rand_range(10, 255);
+      s.auto_swap = rand_range(0, 1);
+      s.acq_mu = rand_range(0, 15);
+      s.trk_mu = rand_range(0, 15);
+      s.acq_leak = rand_range(0, 1) == 1 ? 0 : rand_range(1, 31);
+      s.trk_leak = rand_range(0, 1) == 1 ? 0 : rand_range(1, 31);
+      s.smooth = rand_range(0, 15);
+      s.acq_len = rand_range(0, 3) == 0 ? 128 : rand_range(0, 24);
+      pick = rand_range(0, 9);
+      s.delta = pick < 6 ? (32'h0010_0000 + rand_range(0, 32'h0FFF_FFFF)) :
+          pick < 8 ? int'($urandom) : rand_range(0, 32'h000F_FFFF);
+      pick = rand_range(0, 9);
+      s.guard = pick < 5 ? -1 : int'(32'd1 << rand_range(2, 24));
+      return s;
+    endfunction
+
+    // Tests
+    task test_model_selfcheck();
+      int failures = ndb_em_selfcheck();
+      if (failures != 0) board.error($sformatf("model self-check: %0d failures", failures));
+    endtask
+
+    task test_bitexact_wa();
+      int x_re[64];
+      int x_im[64];
+      logic [NumBeam-1:0] valid;
+      ectl_t ops[NumBeam];
+      bit rejected;
+      int phases = 8;
+      int descriptors = 80;
+
+      reset_dut();
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int page = 0; page < 2; page++) begin
+          for (int w = 0; w < 64; w++)
+          write_random_word(b, page, w, rand_range(12, 16), 1'b1, rejected);
+        end
+      end
+
+      for (int phase = 0; phase < phases; phase++) begin
+        wait_idle();
+        check_status($sformatf("phase %0d start", phase));
+        if (phase == 3) soft_reset();
+        for (int b = 0; b < NumBeam; b++) apply_setting(b, random_setting(phase));
+        set_traj_per_update(phase % 2 == 1);
+        tick(2);
+
+        // rewrites and rejected writes, with the model deciding which is which
+        for (int n = 0; n < 4; n++) begin
+          write_random_word(rand_range(0, NumBeam - 1), rand_range(0, 1), rand_range(0, 63),
+                            rand_range(12, 16), 1'b1, rejected);
+        end
+
+        for (int d = 0; d < descriptors; d++) begin
+          if (d == 0) begin
+            random_events(80, valid, ops);
+          end else begin
+            random_events(6, valid, ops);
+          end
+          random_snapshot(x_re, x_im);
+          send(valid == '0 || rand_range(0, 9) < 7, x_re, x_im, valid, ops);
+          if (rand_range(0, 2) != 0) tick(rand_range(0, 300));
+        end
+        $display("phase %0d: L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d", phase, setting[0].num_aux,
+                 setting[1].num_aux, setting[2].num_aux, setting[3].num_aux, board.updates_seen[0],
+                 board.updates_seen[1], board.updates_seen[2], board.updates_seen[3]);
+      end
+      wait_idle();
+      check_status("end");
+      for (int b = 0; b < NumBeam; b++) begin
+        int frozen, page, tripped, acquiring, updates, commits, trips;
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        $display("beam %0d: %0d updates, %0d commits, %0d trips checked", b, board.updates_seen[b],
+                 board.commits_seen[b], trips);
+      end
+    endtask
+
+    task test_update_rate();
+      int x_re[64];
+      int x_im[64];
+      bit rejected;
+      longint start;
+      setting_t s;
+
+      reset_dut();
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int w = 0; w < 64; w++) write_random_word(b, 0, w, 14, 1'b1, rejected);
+        s = default_setting();
+        s.num_aux = 63;
+        s.commit_period = 3;
+        s.auto_swap = 1;
+        s.guard = -1;
+        apply_setting(b, s);
+      end
+      tick(2);
+      send_all(RUN_THAW, 1'b1, 1'b0);
+      wait_idle(8);
+
+      gap_start();
+      late_descriptors = 0;
+      start = cycle;
+      for (int n = 0; n < 512; n++) begin
+        while (cycle < start + longint'(n) * SnapshotClocks) @(negedge tb.clk);
+        for (int k = 0; k < Entries; k++) begin
+          x_re[k] = rand_signed(13);
+          x_im[k] = rand_signed(13);
+        end
+        send_snapshot(x_re, x_im);
+      end
+      wait_idle();
+      gap_enable = 1'b0;
+      check_status("end");
+      for (int b = 0; b < NumBeam; b++) begin
+        $display(
+            "beam %0d: L = 63, snapshot every %0d clocks, longest gap between updates %0d clocks (limit %0d)",
+            b, SnapshotClocks, update_gap_max[b], UpdateGapLimit);
+        if (update_gap_max[b] > UpdateGapLimit || update_gap_max[b] == 0) begin
+          board.error($sformatf("beam %0d update gap %0d clocks", b, update_gap_max[b]));
+        end
+      end
+      $display("%0d of 512 snapshots waited longer than one interval for the engine",
+               late_descriptors);
+    endtask
+
+    // Use case 1: random start, then the scenario at one snapshot per 256 clocks
+    task run_uc1(input int users, input bit assert_target);
+      int x_re[64];
+      int x_im[64];
+      int wa_re[63];
+      int wa_im[63];
+      real target_rms;
+      real error_rms;
+      longint start;
+      setting_t s;
+      ectl_t ops[NumBeam];
+      int status;
+      int pre_updates = 640;
+      int aux;
+      int stop_update;
+      bit done;
+
+      reset_dut();
+      status = ndb_sc_uc1_setup(NumElem, 11, users, 10.0, 10.0, 0.25);
+      if (status != 0) begin
+        board.error($sformatf("scenario setup failed (%0d)", status));
+        return;
+      end
+      aux = ndb_sc_aux();
+      load_scenario_pages(0, 1'b0);
+      load_scenario_pages(1, 1'b1);
+
+      // settle wa on the start page with white noise
+      for (int b = 0; b < NumBeam; b++) begin
+        s = default_setting();
+        s.num_aux = aux;
+        s.commit_period = 7;
+        s.auto_swap = 1;
+        s.acq_mu = 0;
+        s.acq_leak = 0;
+        s.acq_len = pre_updates + 128;
+        apply_setting(b, s);
+      end
+      tick(2);
+      send_all(RUN_THAW, 1'b1, 1'b1);
+      for (int n = 0; n < pre_updates; n++) begin
+        ndb_sc_noise_snapshot(x_re, x_im, 3000.0);
+        send_snapshot(x_re, x_im);
+      end
+      wait_idle();
+
+      for (int b = 0; b < NumBeam; b++) begin
+        ndb_em_wa(b, wa_re, wa_im);
+        ndb_sc_start_error(b, wa_re, wa_im, target_rms, error_rms);
+        $display("beam %0d: start wa rms %.4f per component, %.4f from the drawn target", b,
+                 target_rms, error_rms);
+        s = setting[b];
+        s.acq_mu = 3;
+        s.acq_leak = 6;
+        apply_setting(b, s);
+      end
+      tick(2);
+
+      // scenario, first snapshot switches every beam to page 0 keeping wa
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+      track_start(TrackConverge, 0);
+      gap_start();
+      late_descriptors = 0;
+      start = cycle;
+      stop_update = MaxUpdates;
+      done = 1'b0;
+      for (int n = 0; n < MaxUpdates && !done; n++) begin
+        while (cycle < start + longint'(n) * SnapshotClocks) @(negedge tb.clk);
+        ndb_sc_snapshot(x_re, x_im);
+        send(1'b1, x_re, x_im, n == 0 ? '1 : '0, ops);
+
+        // stop once every beam has held within 3 dB for the hold length
+        done = 1'b1;
+        for (int b = 0; b < NumBeam; b++) begin
+          if (reach_update[b] < 0 || last_commit_update[b] - reach_update[b] < HoldUpdates)
+            done = 1'b0;
+        end
+        if (done) stop_update = n + 1;
+      end
+      wait_idle();
+      gap_enable = 1'b0;
+      track_mode = TrackOff;
+      check_status("end");
+
+      $display(
+          "scenario: %0d user(s) at 10 dB SNR per element, two interferers 10 dB above, %0d updates run, %0d clipped samples",
+          users, stop_update, ndb_sc_clipped());
+      for (int b = 0; b < NumBeam; b++) begin
+        $display(
+            "beam %0d: optimum %.2f dB (constrained max %.2f dB, bound %.2f dB), last commit %.2f dB after %0d updates, within 3 dB from update %0d, longest update gap %0d clocks",
+            b, last_optimum[b], ndb_sc_max_sinr_db(b), ndb_sc_bound_db(b), last_sinr[b],
+            last_commit_update[b], reach_update[b], update_gap_max[b]);
+        if (update_gap_max[b] > UpdateGapLimit || update_gap_max[b] == 0) begin
+          board.error(
+              $sformatf(
+              "beam %0d update gap %0d clocks (limit %0d)", b, update_gap_max[b], UpdateGapLimit));
+        end
+        if (assert_target && (reach_update[b] < 0 || reach_update[b] > MaxUpdates)) begin
+          board.error($sformatf(
+                      "beam %0d not within 3 dB of the optimum within %0d updates", b, MaxUpdates));
+        end
+      end
+      $display("%0d snapshots waited longer than one interval for the engine", late_descriptors);
+    endtask
+
+    // Interferer angular rate against the tracking step
+    task test_mu_sweep();
+      real rates[3] = '{0.0, 0.001, 0.004};
+      int steps[2][NumBeam] = '{'{3, 4, 5, 6}, '{7, 8, 9, 7}};
+      real table_sinr[3][10];
+      real table_optimum[3][10];
+      int x_re[64];
+      int x_im[64];
+      setting_t s;
+      int aux;
+      int status;
+      int updates = 3072;
+      int window = 2048;
+      real check;
+
+      reset_dut();
+      status = ndb_sc_sweep_setup(NumElem, 21, 10.0, 10.0, -35.0, 20.0, 0.0);
+      if (status != 0) begin
+        board.error($sformatf("scenario setup failed (%0d)", status));
+        return;
+      end
+      check = ndb_sc_sweep_crosscheck(20.0);
+      $display("moving source covariance against the scene library: largest difference %.3g",
+               check);
+      if (check > 1e-9) board.error("moving source covariance differs from the scene library");
+      aux = ndb_sc_aux();
+      load_scenario_pages(0, 1'b0);
+
+      for (int r = 0; r < 3; r++) begin
+        for (int run = 0; run < 2; run++) begin
+          wait_idle(8);
+          status = ndb_sc_sweep_setup(NumElem, 21, 10.0, 10.0, -35.0, 20.0, rates[r]);
+          for (int b = 0; b < NumBeam; b++) begin
+            s = default_setting();
+            s.num_aux = aux;
+            s.commit_period = 7;
+            s.auto_swap = 1;
+            s.trk_mu = steps[run][b];
+            apply_setting(b, s);
+          end
+          tick(2);
+          if (run == 0) send_all(RUN_THAW, 1'b1, 1'b0);
+          else begin
+            ectl_t ops[NumBeam];
+            for (int b = 0; b < NumBeam; b++)
+            ops[b] = make_op(b == 3 ? RUN_FREEZE : RUN_THAW, 1'b1, 1'b0);
+            send_events('1, ops);
+          end
+          track_start(TrackWindow, window);
+          for (int n = 0; n < updates; n++) begin
+            ndb_sc_snapshot(x_re, x_im);
+            send_snapshot(x_re, x_im);
+          end
+          wait_idle(8);
+          track_mode = TrackOff;
+          for (int b = 0; b < NumBeam; b++) begin
+            if (run == 1 && b == 3) continue;
+            table_sinr[r][steps[run][b]] = window_count[b] > 0 ? window_sinr_sum[b] / window_count[b] : -999.0;
+            table_optimum[r][steps[run][b]] = window_count[b] > 0 ?
+              window_optimum_sum[b] / window_count[b] : -999.0;
+          end
+          send_all(RUN_FREEZE, 1'b0, 1'b0);
+        end
+      end
+      wait_idle();
+      check_status("end");
+
+      $display("mean SINR in dB of commits from update %0d to %0d (optimum in brackets)", window,
+               updates);
+      $display("  rate deg/update |  k=3   |  k=4   |  k=5   |  k=6   |  k=7   |  k=8   |  k=9");
+      for (int r = 0; r < 3; r++) begin
+        string line = $sformatf("  %15.4f |", rates[r]);
+        for (int k = 3; k <= 9; k++) begin
+          line = {line, $sformatf(" %6.2f |", table_sinr[r][k])};
+          if (!(table_sinr[r][k] > -100.0 && table_sinr[r][k] < 100.0)) begin
+            board.error($sformatf("no SINR for rate %f, k = %0d", rates[r], k));
+          end
+        end
+        $display("%s (%.2f)", line, table_optimum[r][7]);
+      end
+      if (table_sinr[0][7] < table_optimum[0][7] - 3.0) begin
+        board.error($sformatf(
+                    "default tracking step k = 7 is %.2f dB below the static optimum",
+                    table_optimum[0][7] - table_sinr[0][7]
+                    ));
+      end
+    endtask
+
+    // Largest step against an interferer 30 dB above the user that appears at once
+    task test_guard_trip();
+      int x_re[64];
+      int x_im[64];
+      int guards[NumBeam] = '{32'h0010_0000, 32'h0008_0000, 32'h0020_0000, 32'h0040_0000};
+      setting_t s;
+      int aux;
+      int status;
+      int appear = 300;
+      int frozen, page, tripped, acquiring, updates, commits, trips;
+      int trips_before[NumBeam];
+      int appear_snapshot = 0;
+      int re[64];
+      int im[64];
+
+      reset_dut();
+      status = ndb_sc_guard_setup(NumElem, 31, 10.0, 30.0, 35.0);
+      if (status != 0) begin
+        board.error($sformatf("scenario setup failed (%0d)", status));
+        return;
+      end
+      aux = ndb_sc_aux();
+      load_scenario_pages(0, 1'b0);
+      for (int b = 0; b < NumBeam; b++) begin
+        s = default_setting();
+        s.num_aux = aux;
+        s.commit_period = 7;
+        s.auto_swap = b < 2 ? 1 : 0;
+        s.acq_mu = 0;
+        s.trk_mu = 0;
+        s.guard = guards[b];
+        apply_setting(b, s);
+      end
+      tick(2);
+      send_all(RUN_THAW, 1'b1, 1'b0);
+
+      for (int n = 0; n < appear + 40; n++) begin
+        if (n == appear) begin
+          wait_idle(8);
+          check_status("before the interferer");
+          for (int b = 0; b < NumBeam; b++) begin
+            ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+            trips_before[b] = trips;
+          end
+          ndb_sc_guard_interferer(1);
+          appear_snapshot = ndb_em_snapshots();
+        end
+        ndb_sc_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+      end
+      wait_idle();
+      check_status("after the interferer");
+
+      for (int b = 0; b < NumBeam; b++) begin
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        $display(
+            "beam %0d: guard %0d, tripped on snapshot %0d after the interferer appeared, model trips before %0d, after %0d, trip pulses %0d, guard commits %0d, frozen %0d tripped %0d",
+            b, guards[b], board.guard_snapshot[b] - appear_snapshot + 1, trips_before[b], trips,
+            stat_trip_count[b], board.guard_commits_seen[b], tb.stat.frozen[b], tb.stat.tripped[b]);
+        if (trips_before[b] != 0)
+          board.error($sformatf("beam %0d tripped before the interferer", b));
+        if (trips != 1 || tripped == 0 || frozen == 0) begin
+          board.error($sformatf("beam %0d: the model does not trip once", b));
+        end
+        if (board.guard_commits_seen[b] != 1) begin
+          board.error($sformatf("beam %0d: %0d guard commits seen", b, board.guard_commits_seen[b]
+                      ));
+        end
+        if (stat_trip_count[b] != 1 || !tb.stat.tripped[b] || !tb.stat.frozen[b]) begin
+          board.error($sformatf("beam %0d: trip not shown in the status", b));
+        end
+
+        // guard commit is wd of the page
+        ndb_sc_page_word(b, 0, re, im);
+        for (int k = 0; k < Entries; k++) begin
+          if (board.last_commit_re[b][k] != re[k] || board.last_commit_im[b][k] != im[k]) begin
+            board.error($sformatf("beam %0d: last commit entry %0d is not wd", b, k));
+            break;
+          end
+        end
+      end
+
+      // thaw with clear-wa and adapt again
+      send_all(RUN_THAW, 1'b1, 1'b0);
+      ndb_sc_guard_interferer(0);
+      for (int n = 0; n < 40; n++) begin
+        ndb_sc_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+      end
+      wait_idle();
+      check_status("after the thaw");
+    endtask
+
+    // A converged beam frozen and thawed without and then with clear-wa
+    task test_thaw_resume();
+      int x_re[64];
+      int x_im[64];
+      setting_t s;
+      int aux;
+      int status;
+      real sinr_before[NumBeam];
+      int re[64];
+      int im[64];
+      int converge = 1600;
+      int after = 512;
+      int tracking = 5;
+
+      reset_dut();
+      status = ndb_sc_uc1_setup(NumElem, 41, 1, 10.0, 10.0, 0.25);
+      if (status != 0) begin
+        board.error($sformatf("scenario setup failed (%0d)", status));
+        return;
+      end
+      aux = ndb_sc_aux();
+      load_scenario_pages(0, 1'b0);
+      for (int b = 0; b < NumBeam; b++) begin
+        s = default_setting();
+        s.num_aux = aux;
+        s.commit_period = b % 2 == 0 ? 7 : 3;
+        s.auto_swap = b < 2 ? 1 : 0;
+        s.trk_mu = tracking;
+        apply_setting(b, s);
+      end
+      tick(2);
+      send_all(RUN_THAW, 1'b1, 1'b0);
+      track_start(TrackConverge, 0);
+      for (int n = 0; n < converge; n++) begin
+        ndb_sc_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+      end
+      wait_idle();
+      for (int b = 0; b < NumBeam; b++) begin
+        sinr_before[b] = last_sinr[b];
+        $display("beam %0d: %.2f dB after %0d updates with tracking k = %0d, optimum %.2f dB", b,
+                 last_sinr[b], converge, tracking, last_optimum[b]);
+        if (last_sinr[b] < last_optimum[b] - 3.0) begin
+          board.error($sformatf("beam %0d did not converge before the freeze", b));
+        end
+      end
+
+      // freeze, snapshots go by, thaw keeping wa
+      send_all(RUN_FREEZE, 1'b0, 1'b0);
+      for (int n = 0; n < 16; n++) begin
+        ndb_sc_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+      end
+      wait_idle();
+      check_status("frozen");
+      send_all(RUN_THAW, 1'b0, 1'b0);
+      wait_idle(8);
+      check_status("thawed");
+      track_start(TrackConverge, 0);
+      for (int n = 0; n < after; n++) begin
+        ndb_sc_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+      end
+      wait_idle();
+      check_status("after the thaw");
+      for (int b = 0; b < NumBeam; b++) begin
+        $display(
+            "beam %0d: SINR %.2f dB before the freeze, lowest %.2f dB in %0d updates after the thaw, acquiring %0d",
+            b, sinr_before[b], min_sinr[b], after, tb.stat.acquiring[b]);
+        if (min_sinr[b] < sinr_before[b] - 1.0) begin
+          board.error($sformatf(
+                      "beam %0d lost %.2f dB across the thaw", b, sinr_before[b] - min_sinr[b]));
+        end
+        if (tb.stat.acquiring[b]) board.error($sformatf("beam %0d acquiring after a thaw", b));
+      end
+
+      // thaw with clear-wa restarts acquisition from w = wd
+      send_all(RUN_FREEZE, 1'b0, 1'b0);
+      send_all(RUN_THAW, 1'b1, 1'b0);
+      wait_idle(8);
+      check_status("thawed with clear-wa");
+      for (int b = 0; b < NumBeam; b++) begin
+        if (!tb.stat.acquiring[b])
+          board.error($sformatf("beam %0d not acquiring after clear-wa", b));
+      end
+      ndb_sc_snapshot(x_re, x_im);
+      send_snapshot(x_re, x_im);
+      wait_idle(8);
+      for (int b = 0; b < NumBeam; b++) begin
+        ndb_sc_page_word(b, 0, re, im);
+        for (int k = 0; k < Entries; k++) begin
+          if (board.last_commit_re[b][k] != re[k] || board.last_commit_im[b][k] != im[k]) begin
+            board.error($sformatf("beam %0d: first commit after clear-wa is not wd", b));
+            break;
+          end
+        end
+      end
+      for (int n = 0; n < 160; n++) begin
+        ndb_sc_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+      end
+      wait_idle();
+      check_status("after acquisition");
+    endtask
+
+    // Freeze with work in flight: no later commit, ownership and page writes
+    // change only once the earlier work is done
+    task test_freeze_then_write();
+      int x_re[64];
+      int x_im[64];
+      setting_t s;
+      bit rejected;
+      ectl_t ops[NumBeam];
+      int before_commits;
+      int accepted_writes = 0;
+      int rejected_writes = 0;
+      bit owned_dropped = 1'b0;
+      longint drop_cycle = 0;
+
+      reset_dut();
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int page = 0; page < 2; page++) begin
+          for (int w = 0; w < 64; w++) write_random_word(b, page, w, 14, 1'b1, rejected);
+        end
+        s = default_setting();
+        s.commit_period = 0;
+        s.auto_swap = 0;
+        s.guard = -1;
+        apply_setting(b, s);
+      end
+      tick(2);
+      send_all(RUN_THAW, 1'b1, 1'b0);
+
+      // page in use by an unfrozen beam, and a page a pending event selects
+      wait_idle(8);
+      write_random_word(2, 0, 5, 14, 1'b1, rejected);
+      if (!rejected) board.error("write to the page of an unfrozen beam accepted");
+      write_random_word(2, 1, 5, 14, 1'b1, rejected);
+      if (rejected) board.error("write to the free page of a beam rejected");
+      tb.pending_valid = 4'b0010;
+      tb.pending_page  = 4'b0010;
+      tick(2);
+      write_random_word(1, 1, 7, 14, 1'b1, rejected);
+      if (!rejected) board.error("write to a page selected by a pending event accepted");
+      tb.pending_valid = '0;
+      tb.pending_page  = '0;
+      tick(2);
+      write_random_word(1, 1, 7, 14, 1'b1, rejected);
+      if (rejected) board.error("write rejected after the pending event went away");
+
+      // four snapshots, then a lone freeze of beam 0 and four more
+      for (int n = 0; n < 4; n++) begin
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+      end
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_FREEZE, 1'b0, 1'b0);
+      send_events(4'b0001, ops);
+      before_commits = board.commits_seen[0] + board.outstanding_commits(0);
+
+      fork
+        begin
+          for (int n = 0; n < 4; n++) begin
+            random_snapshot(x_re, x_im);
+            send_snapshot(x_re, x_im);
+          end
+        end
+        begin
+          // firmware keeps trying to write the frozen beam's page
+          for (int attempt = 0; attempt < 400 && accepted_writes == 0; attempt++) begin
+            write_random_word(0, 0, 9, 14, 1'b0, rejected);
+            if (rejected) begin
+              rejected_writes++;
+            end else begin
+              accepted_writes++;
+              if (board.outstanding_commits(0) != 0 || commit.owned[0]) begin
+                board.error("page write accepted before the freeze took effect");
+              end
+            end
+          end
+        end
+        begin
+          while (!owned_dropped) begin
+            @(negedge tb.clk);
+            #(SamplePoint);
+            if (!commit.owned[0]) begin
+              owned_dropped = 1'b1;
+              drop_cycle = cycle;
+              if (board.outstanding_commits(0) != 0) begin
+                board.error($sformatf(
+                            "owned[0] dropped with %0d commits of earlier snapshots outstanding",
+                            board.outstanding_commits(
+                                0
+                            )
+                            ));
+              end
+            end
+            if (cycle > last_activity + longint'(StallLimit)) break;
+          end
+        end
+      join
+      wait_idle();
+      check_status("after the freeze");
+      $display(
+          "beam 0: %0d commits before the freeze, %0d seen, owned dropped at cycle %0d, %0d page writes rejected before one was accepted",
+          before_commits, board.commits_seen[0], drop_cycle, rejected_writes);
+      if (board.commits_seen[0] != before_commits) begin
+        board.error("beam 0 commit count differs from the snapshots before the freeze");
+      end
+      if (!owned_dropped || commit.owned[0]) board.error("owned[0] did not drop");
+      if (accepted_writes != 1) board.error("the page write was never accepted after the freeze");
+      for (int b = 1; b < NumBeam; b++) begin
+        if (!commit.owned[b]) board.error($sformatf("owned[%0d] dropped", b));
+      end
+
+      // a freeze attached to a snapshot, then thaw beam 0 on the rewritten page
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_FREEZE, 1'b0, 1'b0);
+      random_snapshot(x_re, x_im);
+      send(1'b1, x_re, x_im, 4'b0100, ops);
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_THAW, 1'b1, 1'b0);
+      random_snapshot(x_re, x_im);
+      send(1'b1, x_re, x_im, 4'b0001, ops);
+      for (int n = 0; n < 8; n++) begin
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+      end
+      wait_idle();
+      check_status("end");
+    endtask
+
+    // rst_n and soft reset while passes are in flight, and an access in the
+    // first clock after each
+    task test_reset_midflight();
+      int x_re[64];
+      int x_im[64];
+      setting_t s;
+      bit rejected;
+      int aux = 20;
+
+      reset_dut();
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int w = 0; w <= aux; w++) write_random_word(b, 0, w, 14, 1'b1, rejected);
+        s = default_setting();
+        s.num_aux = aux;
+        s.commit_period = b;
+        s.auto_swap = b % 2;
+        s.guard = -1;
+        apply_setting(b, s);
+      end
+      tick(2);
+
+      for (int round = 0; round < 3; round++) begin
+        send_all(RUN_THAW, 1'b1, 1'b0);
+        for (int n = 0; n < 6; n++) begin
+          random_snapshot(x_re, x_im);
+          send_snapshot(x_re, x_im);
+        end
+        wait_idle(8);
+        check_status($sformatf("round %0d before the resets", round));
+
+        // rst_n in the middle of a round
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        tick(rand_range(1, 400));
+        hard_reset();
+        write_random_word(round, 0, 3, 14, 1'b1, rejected);
+        if (rejected) board.error("page write after rst_n rejected");
+        tick(2);
+        check_status($sformatf("round %0d after rst_n", round));
+        if (tb.stat.frozen != '1 || tb.stat.page != '0 || commit.owned != '0) begin
+          board.error("rst_n did not leave every beam frozen on page 0");
+        end
+
+        // soft reset in the middle of a round, then a snapshot in the next clock
+        send_all(RUN_THAW, 1'b0, 1'b0);
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        tick(rand_range(1, 400));
+        soft_reset(0);
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        for (int n = 0; n < 6; n++) begin
+          random_snapshot(x_re, x_im);
+          send_snapshot(x_re, x_im);
+        end
+        wait_idle(8);
+        check_status($sformatf("round %0d after the soft reset", round));
+        send_all(RUN_FREEZE, 1'b0, 1'b0);
+      end
+      wait_idle();
+      check_status("end");
+    endtask
+
+    task run();
+      void'($urandom(seed));
+      if (ndb_em_init(NumElem, NumBeam) != 0) begin
+        board.error("model init failed");
+        finish_test();
+      end
+      case (test_name)
+        "model_selfcheck": test_model_selfcheck();
+        "bitexact_wa": test_bitexact_wa();
+        "update_rate": test_update_rate();
+        "uc1_converge": run_uc1(1, 1'b1);
+        "uc1_multiuser": run_uc1(NumBeam, 1'b1);
+        "mu_sweep": test_mu_sweep();
+        "guard_trip": test_guard_trip();
+        "thaw_resume": test_thaw_resume();
+        "freeze_then_write": test_freeze_then_write();
+        "reset_midflight": test_reset_midflight();
+        default: board.error($sformatf("unknown test %s", test_name));
+      endcase
+      finish_test();
+    endtask
+  endclass
+
+endpackage

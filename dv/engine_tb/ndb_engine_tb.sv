@@ -1,0 +1,55 @@
+// Adaptation engine testbench
+module ndb_engine_tb;
+  import ndb_engine_env_pkg::*;
+
+  ndb_engine_tb_if tb ();
+  ndb_snap_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) snap_bus ();
+  ndb_commit_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) commit_bus ();
+  ndb_traj_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) traj_bus ();
+  ndb_mem_if mem_bus ();
+
+  ndb_engine #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) dut (
+      .clk(tb.clk),
+      .rst_n(tb.rst_n),
+      .soft_rst(tb.soft_rst),
+      .cfg(tb.cfg),
+      .stat(tb.stat),
+      .snap(snap_bus),
+      .pending_valid(tb.pending_valid),
+      .pending_page(tb.pending_page),
+      .commit(commit_bus),
+      .traj(traj_bus),
+      .mem(mem_bus),
+      .update_valid(tb.update_valid),
+      .update_beam(tb.update_beam),
+      .update_wa(tb.update_wa)
+  );
+
+  initial begin
+    tb.clk = 1'b0;
+    forever #1 tb.clk = ~tb.clk;
+  end
+
+  initial begin
+    engine_env env;
+    tb.rst_n = 1'b0;
+    env = new(tb, snap_bus, commit_bus, mem_bus, traj_bus);
+    fork
+      env.monitor();
+    join_none
+    env.run();
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+// Engine testbench: clock, reset and the engine's flat ports
+interface ndb_engine_tb_if;
+  import ndb_pkg::*;
+
+  localparam int unsigned NumElem = 16;
+  localparam int unsigned NumBeam = 4;
+
+  logic clk;
+  logic rst_n;
+  logic soft_rst;
+  adapt_cfg_t cfg;
+  adapt_stat_t stat;
+  logic [NumBeam-1:0] pending_valid;
+  logic [NumBeam-1:0] pending_page;
+  logic update_valid;
+  logic [1:0] update_beam;
+  logic [NumElem*StTaps-1:0][47:0] update_wa;
+endinterface
