@@ -1,0 +1,271 @@
+// Snapshot former proof harness: descriptor handshake, buffer ownership and event delivery
+
+// Harness state is read by one branch only, and the proof needs its first-clock flag
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off PROCASSINIT */
+module ndb_snapshot_prop
+  import ndb_pkg::*;
+#(
+    parameter  int unsigned NumElem     = 1,
+    parameter  int unsigned NumBeam     = 2,
+    parameter  int unsigned LoneBound   = 4,
+    localparam int unsigned Entries     = NumElem * StTaps,
+    localparam int unsigned SampleWidth = 2 * CalWidth
+) (
+    input logic                                                         clk,
+    input logic                                                         rst_n,
+    input logic                                                         soft_rst,
+    input logic                                                         in_valid,
+    input index_t                                                       in_index,
+    input logic       [SamplesPerClk-1:0][NumElem-1:0][SampleWidth-1:0] in_data,
+    input logic       [SamplesPerClk-1:0][NumBeam-1:0]                  ev_engine,
+    input ectl_t      [      NumBeam-1:0]                               engine_op,
+    input adapt_cfg_t                                                   cfg,
+    input logic                                                         ready,
+    input logic       [              1:0]                               release_buffer,
+    input logic                                                         pick
+);
+
+  typedef logic [Entries-1:0][SampleWidth-1:0] buffer_t;
+
+  ndb_elem_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam),
+      .Width  (CalWidth)
+  ) elem ();
+  ndb_snap_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) snap ();
+
+  logic               drop;
+  logic [NumBeam-1:0] pending_valid;
+  logic [NumBeam-1:0] pending_page;
+
+  // Free stimulus
+  assign elem.valid          = in_valid;
+  assign elem.index          = in_index;
+  assign elem.frame          = 1'b0;
+  assign elem.data           = in_data;
+  assign elem.overrange      = '0;
+  assign elem.ev_bank        = '0;
+  assign elem.ev_engine      = ev_engine;
+  assign elem.ev_eq          = '0;
+  assign elem.ev_mask        = '0;
+  assign elem.ev_capture     = '0;
+  assign elem.engine_op      = engine_op;
+  assign snap.ready          = ready;
+  assign snap.release_buffer = release_buffer;
+
+  ndb_snapshot #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .soft_rst     (soft_rst),
+      .in           (elem),
+      .cfg          (cfg),
+      .drop         (drop),
+      .snap         (snap),
+      .pending_valid(pending_valid),
+      .pending_page (pending_page)
+  );
+
+  // Descriptor as one word
+  localparam int unsigned DescWidth = 2 + IndexWidth + NumBeam * (1 + $bits(ectl_t));
+
+  logic [DescWidth-1:0] desc;
+  logic                 take;
+  logic                 take_data;
+
+  assign desc = {snap.has_data, snap.buffer, snap.index, snap.event_valid, snap.event_op};
+  assign take = snap.valid && ready;
+  assign take_data = take && snap.has_data;
+
+  // Buffers the engine owns: offered in a descriptor, or taken and not yet
+  // released. A soft reset flushes the engine too, so it gives both up.
+  logic [1:0] held;
+  logic [1:0] offered;
+  logic [1:0] owned;
+
+  for (genvar b = 0; b < 2; b++) begin : g_owned
+    assign offered[b] = snap.valid && snap.has_data && 32'(snap.buffer) == b;
+    assign owned[b]   = held[b] || offered[b];
+  end
+
+  logic         started = 1'b0;
+
+  // Engine events of beam 0, one tracked from its arrival to its delivery. The
+  // event spends one clock in the input register before the former reports it.
+  logic         arrival;
+  logic         arrival_q;
+  logic         arrival_q2;
+  logic         quiet;
+  logic         token_start;
+  logic         tracking;
+  logic         in_slot;
+  logic         delivered;
+  logic         token_take;
+  ectl_t        token_op;
+  index_t       token_sample;
+  logic   [3:0] lone_wait;
+
+  assign arrival     = ev_engine[0][0] || ev_engine[1][0];
+  assign quiet       = !arrival_q && !arrival_q2 && !pending_valid[0];
+  assign token_start = started && rst_n && !soft_rst && pick && !tracking && arrival && quiet;
+  assign token_take  = tracking && take && snap.event_valid[0];
+
+  // History
+  logic                    live;
+  logic                    checking;
+  logic                    live_q;
+  logic                    rst_n_q;
+  index_t                  index_q;
+  logic                    hold_q;
+  logic    [DescWidth-1:0] desc_q;
+  logic    [          1:0] keep_q;
+  buffer_t [          1:0] x_q;
+  logic                    have_last;
+  index_t                  last_index;
+
+  assign live     = rst_n && !soft_rst;
+  assign checking = started && live && live_q;
+
+  always_ff @(posedge clk) begin
+    started    <= 1'b1;
+    live_q     <= live;
+    rst_n_q    <= rst_n;
+    index_q    <= in_index;
+    hold_q     <= snap.valid && !ready;
+    desc_q     <= desc;
+    keep_q     <= owned & ~release_buffer;
+    x_q        <= snap.x;
+    arrival_q  <= arrival;
+    arrival_q2 <= arrival_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      held      <= '0;
+      have_last <= 1'b0;
+    end else begin
+      held <= (held | (ready ? offered : '0)) & ~release_buffer;
+      if (take) begin
+        have_last  <= 1'b1;
+        last_index <= snap.index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      tracking  <= 1'b0;
+      in_slot   <= 1'b0;
+      delivered <= 1'b0;
+      lone_wait <= '0;
+    end else begin
+      if (token_start) begin
+        tracking     <= 1'b1;
+        token_op     <= engine_op[0];
+        token_sample <= in_index + index_t'(ev_engine[1][0] && !ev_engine[0][0]);
+      end
+      in_slot <= tracking;
+      if (token_take) begin
+        delivered <= 1'b1;
+      end
+      if (tracking && !delivered && !token_take && !cfg.snap_en && ready) begin
+        lone_wait <= lone_wait + 1'b1;
+      end else begin
+        lone_wait <= '0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Environment
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+    // Beat index counts from zero after rst_n
+    if (started && !rst_n_q) begin
+      assume (in_index == '0);
+    end
+    if (started && rst_n_q) begin
+      assume (in_index == index_q + index_t'(SamplesPerClk));
+    end
+    assume (!(ev_engine[0][0] && ev_engine[1][0]));
+    assume (!(ev_engine[0][1] && ev_engine[1][1]));
+    assume ((release_buffer & ~held) == '0);
+    assume (!tracking || !arrival);
+    assume (!tracking || !soft_rst);
+  end
+
+  always_comb begin
+    if (checking) begin
+      a_desc_held : assert (!hold_q || snap.valid);
+      a_desc_stable : assert (!hold_q || desc == desc_q);
+      a_owned_buffer_0 : assert (!keep_q[0] || snap.x[0] == x_q[0]);
+      a_owned_buffer_1 : assert (!keep_q[1] || snap.x[1] == x_q[1]);
+      a_sample_order : assert (!(take && have_last) || snap.index >= last_index);
+    end
+    if (started && live) begin
+      a_event_once : assert (!(token_take && delivered));
+      a_event_op : assert (!token_take || snap.event_op[0] == token_op);
+      a_event_with_later_snapshot :
+      assert (!(token_take && snap.has_data) || snap.index >= token_sample);
+      a_no_snapshot_overtakes :
+      assert (!(tracking && !delivered && take_data
+          && !snap.event_valid[0]) || snap.index < token_sample);
+      a_event_pending : assert (!(in_slot && !delivered) || pending_valid[0] || token_take);
+      a_lone_event_sent : assert (lone_wait < 4'(LoneBound));
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      c_token_attached : cover (token_take && snap.has_data);
+      c_token_lone : cover (token_take && !snap.has_data);
+      c_both_buffers_owned : cover (owned == 2'b11);
+    end
+  end
+`else
+  // Simulation copies of the proof properties
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || soft_rst); a_desc_stable_sva :
+  assert property (snap.valid && !ready |=> snap.valid && $stable(desc))
+  else $error("ndb_snapshot_prop: descriptor changed while waiting");
+
+  for (genvar b = 0; b < 2; b++) begin : g_buffer
+    a_owned_buffer_sva :
+    assert property (owned[b] && !release_buffer[b] |=> $stable(snap.x[b]))
+    else $error("ndb_snapshot_prop: buffer %0d written while the engine holds it", b);
+  end
+
+  a_sample_order_sva :
+  assert property (take && have_last |-> snap.index >= last_index)
+  else $error("ndb_snapshot_prop: descriptor index %0d below %0d", snap.index, last_index);
+
+  a_event_once_sva :
+  assert property (token_take |-> !delivered)
+  else $error("ndb_snapshot_prop: tracked event delivered twice");
+
+  a_event_op_sva :
+  assert property (token_take |-> snap.event_op[0] == token_op)
+  else $error("ndb_snapshot_prop: tracked event delivered with another operand");
+
+  a_no_snapshot_overtakes_sva :
+  assert property (tracking && !delivered && take_data && !snap.event_valid[0]
+      |-> snap.index < token_sample)
+  else $error("ndb_snapshot_prop: snapshot %0d passed the event at %0d", snap.index, token_sample);
+
+  a_event_pending_sva :
+  assert property (in_slot && !delivered && !token_take |-> pending_valid[0])
+  else $error("ndb_snapshot_prop: tracked event neither pending nor delivered");
+`endif
+
+endmodule
