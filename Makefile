@@ -24,7 +24,10 @@ YOSYS ?= yosys
 PYTHON ?= python3
 
 VERILATOR_LINT := --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_FILES)
-SLANG_LINT := --top $(TOP) -Weverything -Werror -f $(SIM_FILES)
+# slang runs -Wextra rather than -Weverything. -Weverything adds sign-conversion
+# and operand-type warnings on the deliberate mixed-width arithmetic throughout
+# the RTL, and Verilator -Wall already checks widths.
+SLANG_LINT := --top $(TOP) -Wextra -Werror -f $(SIM_FILES)
 
 # slang waivers. The packages hold every shared constant, type and function,
 # and each unit uses only its own subset of them.
@@ -35,6 +38,14 @@ SLANG_LINT += -Wno-unused-package-subroutine
 # Verilator needs unused bits gathered into unused_* signals, which slang then
 # reports as set and never read. Verilator's UNUSEDSIGNAL does this check.
 SLANG_LINT += -Wno-unused-but-set-variable
+
+# A width cast to a parameter, such as ProductWidth'(1), is reported as
+# useless in any build where that parameter happens to be 32.
+SLANG_LINT += -Wno-useless-cast
+
+# Some unique cases keep a default arm so that an unreachable value still has a
+# defined outcome in synthesis, which slang reports as redundant.
+SLANG_LINT += -Wno-case-redundant-default
 
 LINT_BUILDS := full reduced
 full_VERILATOR_PARAMS :=
@@ -48,7 +59,7 @@ LINT_SLANG := $(addprefix lint-slang-,$(LINT_BUILDS))
 TEST_DIRS := model tb engine_tb
 TESTS := $(addprefix test-,$(TEST_DIRS))
 
-.PHONY: all lint elab test mutants mutants-ci clean
+.PHONY: all lint elab test formal mutants mutants-ci clean
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(TESTS)
 
 all: lint elab test
@@ -82,6 +93,10 @@ test: $(TESTS)
 $(TESTS): test-%:
 	@test -f dv/$*/Makefile || { echo "test: dv/$*/Makefile is missing" >&2; exit 1; }
 	$(MAKE) -C dv/$* test
+
+# Formal proofs, small builds of single units
+formal:
+	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
 
 # Mutants, deliberate test bugs applied to copies under build/mutants
 mutants:

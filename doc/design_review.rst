@@ -4,7 +4,7 @@ Design review
 The plan was broken against concrete cases before design work started. Each
 row is one case that failed the plan, the fix that went into the
 specification, and the test that covers it. A test named here runs in
-``make test``. Cases whose unit is not built yet say so.
+``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +23,7 @@ specification, and the test that covers it. A test named here runs in
      - Page, clear-wa and freeze or thaw are fields of one engine-control
        command. A push within one lookahead of a queued or armed command on
        the same target is rejected, so the head can always arm.
-     - ``sched_rules``
+     - ``sched_rules``, ``resteer_slot``
    * - DR-2
      - A freeze reached the engine mid-round, firmware wrote new quiescent
        weights at once, and a pass on an earlier snapshot then committed over
@@ -31,15 +31,15 @@ specification, and the test that covers it. A test named here runs in
      - high
      - Events are applied only after all work on earlier snapshots, commit
        writes included, and the frozen status changes only then.
-     - ``freeze_then_write`` (engine testbench)
+     - ``freeze_then_write`` (engine testbench), ``freeze_write``
    * - DR-3
      - A capture window read during looping playback held PREADY low for good,
        so the write that stops playback could never be issued.
      - high
      - A window access while the capture state machine is busy completes at
        once with PSLVERR, and every PREADY wait has a stated bound.
-     - Capture is not built yet. The bound on every other wait is checked by
-       the APB checker in every top-level test
+     - ``capture_sources``, and the APB checker bounds every wait in every
+       top-level test
    * - DR-4
      - On a guard trip the fallback ``w = wd`` could not be committed, since
        ``wd`` had streamed past and frozen beams take no passes.
@@ -59,13 +59,13 @@ specification, and the test that covers it. A test named here runs in
      - high
      - ``PAGE_CMD`` is not posted. PREADY stays low until the word is written,
        at most 80 clocks.
-     - Engine testbench page loading through ``PAGE_CMD``
+     - ``column_commit_running``, and page loading in the engine testbench
    * - DR-7
      - A covariance readout took longer than a block and mixed two blocks.
      - medium
      - The readout copy is held from the first access until released, and
        blocks that end meanwhile are counted.
-     - Covariance is not built yet
+     - ``cov_block``
    * - DR-8
      - No single power-of-two step both clears a random starting ``wa`` within
        4,096 updates and keeps the misadjustment within 3 dB.
@@ -119,4 +119,5 @@ specification, and the test that covers it. A test named here runs in
      - medium
      - A soft reset keeps each beam's page and freeze state. ``rst_n`` leaves
        every beam frozen on page 0.
-     - Engine reset behaviour in the engine testbench
+     - ``reset_midflight`` (engine testbench) and ``regs`` (reset values of
+       ``AD_STATUS``)

@@ -399,7 +399,8 @@ late, is discarded, counts in ``LATE_CMD_CNT`` and raises
 arms only in the clock in which ``I + 16`` equals its index, so a command on an
 odd index is late. ``EVENT_CNT`` counts fired targets. ``CMD.SCHED_FLUSH``
 empties the queue and the armed slots and forgets the last accepted index.
-``SCHED_STATUS`` gives the queue level and the armed slots, and
+``SCHED_STATUS`` gives the queue level (commands still queued, not those
+already armed) and the armed slots, and
 ``SCHED_NEXT`` the head's index (all ones when the queue is empty).
 
 A write to ``IMM_EVENT`` (``CMD_OP`` format) places the event on sample 0 of
@@ -501,6 +502,19 @@ and writes all 64 weights into the beam's shadow bank in one clock, counts in
 ``AD_COMMIT_CNT`` and, with ``AD_CFG.AUTO_SWAP``, swaps on the next clock.
 Otherwise a scheduled bank swap puts the weights live.
 
+A commit holds the constraints of its page to within rounding. Let firmware
+make the page by rounding ``g_d·wd`` and ``g_b·B`` to 16 bits, where the exact
+``wd`` and ``B`` meet ``c_mᴴ·wd = f_m`` and ``c_mᴴ·B = 0`` for every constraint
+vector ``c_m``. Then every commit in which no weight saturates meets the
+distortionless bound
+
+``|c_mᴴ·w − g_d·f_m| ≤ (√2/2)·‖c_m‖₁·(2 + Σ_l |wa_l| / 2^20)``
+
+where ``‖c_m‖₁ = Σ_k |c_m[k]|`` and ``wa`` is the one the commit used. The
+terms are the rounding of ``wd``, the rounding of the commit and the rounding
+of ``B`` as ``wa`` weighs it, each at most half an LSB in I and in Q. The bound
+holds for derivative constraints (``f_m = 0``) as well.
+
 Every commit also offers a trajectory record of the beam, its update count
 (passes since ``rst_n``), the snapshot index and the 64 weights. With
 ``ENG_CTRL.TRAJ_PER_UPDATE`` a record is offered for every pass instead, with
@@ -515,7 +529,8 @@ The engine applies an engine-control event only after all work on earlier
 snapshots is finished, commit writes included. Then the beam's page becomes
 ``PAGE``, ``CLEAR_WA`` clears ``wa`` and the commit countdown (so the next pass
 commits ``w = wd`` of the new page), ``RUN = 1`` freezes and ``RUN = 2`` thaws
-the beam. ``AD_STATUS`` changes at that moment. A frozen beam takes no passes
+the beam. A thaw also sets the power reload mark, whether or not the beam was
+frozen. ``AD_STATUS`` changes at that moment. A frozen beam takes no passes
 and no commits, and its shadow bank belongs to firmware. ``rst_n`` leaves every
 beam frozen on page 0 with ``wa = 0``. A soft reset keeps each beam's page and
 freeze state and clears ``wa``, ``p`` and the countdowns as clear-wa does.
@@ -529,7 +544,8 @@ snapshot and swaps it live on the next clock in either swap mode, with the
 new-bank flag. The beam is then frozen, ``AD_STATUS.TRIPPED`` is set until the
 next thaw, ``AD_TRIP_CNT`` counts and ``IRQ_STATUS.GUARD_TRIP[b]`` is raised.
 The pass that tripped counts as an update with ``wa = 0``, and the guard commit
-counts in ``AD_COMMIT_CNT``.
+counts in ``AD_COMMIT_CNT``. A trip clears ``wa``, so it also clears the commit countdown
+and restarts the acquisition count, and the first pass after the thaw commits.
 
 Update rate
 ~~~~~~~~~~~
@@ -624,11 +640,6 @@ state machine is idle (word ``w`` holds row ``floor(w / 128)``, bits
 PSLVERR. A soft reset waits for outstanding AXI transactions, then returns the
 state machine to idle without setting ``DONE``, and a start written during a
 soft reset is ignored.
-
-The covariance estimator and the capture unit are not built in this release.
-Until they are, their registers read as zero, writes to them are ignored,
-their windows complete with PSLVERR and the AXI4 master is idle, with every
-valid and ready output low.
 
 Registers
 ---------

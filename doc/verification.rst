@@ -277,18 +277,713 @@ Measured figures
 Open points
 -----------
 
-* An invalid beat enters the equalizer as zeros. Whether the combiner then
-  shifts in the equalizer's output for that beat or zeros is not stated. The
-  model does the former, and the two differ only when an invalid gap is
-  shorter than 8 beats, which no test creates.
-* A write to ``FRAME_PERIOD`` while the lanes are aligned has no stated
-  effective clock, so the marker check is only tested with ``FRAME_PERIOD``
-  written before the alignment.
-* Whether ``SCHED_STATUS.LEVEL`` counts a command once it is armed is not
-  stated, so it is checked only with no command armed.
-* The reset table gives ``SCHED_NEXT_LO`` and ``SCHED_NEXT_HI`` as zero, while
-  the schedule text says all ones with the queue empty. The test expects all
-  ones. Likewise ``COV_INTERVAL`` and ``CAP_LANES`` are expected to read zero,
-  as covariance and capture are not built in this release.
 * The APB shadow write meeting a bank swap in one clock, and the other
   same-clock cases of the conflict table, are not provoked by these tests.
+
+Adaptation engine tests
+-----------------------
+
+The adaptation engine has a testbench of its own in ``dv/engine_tb``. It
+instantiates ``ndb_engine`` at full size (16 elements, 4 beams) with no
+snapshot former and no top level, so the testbench plays the former. It fills
+the two snapshot buffers, offers descriptors with their engine-control
+events, drives ``cfg`` and loads pages over the memory bus (64 staging words
+at ``WIN_STAGING``, then ``PAGE_CMD`` with ``READ = 0``). Every
+``update_valid`` and every commit is compared with ``ndb_engine_model``, a
+bit-exact C model of the Adaptation section of the specification, written
+from the specification without reading the RTL. The scenarios come from the
+double-precision library ``ndb_scene``.
+
+Model and scoreboard
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/ndb_engine_model.c`` keeps the pages, and per beam the page in
+use, the freeze and tripped state, ``wa``, ``p`` with its reload mark, the
+commit countdown and the count of updates since ``wa`` was cleared. A
+snapshot runs the pass arithmetic of the specification step by step in 64-bit
+integers, with ``__int128`` for the Newton steps, and queues an update record
+(``wa`` after the pass), a commit record when the countdown is zero (the 64
+weights formed from the ``wa`` the pass started with, and the swap flag) and
+the trajectory record of the commit, or of every pass with
+``TRAJ_PER_UPDATE``.
+The ``model_selfcheck`` test compares the fixed-point path with the same
+formulas in double precision. The reciprocal is within 1.06 LSB of
+``2^47/M`` over the whole mantissa range, and the ``wa`` step and the commit
+agree to within their rounding.
+
+The model takes a descriptor's events and snapshot when the testbench offers
+it, so the expected records are queued before the engine can produce them.
+The scoreboard keeps queues of updates, commits and trajectory records per
+beam, so the order between beams is free, while the order within a beam,
+every ``wa`` entry up to ``L``, all 64 weights, the swap flag and the
+trajectory record's snapshot index must match. The specification does not say
+whether a record's update count includes its own pass, so the count must
+differ from the model's pass count by one fixed offset per beam. It is 0 in
+every test, and changes only where a soft reset cancels a pass that the model
+has already counted. Whenever the
+engine is idle the testbench also compares ``stat.frozen``, ``stat.page``,
+``stat.tripped`` and ``stat.acquiring`` with the model, checks
+``commit.owned`` against the freeze state, and counts the ``stat.update``,
+``stat.commit`` and ``stat.trip`` pulses against the outputs. A commit while
+``owned`` is low is an error. The testbench drives its inputs at the falling
+clock edge and samples the engine there too, and it rewrites a snapshot
+buffer from the clock after its ``release_buffer`` pulse. A test fails on any
+mismatch, on an output that no record expects, on 20,000 clocks without
+output while work is pending, on a ``PAGE_CMD`` longer than 80 clocks, and on
+a failed RTL assertion (the engine's bound checkers are built in).
+
+Running
+~~~~~~~
+
+``make -C dv/engine_tb build`` builds the testbench with Verilator
+(``--binary --timing --assert``, ``--x-assign unique --x-initial unique``)
+under ``build/engine_tb``. ``make -C dv/engine_tb test`` runs the tests of
+``dv/engine_tb/tests.txt`` two at a time with ``+verilator+rand+reset+2``,
+writes a log per test to ``build/engine_tb/logs`` and prints PASS or FAIL per
+test and a last line ``N passed, M failed``. A test passes when its log has
+``TEST RESULT: PASS`` and the simulator exited with status 0. Tests listed in
+``dv/engine_tb/known_fail.txt`` with a reason are still run and counted as
+failed, but do not fail the target. Build and tests took 2 minutes 31
+seconds with two jobs on the development machine, and up to 5 minutes 9
+seconds while other jobs loaded it two to three times over.
+
+Scenario of use case 1
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - User
+     - 16-QAM at 600 Msym/s, rolloff 0.1, at 12°, power 0 dB
+   * - Interferers
+     - Two band-limited noise sources of the same bandwidth at −27° and 25°,
+       each 10 dB above the user
+   * - Noise
+     - White and independent per element, 10 dB below the user (the user is
+       at 10 dB SNR per element)
+   * - Samples
+     - 12-bit from ``ndb_scene`` with 12 dB backoff, taken as calibrated
+       samples through a unity equalizer (``z = 8x``), one snapshot per 8
+       scene samples
+   * - Constraints
+     - Look direction and its derivative at −225, −75, 75 and 225 MHz
+       (``M = 8``, ``L = 56``), so the user is protected over its band
+   * - Pages
+     - ``wd`` and the orthonormal ``B`` from ``ndb_scene``, scaled to peaks
+       of 0.5 and 0.9 of full scale and rounded to 16 bits
+   * - Engine settings
+     - ``K = 8`` with auto-swap, the default acquisition setting (``k = 3``,
+       ``ℓ = 6``) for 128 updates, then the default tracking setting (``k =
+       7``, no leakage), ``s = 4``, ``AD_DELTA`` and ``AD_GUARD`` at reset
+       values, one snapshot every 256 clocks
+   * - SINR
+     - Of each committed ``w`` as written to the shadow bank, in double
+       precision from the exact source covariances of ``ndb_scene``
+   * - Optimum
+     - SINR of the double-precision GSC optimum for the same ``wd`` and
+       ``B`` and the exact covariance, 15.95 dB. With these constraints it
+       equals the constrained maximum SINR on the interference and noise
+       alone, and the unconstrained bound is 22.83 dB
+
+The engine can only clear ``wa``, so the random start is reached through the
+engine itself. Each component of a target ``wa_t`` is drawn uniform in ±0.25
+(±2^18 with 20 fraction bits), independently per beam. Page 1 holds the same
+columns of ``B`` as page 0 and ``B·wa_t`` as its word 0. The beams adapt on
+page 1 for 640 updates of white Gaussian snapshots (3000 LSB per component)
+with ``ACQ_MU = 0`` and no leakage. On this page the error is zero at
+``wa = wa_t``, so ``wa`` settles there (within 0.0006 rms of ``wa_t``, with
+0.139 to 0.150 rms per component). The first scenario snapshot then carries
+an engine-control event that selects page 0 and keeps ``wa``. ``AD_ACQ_LEN``
+is 768 and the acquisition setting is changed to the default one at that
+point, so the first 128 scenario updates run with ``k = 3, ℓ = 6``.
+
+A beam counts as converged from the first commit after which every later
+commit of the run is within 3 dB of the optimum. The run stops once every beam
+has held within 3 dB for 1,024 updates, or after 4,096 updates.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it checks
+     - Requirement
+   * - ``model_selfcheck``
+     - The model against double precision, as above
+     - Bit-exactness
+   * - ``bitexact_wa``
+     - Random pages on both pages of every beam, 8 phases of 80 descriptors
+       with random snapshots (full scale down to all zero), random ``L`` (1
+       to 63), ``K``, auto-swap, steps and leakage (on and off), smoothing,
+       short acquisition lengths, ``AD_DELTA`` including values below 2^20,
+       and guard limits low enough to trip. Random freezes, thaws, page
+       selections and clear-wa, lone events, random gaps, a soft reset
+       between phases, and page writes whose acceptance or rejection must
+       match the model's write protection. Trajectory records per commit and,
+       in every other phase, per update. ``wa`` after every update, every
+       commit and every trajectory record are bit-exact
+     - Bit-exactness
+   * - ``update_rate``
+     - Four beams at ``L = 63``, one snapshot every 256 clocks for 512
+       snapshots, longest gap between updates of each beam
+     - Use case 1, update rate
+   * - ``uc1_converge``
+     - The scenario above, with the convergence and update-gap figures
+     - Use case 1
+   * - ``uc1_multiuser``
+     - Four 16-QAM users at −40°, −14°, 12° and 38° at 0 dB, the same two
+       interferers and noise, beam ``b`` looking at user ``b`` (the other
+       users are interference to it). Same procedure and targets as
+       ``uc1_converge``
+     - Use case 1 with four look directions
+   * - ``mu_sweep``
+     - A user at 0°, a static interferer at −35° and one moving from 20° at
+       0, 0.001 and 0.004° per update, both 10 dB above the user, tracking
+       ``k`` from 3 to 9. The moving source is delayed per element with the
+       scene's windowed-sinc filter, and its covariance (checked against the
+       scene library for a static source) gives the SINR at each commit.
+       Asserts a finite SINR in every cell and ``k = 7`` within 3 dB of the
+       optimum in the static row
+     - Use case 1, μ sweep
+   * - ``guard_trip``
+     - ``k = 0`` for acquisition and tracking, ``s = 4``, a user at 0° for
+       300 snapshots, then an interferer 30 dB above it at 35° switched on
+       abruptly. Guard limits 2^20 (the reset value), 2^19, 2^21 and 2^22,
+       auto-swap on two beams and off on two. No trip before the step, then
+       exactly one trip per beam, the tripping pass reported as an update
+       with ``wa = 0``, the guard commit equal to ``wd`` with ``swap`` set,
+       ``stat.trip``, ``tripped`` and ``frozen``, and a thaw with clear-wa
+       that adapts again
+     - Corner case, largest μ against a 30 dB interferer
+   * - ``thaw_resume``
+     - The single-user scenario from ``wa = 0`` with tracking ``k = 5`` for
+       1,600 updates, freeze, 16 snapshots with no output, thaw without
+       clear-wa: still tracking, and the lowest SINR in the next 512 updates
+       at most 1 dB below the last one before the freeze. Then a thaw with
+       clear-wa: acquiring again, first commit equal to ``wd``, back to
+       tracking after 128 updates
+     - Freeze and thaw rules
+   * - ``freeze_then_write``
+     - Write protection of the page of an unfrozen beam and of a page that
+       a pending event selects. Then four snapshots with ``K = 1``, a lone
+       freeze of beam 0 and four more. Beam 0 commits exactly for the
+       snapshots before the freeze, ``owned[0]`` drops only after its last
+       commit and the other beams keep theirs, and firmware's repeated write
+       to beam 0's page is rejected until the freeze has taken effect. A
+       freeze attached to a snapshot, then a thaw of beam 0 on the rewritten
+       page
+     - Engine control and freeze, design review DR-2
+   * - ``reset_midflight``
+     - Three rounds of ``rst_n`` and of soft reset at a random clock while
+       passes are in flight. After ``rst_n`` every beam is frozen on page 0
+       and a page write in the first clock is accepted. After a soft reset
+       the page and freeze state are kept, ``wa``, ``p`` and the countdowns
+       are cleared, and a snapshot offered in the first clock is processed
+       bit-exact. Outputs while a reset is asserted are not checked
+     - Reset rules
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+All figures below were measured with ``make -C dv/engine_tb test``, in the
+log of the test named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 20 24
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Updates until every beam is within 3 dB of the optimum SINR and
+       stays there, single user
+     - at most 4,096
+     - 2,672 to 2,744
+     - ``uc1_converge``
+   * - SINR of the last commit (after 3,768 updates), single user
+     - at least 12.95 dB
+     - 14.12 to 14.29 dB
+     - ``uc1_converge``
+   * - Longest gap between updates of one beam, ``L = 56``, one snapshot
+       per 256 clocks
+     - at most 400 clocks
+     - 256 clocks
+     - ``uc1_converge``
+   * - Longest gap between updates of one beam, ``L = 63``, one snapshot
+       per 256 clocks
+     - at most 400 clocks
+     - 262 clocks
+     - ``update_rate``
+   * - SINR after 4,096 updates, four users at four look directions
+     - within 3 dB of 15.59 to 16.07 dB
+     - 10.14 to 11.89 dB, not met
+     - ``uc1_multiuser``
+   * - Snapshots with the 30 dB interferer until the guard trips
+     - none
+     - 2 on every beam
+     - ``guard_trip``
+   * - Longest ``PAGE_CMD`` while the engine runs
+     - at most 80 clocks
+     - 66 clocks
+     - ``freeze_then_write``
+   * - Updates, commits and trajectory records compared bit-exact over all
+       tests
+     - none
+     - 115,286, 15,708 and 16,187
+     - all
+
+With ``L = 63`` on four beams a round takes 262 clocks, longer than the
+256-clock interval, so the engine kept 426 of 512 snapshots waiting in
+``update_rate``. The snapshot former drops such snapshots, and the update gap
+stays within the specification's bound.
+
+The sweep prints the mean SINR in dB of the commits from update 2,048 to
+3,072 of each run (``mu_sweep``). The optimum moves little with the angle and
+is 16.22 to 16.26 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate, °/update
+     - k = 3
+     - k = 4
+     - k = 5
+     - k = 6
+     - k = 7
+     - k = 8
+     - k = 9
+   * - 0
+     - 10.23
+     - 12.22
+     - 13.67
+     - 14.44
+     - 14.13
+     - 11.83
+     - 8.77
+   * - 0.001
+     - 10.26
+     - 12.27
+     - 13.70
+     - 14.11
+     - 12.82
+     - 9.84
+     - 6.81
+   * - 0.004
+     - 10.24
+     - 12.14
+     - 12.96
+     - 11.82
+     - 9.24
+     - 6.64
+     - 4.86
+
+At one update per 256 clocks, 0.001° per update is about 1,440° per second,
+so the faster rows are far beyond a moving user. They show the usual trade.
+Large steps lose about 6 dB to misadjustment whatever the rate, and small
+steps lose more as the interferer moves.
+
+Open points of the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Use case 1 is met with one user (``uc1_converge``). With four users at four
+  look directions (``uc1_multiuser``, a known failure) no beam reaches 3 dB of
+  the optimum in 4,096 updates. Each user is only 10 dB above the noise but
+  sits in a ``p`` dominated by the interferers, so at ``k = 7`` its mode
+  converges in thousands of updates. The model alone shows the same, so the
+  cause is the step setting, not the RTL.
+* Whether the guard's commit reloads the commit countdown is not stated, so
+  every test thaws a tripped beam with clear-wa.
+* A thaw sets the reload mark. Whether a thaw of a beam that is not frozen
+  does so is not stated, and no test sends one.
+* Outputs while ``soft_rst`` is high are not checked, and after a soft reset
+  both snapshot buffers are taken as free, because the specification does
+  not say what happens to work in flight.
+* ``update_wa`` entries from ``L`` on, ``PAGE_CMD`` with ``READ = 1`` and a
+  reduced build are not checked by this testbench.
+
+Top-level calibration and capture tests
+---------------------------------------
+
+The covariance estimator, the capture unit and use case 4 are tested in the
+top-level testbench, with their own test class in ``dv/tb/ndb_tests_cal.sv``
+and their expected values from ``dv/model/ndb_cal_model.c``. That file adds
+to the reference model the covariance arithmetic of both modes, the capture
+row packing, a playback run on captured rows and the calibration firmware. It
+was written from the Covariance and the Capture and playback sections of the
+specification without reading the RTL.
+
+How the expected values are formed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every beat that the scoreboard runs through the model is recorded by its
+index, for the last 65,536 beats. A record holds the raw samples of every
+element (from the lane stimulus, zero for a masked element), the calibrated
+samples (from the model's equalizer delay line) and the beat of each beam
+(from the model's output register). A covariance result is formed from the
+records at the snapshot indices that ``COV_INDEX`` names, and a capture from
+the records at the event index, so both are compared bit for bit with
+``WIN_COV`` and ``WIN_CAPTURE``.
+
+Two starts are not tied to an index by the specification. A capture started
+by ``CAP_START`` begins at the first valid beat after the write, and an
+exponential average starts from zero when ``ENABLE`` is written. For these the
+test reads ``INDEX`` just before and just after the APB write and tries every
+beat (or snapshot) from the first read to 64 samples past the second. The
+test passes only when one of them matches every word, and the log names it.
+With the current RTL a ``CAP_START`` capture begins 18 samples after the
+index read before the write.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``cov_block``
+     - Block mode with ``COV_INTERVAL = 5`` on the raw and the calibrated
+       stream, each with ``N = 2`` and ``N = 5``. The first latched block
+       must have begun after ``ENABLE`` was written and match the model
+       exactly. The first ``WIN_COV`` read holds the copy (``COV_STATUS``
+       reads ``HELD`` and ``VALID``), the test then waits one more block, and
+       ``COV_INDEX`` and the copy must not change. ``COV_MISSED_CNT`` must be
+       non-zero and within −2 and +1 of the number of block ends counted from
+       ``INDEX`` reads at the hold and at the release. After
+       ``CMD.COV_RELEASE`` the next block is latched and checked again
+   * - ``cov_exp``
+     - Exponential mode on the raw stream with ``a = 3`` and on the calibrated
+       stream with ``a = 11``. Two ``CMD.COV_LATCH`` writes 2,500 clocks apart
+       on one run of the average, each compared exactly with the model from
+       the same first snapshot
+   * - ``capture_sources``
+     - Raw elements of a random lane mask started by ``CAP_START``,
+       calibrated elements of all lanes from a scheduled capture event
+       (opcode 5) on an odd index, and the four beams from an
+       ``IMM_EVENT`` capture event, every word against the model.
+       ``STATUS.CAP_BUSY`` while the capture waits for its event, a
+       ``WIN_CAPTURE`` read and write while busy complete with PSLVERR within
+       4 wait states (design review finding DR-3), a capture whose event
+       never comes is stopped by writing 2 to ``CAP_START``, and
+       ``CAP_STATUS.DONE`` and ``IRQ_STATUS.CAP_DONE`` follow each operation
+   * - ``drain_fill``
+     - 8 rows written through ``WIN_CAPTURE`` are drained from an address
+       that is not 256-byte aligned and crosses 4 KB, into the AXI4 memory
+       model with random ready and response delays. Every byte is checked,
+       nothing else in memory is written, the bursts run contiguously, stay
+       inside 256-byte blocks and carry size, burst type, ID, cache, lock,
+       protection and QoS as specified, and at most 4 write and 4 read
+       bursts are open. A fill from an aligned address must use 16-beat
+       bursts and is read back through the window. A drain with SLVERR on
+       every burst and a fill with DECERR on every burst must stop within 12
+       bursts with ``CAP_STATUS.DONE``, ``ERROR`` and ``RESP``,
+       ``CAP_ERR_ADDR`` at the first burst, ``IRQ_STATUS.CAP_AXI_ERR`` and
+       ``irq``. A clean fill afterwards clears ``ERROR``
+   * - ``playback``
+     - 8 rows of raw elements of all lanes are captured (and checked), then
+       played back in mode 4. A model of its own runs the looped rows with
+       the active banks and shifts of the scoreboard's model. The 300 beats
+       on all four beams from clock 400 of playback on must match the model's
+       loop from one start position, bit for bit
+   * - ``uc4_calibration``
+     - Every lane gets a gain within ±1 dB, a phase within ±20° and a
+       three-tap response with echo taps up to 0.06 (``ndb_scene``). Beam 0
+       carries the optimum 16-bit weights of ``null_depth``. Wideband 16-QAM
+       plane waves from 10°, −30° and 40° measure the nulls, then 32 rows of
+       a broadside 16-QAM source are captured and read through the window.
+       The firmware model fits an 8-tap FIR per lane by least squares against
+       lane 0, quantizes it with unity at 16384, writes the equalizer shadow
+       and schedules an equalizer swap at an exact index. The nulls are
+       measured again on the RTL's beam 0 output and must lie at least 50 dB
+       below the look direction (use case 2 figure)
+
+Results
+~~~~~~~
+
+All figures below were measured by ``make -C dv/tb test`` with the seeds of
+``dv/tb/tests.txt``. The six tests together run in about 10 seconds on two
+cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Test
+     - Result
+     - Seen
+   * - ``cov_block``
+     - pass
+     - Four blocks bit-exact, and four more after the releases. 13 blocks
+       missed while held at ``N = 2`` (12 block ends counted), 3 at ``N = 5``
+   * - ``cov_exp``
+     - pass
+     - Both averages start at the first snapshot after the ``ENABLE`` write,
+       four latches bit-exact
+   * - ``capture_sources``
+     - pass
+     - Raw, calibrated and beam captures bit-exact, window busy rule met
+   * - ``drain_fill``
+     - pass
+     - 17 write bursts for the unaligned drain, 16 read bursts for the fill,
+       at most 4 of each open, the SLVERR drain stopped after 4 bursts
+   * - ``playback``
+     - known failure
+     - With seed 125 the RTL assertion ``a_addr_range`` of the RAM checker in
+       covariance lane 15 fires at the first clock edge, while ``rst_n`` is
+       low, before the test starts. The same assertion stops other tests
+       under other seeds (4 of the seeds 120 to 135). With seeds 7 and 8 the
+       test passes, 300 beats on four beams bit-exact
+   * - ``uc4_calibration``
+     - pass
+     - Worst null on beam 0 −22.5 dB before calibration, −69.2 dB after,
+       target at least 50 dB below the look direction
+
+To see that the comparisons can fail, deliberate test bugs were put into a
+copy of ``ndb_cal_model.c``, never into the project's file, and the
+testbench was relinked with the copy.
+
+.. list-table:: Deliberate test bugs in a copy of the model
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Bug
+     - Test
+     - Outcome
+   * - Block result truncated instead of rounded
+     - ``cov_block``
+     - caught, 60 errors
+   * - Exponential update divided with truncation toward zero instead of
+       floor
+     - ``cov_exp``
+     - not caught
+   * - Calibrated capture with sample 1 packed before sample 0
+     - ``capture_sources``
+     - caught, 9 errors
+   * - Playback model with beams 0 and 1 (2 and 3) swapped
+     - ``playback`` (seed 7)
+     - caught
+   * - Firmware fit replaced by unity coefficients
+     - ``uc4_calibration``
+     - caught, null above the limit
+
+The exponential update is exact for ``a`` up to 8, and above it the floor
+changes ``A`` by a few units of ``2^−16`` over a run, which moves the
+latched result only when it sits at a rounding edge. So the floor of the
+update is practically unobservable at ``WIN_COV`` and is not checked.
+
+Open points of these tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The start of a ``CAP_START`` capture and of an exponential average is found
+  by trying the beats between two ``INDEX`` reads, as described above, so a
+  start a few beats late within that range is not an error.
+* ``COV_MISSED_CNT`` is compared with the number of block ends between two
+  ``INDEX`` reads, within −2 and +1, because the clock of a block's end is
+  not given.
+* The mapping of buffer word ``w`` to byte address ``CAP_ADDR + 4w`` (word
+  0 in bits ``[31:0]`` of the first beat) is assumed for drain and fill. The
+  specification does not state it.
+* With an error response on every burst, ``CAP_ERR_ADDR`` is expected at the
+  first burst. Mixed responses, a stop during drain or fill, and a soft
+  reset during a capture are not tested.
+* Playback is checked from clock 400 of playback to its stop. The switch
+  into and out of playback is not checked, and the scoreboard is off from
+  the start of playback to the end of the test.
+* The trajectory capture source is not tested.
+* Use case 4 fits the equalizer from captured data only. The covariance
+  readout is checked by ``cov_block`` and ``cov_exp`` but is not used for
+  the fit.
+* The reset values of the covariance and capture registers are left to
+  ``regs``.
+
+Top-level adaptation tests
+--------------------------
+
+The adaptation tests drive the whole block, with the snapshot former, the
+engine and the commit path behind the full-rate path, and check every beam
+beat bit for bit as the other top-level tests do. They live in their own test
+class (``dv/tb/ndb_tests_adapt.sv``) and get their expected values from
+``dv/model/ndb_dpi_adapt.c``, which runs ``ndb_engine_model`` (the engine model
+of the engine testbench, used here unchanged) beside the full-rate model. The
+file and the tests were written from the Adaptation, Timed events, Beam
+schedule, Weight banks and When requests meet sections of the specification
+without reading the RTL.
+
+How the expected values are formed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+As the scoreboard runs a beat through the full-rate model, the adaptation
+model keeps the calibrated samples of the last four samples of every element.
+At each snapshot index it builds ``x[4e+t] = z_e[n−t]`` from them and runs the
+engine model, after applying in sample order every engine-control event whose
+index has passed. The tests tell it the snapshot settings, the events and the
+page words exactly as firmware writes them, and a page word only when
+``PAGE_CMD`` took it. The commits the engine model makes wait in a queue per
+beam until the block puts them live.
+
+The specification does not fix the beat on which an auto swap goes live, so
+the scoreboard watches the ``tuser`` new-bank flag. On the first beat that
+carries it, the next commit of that beam is written to the model's shadow bank
+and swapped in from that beat. The flag must be on sample 0 and must come
+within 1,024 samples of the snapshot, a limit of the testbench (the passes of
+a snapshot take at most 280 clocks, and we allow 232 more for the pipeline).
+Every beat after that is compared with the model, so a committed weight that
+differs from the model's in one bit shows on the beam output. The active banks
+are also read back during and after each run.
+
+A scheduled swap close to a commit write takes either the shadow before the
+write or after it, depending on a clock the specification does not fix. For
+such a swap the scoreboard holds the next 160 beats, runs both candidates
+ahead on copies of the model and compares them with every sample of that beam
+on the port. Exactly one must match them all, and the model goes on with that
+one.
+
+The lanes carry plane waves from ``ndb_scene`` (16-QAM users, noise
+interferers and white noise, 12 dB backoff). Pages hold look constraints at
+−225, −75, 75 and 225 MHz and derivative constraints at the same frequencies,
+so ``L = 56``. ``wd`` is scaled to half of full scale and ``B`` to 0.9 of it
+before rounding, and firmware loads them word by word through ``WIN_STAGING``
+and ``PAGE_CMD``.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 60 22
+
+   * - Test
+     - What it checks
+     - Requirement
+   * - ``adapt_autoswap``
+     - Four beams adapt with auto swap and ``K`` of 1 to 4, on a user and two
+       interferers, with random equalizer coefficients, over 120 snapshots
+       started from ``FRAME_INDEX``. Every commit goes live where the new-bank
+       flag shows, none is lost, every beat is bit-exact, the active bank read
+       between commits equals that commit, and ``AD_STATUS``, the update,
+       commit and trip counters and ``SNAP_DROP_CNT`` match the model after a
+       freeze
+     - Use case 1 at the top level, bit-exactness
+   * - ``adapt_sched_swap``
+     - All beams first run with auto swap to learn where each beam's commit
+       goes live. Then beams 1 to 3 switch to scheduled swaps while beam 0
+       keeps auto swap and marks where each snapshot's passes fell. One swap
+       per beam and snapshot is swept from 8 samples before to 8 samples after
+       the beat an auto swap would reach. Every trial must take one bank whole,
+       the old one for swaps up to the clock of the commit write and the new
+       commit after it
+     - Use case 3, a swap in the clock of a commit
+   * - ``distortionless``
+     - Three scenes with different seeds and angles, ``wa`` cleared and
+       adapted anew in each. For every commit, and for the active banks read
+       back after a freeze, ``c_mᴴ·w`` of each constraint is within the
+       distortionless bound of the specification, and no weight saturates
+     - Invariant: distortionless constraint
+   * - ``resteer_slot``
+     - Two adaptive beams are frozen, firmware writes the ``wd`` of their new
+       pages into the shadow, and at a slot index from ``FRAME_INDEX`` one
+       bank swap of all four beams and one engine-control command for each of
+       the two (page 1, clear-wa, thaw) act together. No push is rejected or late,
+       the beats are bit-exact across the slot, the first commit after it is
+       the new ``wd``, and ``AD_STATUS`` shows page 1
+     - DR-1
+   * - ``freeze_write``
+     - With scheduled swaps only, firmware retries a shadow write from the
+       freeze command on and writes the whole shadow as soon as one is taken.
+       Beam 3 is frozen by a command riding on a snapshot, beam 2 by one sent
+       alone just after snapshots were stopped. Writes before the hand-over are
+       rejected, ``FROZEN`` is set when one is taken, the shadows read back
+       unchanged several snapshots later, the commit counters include the
+       last round, and a swap then puts the firmware weights live
+     - DR-2
+   * - ``mask_reload``
+     - A timed mask set takes element 5 out mid-stream while beam 0 adapts.
+       A page for the 15 remaining elements (52 columns, padded with zero
+       columns to 56) goes into page 1 while the beam runs on page 0, and an
+       engine-control command at an index switches to it with clear-wa. Writes
+       to the page in use and to the page a pending event selects are
+       rejected and change nothing, the freed page takes a write, and every
+       beat is bit-exact
+     - Element masked mid-stream with the blocking matrix reloaded
+   * - ``mainlobe_derivative``
+     - A user at 10°, a noise interferer 4° from it inside the main lobe and
+       one at −30°, each 10 dB above the user, 0 dB SNR. Beam 0 adapts with 4
+       look and 4 derivative constraints (acquisition ``k = 1`` without leakage
+       for 128 updates, then tracking ``k = 4``) over 384 snapshots. The SINR
+       of the committed weights read from the block, from the exact source
+       covariances, must be within 3 dB of the optimum of the same constraints
+     - Interferer inside the main lobe with derivative constraints
+   * - ``column_commit_running``
+     - While four beams adapt on page 0, 112 random words are written to page 1
+       (all 64 of beam 0, 16 of each other beam), each staged again as soon as
+       the previous ``PAGE_CMD`` completed, then read back with ``READ = 1``.
+       Every word is exact and PREADY stays low at most 80 clocks
+     - DR-6
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 20 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Samples from a snapshot to the first beat with beam ``b``'s commit
+       (auto swap, ``L = 56``)
+     - none
+     - 140 + 116·b, or 2 more on some snapshots
+     - ``make -C dv/tb test`` (``adapt_autoswap``, ``adapt_sched_swap``)
+   * - Bank taken by a scheduled swap at an offset from that beat
+     - old below 0, new from 0
+     - old from −8 to −1, new from 0 to 8 (51 trials, 6 in the clock of the
+       write)
+     - ``make -C dv/tb test`` (``adapt_sched_swap``)
+   * - Look-direction response of committed weights, relative error
+     - within the bound
+     - −76.1 dB at worst, and at most 0.131 of the bound, over 240 commits
+     - run by hand with ``+verilator+seed+213`` (``distortionless``, see
+       the open points)
+   * - SINR after 383 updates against the constrained optimum, main-lobe
+       interferer
+     - within 3 dB
+     - −1.30 dB against 0.04 dB (1.34 dB below), first within 3 dB at update
+       109
+     - ``make -C dv/tb test`` (``mainlobe_derivative``)
+   * - PREADY low for ``PAGE_CMD`` while four beams adapt
+     - at most 80 clocks
+     - 59 clocks at most, 32.2 on average over 224 accesses
+     - ``make -C dv/tb test`` (``column_commit_running``)
+
+Open points
+~~~~~~~~~~~
+
+* The specification gives the I and Q packing for the weight and equalizer
+  windows but not for ``WIN_STAGING``. The tests assume the same packing (I
+  in ``[15:0]``, Q in ``[31:16]``).
+* A page that a pending engine-control event will select is tested between
+  the event's sample and the snapshot that applies it. Whether a command still
+  in the queue also blocks the page is not stated, so it is not tested.
+* The beat on which an auto swap goes live moves by one clock from snapshot to
+  snapshot. ``adapt_sched_swap`` therefore takes each snapshot's beat from beam
+  0 and assumes that the other beams keep their distance from it, which its
+  first phase checks on eight snapshots.
+* ``freeze_write`` cannot see whether the lone freeze reached the engine while
+  it still worked on the last snapshot. It checks that the commits of that
+  snapshot were counted and that none of them overwrote the firmware's shadow.
+* With its listed seed, ``distortionless`` stops at the first clock edge on
+  an RTL assertion in the covariance unit (see ``dv/tb/known_fail.txt``), so
+  its figure above comes from a run by hand with another Verilator seed.
+* The distortionless bound is a worst case, and the deviations measured stay
+  below 0.14 of it. On its own the check would miss an arithmetic error
+  smaller than the bound, which the bit-exact tests catch instead.

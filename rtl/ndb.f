@@ -26,4 +26,18 @@ rtl/regs/ndb_regs.sv
 rtl/ingest/ndb_ingest_lane.sv
 rtl/ingest/ndb_ingest.sv
 rtl/schedule/ndb_schedule.sv
+rtl/covariance/ndb_covariance_lane.sv
+rtl/covariance/ndb_covariance.sv
+rtl/capture/ndb_capture_pack.sv
+rtl/capture/ndb_capture_axi.sv
+rtl/capture/ndb_capture.sv
+rtl/adapt/ndb_recip.sv
+rtl/adapt/ndb_adapt_mac.sv
+rtl/adapt/ndb_adapt_update.sv
+rtl/adapt/ndb_adapt_tail.sv
+rtl/adapt/ndb_adapt.sv
+rtl/adapt/ndb_commit.sv
+rtl/adapt/ndb_cstore.sv
+rtl/adapt/ndb_engine.sv
+rtl/adapt/ndb_snapshot.sv
 rtl/top/ndb_top.sv

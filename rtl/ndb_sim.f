@@ -11,4 +11,8 @@ rtl/assert/ndb_combiner_chk.sv
 rtl/assert/ndb_ingest_lane_chk.sv
 rtl/assert/ndb_ingest_chk.sv
 rtl/assert/ndb_schedule_chk.sv
+rtl/assert/ndb_covariance_chk.sv
+rtl/assert/ndb_capture_chk.sv
+rtl/assert/ndb_adapt_chk.sv
+rtl/assert/ndb_snapshot_chk.sv
 rtl/assert/ndb_bind.sv

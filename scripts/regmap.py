@@ -114,7 +114,7 @@ REGS = [
     ("AD_ACQ_LEN", 0x408, "RW", 0x80, "Updates in acquisition", [("UPDATES", 15, 0, "")]),
     ("AD_DELTA", 0x40C, "RW", 0x100000, "Regularizer added to the power", []),
     ("AD_GUARD", 0x410, "RW", 0x100000, "Guard limit on the weight norm", []),
-    ("AD_STATUS", 0x414, "RO", 0x1, "Beam engine status", [
+    ("AD_STATUS", 0x414, "RO", 0x9, "Beam engine status", [
         ("FROZEN", 0, 0, "Beam frozen"),
         ("PAGE", 1, 1, "Page in use"),
         ("TRIPPED", 2, 2, "Guard tripped since the last thaw"),

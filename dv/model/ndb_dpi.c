@@ -5,6 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "ndb_dpi.h"
 #include "ndb_model.h"
 #include "ndb_scene.h"
 
@@ -202,6 +203,14 @@ int ndb_dpi_stim_scene(int64_t u0, int64_t u1, double angle_deg, double backoff_
   return clipped;
 }
 
+/* Samples made elsewhere, in the scene segment layout; the segment takes them over */
+int ndb_dpi_stim_samples(int64_t u0, int64_t u1, int16_t *samples) {
+  if (u1 <= u0 || !samples) return -1;
+  segment_t *seg = add_segment(SEG_SCENE, 0xFFFFu, u0, u1);
+  seg->samples = samples;
+  return 0;
+}
+
 void ndb_dpi_stim_gap(int lane, int64_t u0, int64_t u1) {
   if (num_gaps >= MAX_GAPS) {
     fprintf(stderr, "ndb_dpi: too many valid gaps\n");
@@ -293,16 +302,22 @@ int64_t ndb_dpi_stim_word(int lane, int64_t u) {
  * Runs the model on the beat that the aligned lanes give at stream position
  * u. A word written while its lane_valid was low is zero.
  */
-void ndb_dpi_feed(int64_t index, int64_t u) {
-  ndb_beat_in in;
-  memset(&in, 0, sizeof in);
+void ndb_dpi_beat_in(int64_t u, ndb_beat_in *in) {
+  memset(in, 0, sizeof *in);
   for (int e = 0; e < num_elem; e++) {
     if (!ndb_dpi_stim_valid(e, u)) continue;
-    stim_samples(e, u, &in.x[e][0], &in.x[e][1]);
+    stim_samples(e, u, &in->x[e][0], &in->x[e][1]);
   }
+}
+
+void ndb_dpi_feed(int64_t index, int64_t u) {
+  ndb_beat_in in;
+  ndb_dpi_beat_in(u, &in);
   ndb_model_beat(model, (uint64_t)index, 1, &in, &offer);
   offer.tag = u;
 }
+
+ndb_model *ndb_dpi_model(void) { return model; }
 
 int ndb_dpi_out_step(int beam, int has_offer, int tready) {
   return ndb_model_out_step(model, beam, has_offer ? &offer : NULL, tready);

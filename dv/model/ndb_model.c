@@ -434,6 +434,25 @@ uint64_t ndb_model_count(const ndb_model *m, int which, int n) {
 
 uint32_t ndb_model_lane_ovr(const ndb_model *m) { return m->lane_ovr; }
 
+ndb_cint ndb_model_z(const ndb_model *m, int elem, int t) {
+  ndb_cint zero = {0, 0};
+  if (elem < 0 || elem >= NDB_MODEL_MAX_ELEM || t < 0 || t >= ST_HISTORY) return zero;
+  return m->z_line[elem][t];
+}
+
+ndb_model *ndb_model_clone(const ndb_model *m) {
+  ndb_model *copy = (ndb_model *)malloc(sizeof *copy);
+  if (!copy) return NULL;
+  *copy = *m;
+  copy->events = (event_t *)malloc(NDB_MODEL_MAX_EVENTS * sizeof(event_t));
+  if (!copy->events) {
+    free(copy);
+    return NULL;
+  }
+  memcpy(copy->events, m->events, (size_t)m->num_events * sizeof(event_t));
+  return copy;
+}
+
 void ndb_model_unpack_lane(uint64_t word, ndb_cint *sample0, ndb_cint *sample1) {
   sample0->re = sign_extend(word, 12);
   sample0->im = sign_extend(word >> 12, 12);

@@ -111,6 +111,12 @@ const ndb_beat_out *ndb_model_out_beat(const ndb_model *m, int beam);
 uint64_t ndb_model_count(const ndb_model *m, int which, int n);
 uint32_t ndb_model_lane_ovr(const ndb_model *m);
 
+/* Calibrated sample z_e[n - t] of the last sample processed, t = 0 to 3 */
+ndb_cint ndb_model_z(const ndb_model *m, int elem, int t);
+
+/* Independent copy with its pending events, to try out an alternative */
+ndb_model *ndb_model_clone(const ndb_model *m);
+
 /* Packing in the port formats */
 void ndb_model_unpack_lane(uint64_t word, ndb_cint *sample0, ndb_cint *sample1);
 uint64_t ndb_model_pack_lane(ndb_cint sample0, ndb_cint sample1);

@@ -16,8 +16,10 @@ MODEL_DIR := $(ROOT)/dv/model
 TB := $(TB_DIR)/ndb_tb_if.sv $(TB_DIR)/ndb_tb_pkg.sv $(TB_DIR)/ndb_tb_protocol.sv \
       $(TB_DIR)/ndb_tb_top.sv
 TB_CLASSES := $(filter-out $(TB),$(wildcard $(TB_DIR)/*.sv))
-CSRC := $(MODEL_DIR)/ndb_model.c $(MODEL_DIR)/ndb_dpi.c $(MODEL_DIR)/ndb_scene.c
-CHDR := $(MODEL_DIR)/ndb_model.h $(MODEL_DIR)/ndb_scene.h
+CSRC := $(MODEL_DIR)/ndb_model.c $(MODEL_DIR)/ndb_dpi.c $(MODEL_DIR)/ndb_scene.c \
+        $(MODEL_DIR)/ndb_cal_model.c $(MODEL_DIR)/ndb_engine_model.c $(MODEL_DIR)/ndb_dpi_adapt.c
+CHDR := $(MODEL_DIR)/ndb_model.h $(MODEL_DIR)/ndb_scene.h $(MODEL_DIR)/ndb_dpi.h \
+        $(MODEL_DIR)/ndb_engine_model.h
 CC ?= gcc
 CFLAGS_MODEL := -std=c99 -O2 -Wall -I$(MODEL_DIR)
 

@@ -4,6 +4,7 @@ class ndb_apb_master;
   int timeout;
   int accesses;
   int max_waits_seen;
+  int last_waits;
 
   function new(virtual ndb_apb_tb_if vif);
     this.vif = vif;
@@ -52,6 +53,7 @@ class ndb_apb_master;
     rdata = vif.prdata;
     err   = vif.pslverr;
     accesses++;
+    last_waits = waits;
     if (waits > max_waits_seen) max_waits_seen = waits;
     if (waits > timeout) begin
       ndb_log::error(

@@ -60,6 +60,8 @@ class ndb_env;
     return (1 << num_beam) - 1;
   endfunction
 
+  bit powered;
+
   // Runs at every falling edge, before any test code of that clock
   function void tick();
     ndb_out_rec_t rec;
@@ -67,7 +69,9 @@ class ndb_env;
     ndb_log::cycle = cycle;
     sink.tick();
     drv.tick(cycle);
-    axi.tick();
+    // the bus is sampled only once the first reset has been applied, since
+    // outputs before the first clock edge hold no reset value yet
+    if (powered) axi.tick();
     rec.cycle  = cycle;
     rec.tvalid = axis_vif.tvalid;
     rec.tready = axis_vif.tready;
@@ -118,6 +122,7 @@ class ndb_env;
     drv.enable = 1;
     clocks(low_clocks);
     lane_vif.rst_n = 1'b1;
+    powered = 1'b1;
     reset_release = cycle;
     release_delay = 0;
     elem_mask = 0;
@@ -131,6 +136,7 @@ class ndb_env;
     sb.hard_reset(cycle + longint'(low_clocks));
     clocks(low_clocks);
     lane_vif.rst_n = 1'b1;
+    powered = 1'b1;
     reset_release = cycle;
     release_delay = 0;
     elem_mask = 0;

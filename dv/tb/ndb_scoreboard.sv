@@ -57,6 +57,9 @@ class ndb_scoreboard;
   bit model_failed;
   ndb_window_t windows[$];
 
+  // Adaptation tests: the engine model runs beside the full-rate model
+  bit adapt;
+
   function new(int num_beam);
     this.num_beam   = num_beam;
     release_latency = -1;
@@ -232,7 +235,9 @@ class ndb_scoreboard;
       longint u;
       if (!offset_known) return 0;
       u = cur.pulse + k;
+      if (adapt && !adapt_before(u)) return 0;
       ndb_dpi_feed(index_of(u), u);
+      if (adapt) adapt_after(u);
       offers++;
       last_u = u;
     end
@@ -285,6 +290,32 @@ class ndb_scoreboard;
       model_failed = 1;
     end
     return 1;
+  endfunction
+
+  // The engine model learns from the port where an auto swap went live, and
+  // a swap near a commit write is tried both ways against the beats that
+  // follow, so it may need records ahead of this one. Beat k + j shows in
+  // records[j] while tready stays high.
+  function bit adapt_before(longint u);
+    int ahead;
+    ahead = ndb_adapt_lookahead(index_of(u));
+    if (records.size() < ahead + 1) return 0;
+    for (int j = 0; j <= ahead; j++) begin
+      for (int b = 0; b < num_beam; b++) begin
+        bit taken;
+        taken = j == 0 ? (ndb_dpi_out_full(b) == 0 || prev.tready[b]) : records[j-1].tready[b];
+        ndb_adapt_observe(j, b, int'(records[j].tvalid[b] && taken), records[j].tdata[64*b+:64],
+                          int'(records[j].tuser[8*b+:8]));
+      end
+    end
+    ndb_adapt_before(index_of(u), u);
+    return 1;
+  endfunction
+
+  function void adapt_after(longint u);
+    string text;
+    ndb_adapt_after(index_of(u));
+    for (text = ndb_adapt_error(); text != ""; text = ndb_adapt_error()) ndb_log::error(text);
   endfunction
 
   function void cover_beat(logic [7:0] tuser);

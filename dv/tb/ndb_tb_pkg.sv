@@ -141,6 +141,170 @@ package ndb_tb_pkg;
   import "DPI-C" function int ndb_dpi_optimum_word(int k);
   import "DPI-C" function real ndb_dpi_optimum_depth(int which);
 
+  // Adaptation: engine model, snapshot former, scenes and pages
+  import "DPI-C" function int ndb_adapt_init(
+    int elems,
+    int beams
+  );
+  import "DPI-C" function void ndb_adapt_cfg(
+    int beam,
+    int num_aux,
+    int commit_period,
+    int swap,
+    int acq_mu,
+    int acq_leak,
+    int trk_mu,
+    int trk_leak,
+    int smooth,
+    int acq_len,
+    int delta,
+    int guard
+  );
+  import "DPI-C" function int ndb_adapt_scene(
+    int  seed,
+    real snr_db,
+    real backoff_db
+  );
+  import "DPI-C" function int ndb_adapt_source(
+    int  noise,
+    real angle_deg,
+    real power_db,
+    int  user
+  );
+  import "DPI-C" function int ndb_adapt_drive(
+    longint u0,
+    longint u1
+  );
+  import "DPI-C" function int ndb_adapt_page(
+    int  slot,
+    real look_deg,
+    int  num_look,
+    int  num_deriv,
+    int  masked,
+    int  num_aux
+  );
+  import "DPI-C" function int ndb_adapt_page_word(
+    int slot,
+    int word,
+    int k
+  );
+  import "DPI-C" function int ndb_adapt_model_word(
+    int beam,
+    int page,
+    int slot,
+    int word
+  );
+  import "DPI-C" function void ndb_adapt_stage(
+    int k,
+    int word
+  );
+  import "DPI-C" function int ndb_adapt_model_staged(
+    int beam,
+    int page,
+    int word
+  );
+  import "DPI-C" function int ndb_adapt_model_page_word(
+    int beam,
+    int page,
+    int word,
+    int k
+  );
+  import "DPI-C" function void ndb_adapt_snap(
+    longint from,
+    int enable,
+    longint next,
+    int interval,
+    int margin
+  );
+  import "DPI-C" function void ndb_adapt_event(
+    longint index,
+    int op
+  );
+  import "DPI-C" function void ndb_adapt_sched_swap(
+    longint index,
+    int beam
+  );
+  import "DPI-C" function void ndb_adapt_flush(int beam);
+  import "DPI-C" function int ndb_adapt_lookahead(longint index);
+  import "DPI-C" function void ndb_adapt_observe(
+    int ahead,
+    int beam,
+    int valid,
+    longint data,
+    int tuser
+  );
+  import "DPI-C" function void ndb_adapt_before(
+    longint index,
+    longint u
+  );
+  import "DPI-C" function void ndb_adapt_after(longint index);
+  import "DPI-C" function string ndb_adapt_error();
+  import "DPI-C" function void ndb_adapt_status(
+    int beam,
+    output int frozen,
+    output int page,
+    output int tripped,
+    output int acquiring,
+    output int updates,
+    output int commits,
+    output int trips
+  );
+  import "DPI-C" function int ndb_adapt_commits(int beam);
+  import "DPI-C" function int ndb_adapt_pending(int beam);
+  import "DPI-C" function int ndb_adapt_commit_word(
+    int beam,
+    int n,
+    int k
+  );
+  import "DPI-C" function longint ndb_adapt_commit_snap(
+    int beam,
+    int n
+  );
+  import "DPI-C" function longint ndb_adapt_commit_live(
+    int beam,
+    int n
+  );
+  import "DPI-C" function int ndb_adapt_live_delay(int beam);
+  import "DPI-C" function void ndb_adapt_live_range(
+    int beam,
+    output int shortest,
+    output int longest
+  );
+  import "DPI-C" function int ndb_adapt_auto_swaps();
+  import "DPI-C" function longint ndb_adapt_snapshots();
+  import "DPI-C" function longint ndb_adapt_snap_drops();
+  import "DPI-C" function int ndb_adapt_trials();
+  import "DPI-C" function void ndb_adapt_trial(
+    int i,
+    output int beam,
+    output longint swap,
+    output longint snap,
+    output int choice,
+    output int old_misses,
+    output int new_misses
+  );
+  import "DPI-C" function void ndb_adapt_check_word(
+    int k,
+    int word
+  );
+  import "DPI-C" function void ndb_adapt_check_commit(
+    int beam,
+    int n
+  );
+  import "DPI-C" function real ndb_adapt_constraint_check(
+    int slot,
+    int beam,
+    int n,
+    output real worst_db,
+    output real bound_db,
+    output int saturated
+  );
+  import "DPI-C" function real ndb_adapt_sinr_db();
+  import "DPI-C" function real ndb_adapt_optimum_db(
+    int slot,
+    int total
+  );
+
   // Error log shared by every component
   class ndb_log;
     static int errors = 0;
@@ -183,6 +347,8 @@ package ndb_tb_pkg;
   `include "ndb_axi_memory.sv"
   `include "ndb_scoreboard.sv"
   `include "ndb_env.sv"
+  `include "ndb_tests_cal.sv"
   `include "ndb_tests.sv"
+  `include "ndb_tests_adapt.sv"
 
 endpackage

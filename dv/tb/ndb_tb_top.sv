@@ -100,7 +100,8 @@ module ndb_tb_top #(
   );
 
   ndb_tb_protocol #(
-      .NumBeam(NumBeam)
+      .NumBeam(NumBeam),
+      .AxiIdle(1'b0)
   ) u_protocol (
       .clk(clk),
       .enable(checks_on),

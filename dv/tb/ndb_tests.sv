@@ -1,4 +1,6 @@
 // Top-level tests, selected by +TEST=<name>
+typedef class ndb_tests_adapt;
+
 class ndb_tests;
   ndb_env env;
 
@@ -20,7 +22,18 @@ class ndb_tests;
       "staging_window": staging_window();
       "sched_swaps": sched_swaps();
       "sched_rules": sched_rules();
-      default: ndb_log::error($sformatf("unknown test %s", name));
+      "cov_block", "cov_exp", "capture_sources", "drain_fill", "playback", "uc4_calibration": begin : cal
+        ndb_tests_cal cal_tests;
+        cal_tests = new(env);
+        cal_tests.run(name);
+      end
+      default: begin
+        ndb_tests_adapt adapt;
+        bit found;
+        adapt = new(env);
+        adapt.run_adapt(name, found);
+        if (!found) ndb_log::error($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
 
@@ -690,9 +703,7 @@ class ndb_tests;
     entries.push_back(entry);
   endfunction
 
-  // Reset values. The covariance and capture registers read as zero in this
-  // release whatever their reset values, and SCHED_NEXT reads all ones while
-  // the queue is empty.
+  // Reset values. SCHED_NEXT reads all ones while the queue is empty.
   function automatic void reset_table(ref reg_value_t entries[$]);
     add_reg(entries, AddrId, ResetId, "ID");
     add_reg(entries, AddrConfig, {16'h0, 8'(env.num_beam), 8'(env.num_elem)}, "CONFIG");
@@ -754,20 +765,20 @@ class ndb_tests;
       add_reg(entries, AddrAdCommitCnt + offset, 0, $sformatf("AD_COMMIT_CNT[%0d]", b));
       add_reg(entries, AddrAdTripCnt + offset, 0, $sformatf("AD_TRIP_CNT[%0d]", b));
     end
-    add_reg(entries, AddrCovCfg, 0, "COV_CFG");
-    add_reg(entries, AddrCovInterval, 0, "COV_INTERVAL");
-    add_reg(entries, AddrCovStatus, 0, "COV_STATUS");
-    add_reg(entries, AddrCovIndexLo, 0, "COV_INDEX_LO");
-    add_reg(entries, AddrCovIndexHi, 0, "COV_INDEX_HI");
-    add_reg(entries, AddrCapCtrl, 0, "CAP_CTRL");
-    add_reg(entries, AddrCapLanes, 0, "CAP_LANES");
-    add_reg(entries, AddrCapLength, 0, "CAP_LENGTH");
-    add_reg(entries, AddrCapAddrLo, 0, "CAP_ADDR_LO");
-    add_reg(entries, AddrCapAddrHi, 0, "CAP_ADDR_HI");
+    add_reg(entries, AddrCovCfg, ResetCovCfg, "COV_CFG");
+    add_reg(entries, AddrCovInterval, ResetCovInterval, "COV_INTERVAL");
+    add_reg(entries, AddrCovStatus, ResetCovStatus, "COV_STATUS");
+    add_reg(entries, AddrCovIndexLo, ResetCovIndexLo, "COV_INDEX_LO");
+    add_reg(entries, AddrCovIndexHi, ResetCovIndexHi, "COV_INDEX_HI");
+    add_reg(entries, AddrCapCtrl, ResetCapCtrl, "CAP_CTRL");
+    add_reg(entries, AddrCapLanes, ResetCapLanes, "CAP_LANES");
+    add_reg(entries, AddrCapLength, ResetCapLength, "CAP_LENGTH");
+    add_reg(entries, AddrCapAddrLo, ResetCapAddrLo, "CAP_ADDR_LO");
+    add_reg(entries, AddrCapAddrHi, ResetCapAddrHi, "CAP_ADDR_HI");
     add_reg(entries, AddrCapStart, 0, "CAP_START");
-    add_reg(entries, AddrCapStatus, 0, "CAP_STATUS");
-    add_reg(entries, AddrCapErrAddrLo, 0, "CAP_ERR_ADDR_LO");
-    add_reg(entries, AddrCapErrAddrHi, 0, "CAP_ERR_ADDR_HI");
+    add_reg(entries, AddrCapStatus, ResetCapStatus, "CAP_STATUS");
+    add_reg(entries, AddrCapErrAddrLo, ResetCapErrAddrLo, "CAP_ERR_ADDR_LO");
+    add_reg(entries, AddrCapErrAddrHi, ResetCapErrAddrHi, "CAP_ERR_ADDR_HI");
   endfunction
 
   task automatic check_table(reg_value_t entries[$], string when);
@@ -797,14 +808,13 @@ class ndb_tests;
       add_reg(entries, AddrAdDelta + offset, 32'hFFFF_FFFF, $sformatf("AD_DELTA[%0d]", b));
       add_reg(entries, AddrAdGuard + offset, 32'hFFFF_FFFF, $sformatf("AD_GUARD[%0d]", b));
     end
-    // not built: writes are ignored
-    add_reg(entries, AddrCovCfg, 0, "COV_CFG");
-    add_reg(entries, AddrCovInterval, 0, "COV_INTERVAL");
-    add_reg(entries, AddrCapCtrl, 0, "CAP_CTRL");
-    add_reg(entries, AddrCapLanes, 0, "CAP_LANES");
-    add_reg(entries, AddrCapLength, 0, "CAP_LENGTH");
-    add_reg(entries, AddrCapAddrLo, 0, "CAP_ADDR_LO");
-    add_reg(entries, AddrCapAddrHi, 0, "CAP_ADDR_HI");
+    add_reg(entries, AddrCovCfg, 32'hFF7, "COV_CFG");
+    add_reg(entries, AddrCovInterval, 32'hF, "COV_INTERVAL");
+    add_reg(entries, AddrCapCtrl, 32'h137, "CAP_CTRL");
+    add_reg(entries, AddrCapLanes, 32'hFFFF, "CAP_LANES");
+    add_reg(entries, AddrCapLength, 32'h1FF, "CAP_LENGTH");
+    add_reg(entries, AddrCapAddrLo, 32'hFFFF_FFFF, "CAP_ADDR_LO");
+    add_reg(entries, AddrCapAddrHi, 32'hFFFF_FFFF, "CAP_ADDR_HI");
   endfunction
 
   task automatic regs();
@@ -836,10 +846,9 @@ class ndb_tests;
       expect_reg(WinEqActiveBase + 18'(4 * i), i % 8 == 0 ? 32'h4000 : 0, $sformatf(
                  "WIN_EQ_ACTIVE[%0d]", i));
     end
-    expect_error(0, WinCovBase, "WIN_COV read");
     expect_error(1, WinCovBase + 18'h10, "WIN_COV write");
-    expect_error(0, WinCaptureBase + 18'h40, "WIN_CAPTURE read");
-    expect_error(1, WinCaptureBase, "WIN_CAPTURE write");
+    env.apb.wr(WinCaptureBase + 18'h40, 32'h1234_5678);
+    expect_reg(WinCaptureBase + 18'h40, 32'h1234_5678, "WIN_CAPTURE[16] after a write");
 
     // the index runs two samples a clock
     clock_first = env.cycle;

@@ -106,6 +106,7 @@ module ndb_cstore
       .Width(WordWidth)
   ) u_ram (
       .clk  (clk),
+      .rst_n (rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

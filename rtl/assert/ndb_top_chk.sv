@@ -1,10 +1,10 @@
-// Checks on the ports of ndb_top: AXI4-Stream beats, reset, idle AXI4 master
+// Checks on the ports of ndb_top: AXI4-Stream beats, reset, AXI4 master in reset
 module ndb_top_chk
   import ndb_pkg::*;
 #(
     parameter  int unsigned NumBeam   = 4,
     localparam int unsigned BeatWidth = SamplesPerClk * 2 * BeamWidth,
-    localparam int unsigned AxiBits   = 336
+    localparam int unsigned AxiBits   = 5
 ) (
     input logic                          clk,
     input logic                          rst_sync_n,
@@ -16,7 +16,7 @@ module ndb_top_chk
     input logic [NumBeam*TuserWidth-1:0] m_axis_tuser,
     input logic                          pready,
     input logic                          irq,
-    input logic [           AxiBits-1:0] axi_outputs
+    input logic [           AxiBits-1:0] axi_handshake
 );
 
   // A soft reset closes the beam outputs for the combiner latency at most
@@ -81,10 +81,10 @@ module ndb_top_chk
   assert property (@(posedge clk) disable iff (!rst_sync_n) 32'(drain_clocks) < DrainLimit)
   else $error("ndb_top_chk: beam outputs still closed %0d clocks after soft reset", DrainLimit);
 
-  // The AXI4 master stays idle while capture is not built
-  a_axi_idle :
-  assert property (@(posedge clk) axi_outputs == '0)
-  else $error("ndb_top_chk: AXI4 master not idle");
+  // Every AXI4 valid and ready output is low in reset
+  a_axi_reset :
+  assert property (@(posedge clk) !rst_sync_n |-> axi_handshake == '0)
+  else $error("ndb_top_chk: AXI4 valid or ready output high in reset");
 
   c_soft_reset_drain :
   cover property (@(posedge clk) disable iff (!rst_sync_n) !soft_rst && draining);

@@ -131,6 +131,7 @@ module ndb_capture #(
       .Width(RowWidth)
   ) u_buffer (
       .clk  (clk),
+      .rst_n (rst_n),
       .en   (ram_read || ram_write),
       .we   (ram_write),
       .addr (ram_write ? ram_write_row : ram_read_row),

@@ -10,12 +10,18 @@ module ndb_ram_sp #(
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk,
+    input  logic                 rst_n,
     input  logic                 en,
     input  logic                 we,
     input  logic [AddrWidth-1:0] addr,
     input  logic [    Width-1:0] wdata,
     output logic [    Width-1:0] rdata
 );
+
+  // No access while in reset, so random control state before the first
+  // clock edge of a reset cannot write over memory that reset must keep.
+  logic access;
+  assign access = en && rst_n;
 
   localparam int unsigned Bits = Depth * Width;
   localparam int unsigned FlopMaxBits = 4096;
@@ -33,7 +39,7 @@ module ndb_ram_sp #(
     logic [Width-1:0] mem[Depth];
 
     always_ff @(posedge clk) begin
-      if (en) begin
+      if (access) begin
         if (we) begin
           mem[addr] <= wdata;
         end else begin
@@ -65,7 +71,7 @@ module ndb_ram_sp #(
     for (genvar row = 0; row < Rows; row++) begin : g_row
       localparam logic [RowWidth-1:0] RowIndex = RowWidth'(row);
 
-      assign row_en[row] = en && (row_sel == RowIndex);
+      assign row_en[row] = access && (row_sel == RowIndex);
 
       for (genvar col = 0; col < Cols; col++) begin : g_col
         fakeram7_256x256 u_macro (
@@ -84,7 +90,7 @@ module ndb_ram_sp #(
       logic [RowWidth-1:0] row_sel_q;
 
       always_ff @(posedge clk) begin
-        if (en) begin
+        if (access) begin
           row_sel_q <= row_sel;
         end
       end

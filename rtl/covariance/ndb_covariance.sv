@@ -402,7 +402,12 @@ module ndb_covariance #(
       ready_q        <= 1'b0;
       missed_q       <= 1'b0;
       missed_extra_q <= 1'b0;
+      index_q        <= '0;
     end else begin
+      if (flip && !flip_missed) begin
+        index_q <= result_index_q;
+      end
+
       if (read_issue) begin
         held_q <= 1'b1;
       end else if (cfg.release_copy) begin
@@ -418,12 +423,6 @@ module ndb_covariance #(
       missed_q <= flip_missed || latch_missed || missed_extra_q;
       missed_extra_q <= (flip_missed && latch_missed)
           || (missed_extra_q && (flip_missed || latch_missed));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flip && !flip_missed) begin
-      index_q <= result_index_q;
     end
   end
 
@@ -443,6 +442,7 @@ module ndb_covariance #(
         .Rows   (Rows)
     ) u_lane (
         .clk          (clk),
+        .rst_n        (rst_n),
         .a            (x_q[l]),
         .b            (rot_q[l]),
         .read_acc     (ctl_q[ReadStage].valid && !ctl_q[ReadStage].zero),

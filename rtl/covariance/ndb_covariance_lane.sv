@@ -13,6 +13,7 @@ module ndb_covariance_lane #(
     localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1
 ) (
     input logic clk,
+    input logic rst_n,
 
     // Operands in the issue clock (stage 0), {im, re}
     input logic [31:0] a,
@@ -112,6 +113,7 @@ module ndb_covariance_lane #(
       .Width(2 * AccWidth)
   ) u_acc (
       .clk  (clk),
+      .rst_n (rst_n),
       .en   (read_acc || write_acc),
       .we   (write_acc),
       .addr (write_acc ? write_row : read_row),
@@ -280,6 +282,7 @@ module ndb_covariance_lane #(
         .Width(64)
     ) u_copy (
         .clk  (clk),
+        .rst_n (rst_n),
         .en   (bank_write || bank_read),
         .we   (bank_write),
         .addr (bank_write ? copy_row : read_copy_row),

@@ -7,6 +7,10 @@ interface ndb_page_if #(
 
   localparam int unsigned Entries = NumElem * StTaps;
 
+  if (NumBeam > MaxBeam) begin : g_beam_check
+    $error("ndb_page_if: the beam field holds at most %0d beams, got %0d", MaxBeam, NumBeam);
+  end
+
   logic valid;
   logic [1:0] beam;
   logic [$clog2(PageWords)-1:0] word_index;  // 0 is wd, 1 to L are columns of B

@@ -7,6 +7,10 @@ interface ndb_traj_if #(
 
   localparam int unsigned Entries = NumElem * StTaps;
 
+  if (NumBeam > MaxBeam) begin : g_beam_check
+    $error("ndb_traj_if: the beam field holds at most %0d beams, got %0d", MaxBeam, NumBeam);
+  end
+
   logic valid;
   logic [1:0] beam;
   logic [31:0] update_count;

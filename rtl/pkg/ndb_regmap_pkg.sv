@@ -192,7 +192,7 @@ package ndb_regmap_pkg;
   localparam logic [AddrWidth-1:0] AddrAdGuard = 'h00410;
   localparam logic [31:0] ResetAdGuard = 32'h00100000;
   localparam logic [AddrWidth-1:0] AddrAdStatus = 'h00414;
-  localparam logic [31:0] ResetAdStatus = 32'h00000001;
+  localparam logic [31:0] ResetAdStatus = 32'h00000009;
   localparam int unsigned AdStatusFrozenLsb = 0;
   localparam int unsigned AdStatusFrozenWidth = 1;
   localparam int unsigned AdStatusPageLsb = 1;

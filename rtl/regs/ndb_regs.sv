@@ -51,6 +51,8 @@ module ndb_regs
   localparam int unsigned IrqWidth = 16;
   localparam logic [MaxElem-1:0] ElemPresent = MaxElem'((33'd1 << NumElem) - 1);
   localparam logic [MaxBeam-1:0] BeamPresent = MaxBeam'((33'd1 << NumBeam) - 1);
+  localparam logic [31:0] CapStartRun = 32'd1;
+  localparam logic [31:0] CapStartStop = 32'd2;
 
   typedef enum logic [2:0] {
     ApbIdle,
@@ -308,6 +310,13 @@ module ndb_regs
   logic            [        31:0]                     snap_next_lo_q;
   logic            [        31:0]                     snap_next_hi_q;
   beam_adapt_cfg_t [ MaxBeam-1:0]                     beam_adapt_q;
+  logic            [        31:0]                     cov_cfg_q;
+  logic            [        31:0]                     cov_interval_q;
+  logic            [        31:0]                     cap_ctrl_q;
+  logic            [        31:0]                     cap_lanes_q;
+  logic            [        31:0]                     cap_length_q;
+  logic            [        31:0]                     cap_addr_lo_q;
+  logic            [        31:0]                     cap_addr_hi_q;
 
   // Pulses
   logic                                               realign_q;
@@ -316,6 +325,10 @@ module ndb_regs
   logic                                               snap_next_write_q;
   logic                                               push_q;
   logic                                               imm_q;
+  logic                                               cov_latch_q;
+  logic                                               cov_release_q;
+  logic                                               cap_start_q;
+  logic                                               cap_stop_q;
 
   logic            [IrqWidth-1:0]                     irq_set;
   logic            [IrqWidth-1:0]                     irq_clear;
@@ -401,6 +414,13 @@ module ndb_regs
       snap_interval_q <= ResetSnapInterval[SnapIntervalClocksLsb+:SnapIntervalClocksWidth];
       snap_next_lo_q <= ResetSnapNextLo;
       snap_next_hi_q <= ResetSnapNextHi;
+      cov_cfg_q <= ResetCovCfg;
+      cov_interval_q <= ResetCovInterval;
+      cap_ctrl_q <= ResetCapCtrl;
+      cap_lanes_q <= ResetCapLanes;
+      cap_length_q <= ResetCapLength;
+      cap_addr_lo_q <= ResetCapAddrLo;
+      cap_addr_hi_q <= ResetCapAddrHi;
       for (int unsigned b = 0; b < MaxBeam; b++) begin
         shift_q[b]      <= ResetBeamCfg[BeamCfgShiftLsb+:BeamCfgShiftWidth];
         beam_adapt_q[b] <= beam_adapt_reset();
@@ -411,6 +431,10 @@ module ndb_regs
       snap_next_write_q <= 1'b0;
       push_q            <= 1'b0;
       imm_q             <= 1'b0;
+      cov_latch_q       <= 1'b0;
+      cov_release_q     <= 1'b0;
+      cap_start_q       <= 1'b0;
+      cap_stop_q        <= 1'b0;
     end else begin
       realign_q         <= 1'b0;
       flush_q           <= 1'b0;
@@ -418,13 +442,19 @@ module ndb_regs
       snap_next_write_q <= 1'b0;
       push_q            <= 1'b0;
       imm_q             <= 1'b0;
+      cov_latch_q       <= 1'b0;
+      cov_release_q     <= 1'b0;
+      cap_start_q       <= 1'b0;
+      cap_stop_q        <= 1'b0;
 
       if (reg_write) begin
         case (decode_q.target)
           RegCtrl: ctrl_q <= wdata_q[1:0];
           RegCmd: begin
             realign_q <= wdata_q[CmdRealignLsb];
-            flush_q   <= wdata_q[CmdSchedFlushLsb];
+            flush_q <= wdata_q[CmdSchedFlushLsb];
+            cov_latch_q <= wdata_q[CmdCovLatchLsb];
+            cov_release_q <= wdata_q[CmdCovReleaseLsb];
           end
           RegIrqEnable: irq_enable_q <= wdata_q[IrqWidth-1:0];
           RegImmEvent: begin
@@ -474,13 +504,52 @@ module ndb_regs
           beam_adapt_q[decode_q.beam].acq_len <= wdata_q[AdAcqLenUpdatesLsb+:AdAcqLenUpdatesWidth];
           RegAdDelta: beam_adapt_q[decode_q.beam].delta <= wdata_q;
           RegAdGuard: beam_adapt_q[decode_q.beam].guard <= wdata_q;
+          RegCovCfg: begin
+            cov_cfg_q <= '0;
+            cov_cfg_q[CovCfgEnableLsb] <= wdata_q[CovCfgEnableLsb];
+            cov_cfg_q[CovCfgModeLsb] <= wdata_q[CovCfgModeLsb];
+            cov_cfg_q[CovCfgSourceLsb] <= wdata_q[CovCfgSourceLsb];
+            cov_cfg_q[CovCfgLog2BlockLsb+:CovCfgLog2BlockWidth] <=
+                wdata_q[CovCfgLog2BlockLsb+:CovCfgLog2BlockWidth];
+            cov_cfg_q[CovCfgExpShiftLsb+:CovCfgExpShiftWidth] <=
+                wdata_q[CovCfgExpShiftLsb+:CovCfgExpShiftWidth];
+          end
+          RegCovInterval: begin
+            cov_interval_q <= '0;
+            cov_interval_q[CovIntervalLog2ClocksLsb+:CovIntervalLog2ClocksWidth] <=
+                wdata_q[CovIntervalLog2ClocksLsb+:CovIntervalLog2ClocksWidth];
+          end
+          RegCapCtrl: begin
+            cap_ctrl_q <= '0;
+            cap_ctrl_q[CapCtrlModeLsb+:CapCtrlModeWidth] <= wdata_q[CapCtrlModeLsb+:CapCtrlModeWidth];
+            cap_ctrl_q[CapCtrlSourceLsb+:CapCtrlSourceWidth] <=
+                wdata_q[CapCtrlSourceLsb+:CapCtrlSourceWidth];
+            cap_ctrl_q[CapCtrlOnEventLsb] <= wdata_q[CapCtrlOnEventLsb];
+          end
+          RegCapLanes: begin
+            cap_lanes_q <= '0;
+            cap_lanes_q[CapLanesMaskLsb+:CapLanesMaskWidth] <=
+                wdata_q[CapLanesMaskLsb+:CapLanesMaskWidth];
+          end
+          RegCapLength: begin
+            cap_length_q <= '0;
+            cap_length_q[CapLengthRowsLsb+:CapLengthRowsWidth] <=
+                wdata_q[CapLengthRowsLsb+:CapLengthRowsWidth];
+          end
+          RegCapAddrLo: cap_addr_lo_q <= wdata_q;
+          RegCapAddrHi: cap_addr_hi_q <= wdata_q;
+          RegCapStart: begin
+            cap_start_q <= wdata_q == CapStartRun;
+            cap_stop_q  <= wdata_q == CapStartStop;
+          end
           default: ;
         endcase
       end
     end
   end
 
-  // High words captured by the low-word reads
+  // High words captured by the low-word reads. The covariance unit keeps no
+  // reset on its result index, so COV_INDEX reads zero until a result is valid.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       index_hi_q       <= '0;
@@ -494,7 +563,7 @@ module ndb_regs
         RegFrameIndexLo: frame_index_hi_q <= ingest_stat.frame_index[63:32];
         RegImmIndexLo: imm_index_hi_q <= sched_stat.imm_index[63:32];
         RegSchedNextLo: sched_next_hi_q <= sched_stat.next_index[63:32];
-        RegCovIndexLo: cov_index_hi_q <= cov_stat.index[63:32];
+        RegCovIndexLo: cov_index_hi_q <= cov_stat.valid ? cov_stat.index[63:32] : '0;
         default: ;
       endcase
     end
@@ -577,7 +646,14 @@ module ndb_regs
         read_value[CovStatusHeldLsb]  = cov_stat.held;
         read_value[CovStatusValidLsb] = cov_stat.valid;
       end
-      RegCovIndexLo: read_value = cov_stat.index[31:0];
+      RegCovCfg: read_value = cov_cfg_q;
+      RegCovInterval: read_value = cov_interval_q;
+      RegCapCtrl: read_value = cap_ctrl_q;
+      RegCapLanes: read_value = cap_lanes_q;
+      RegCapLength: read_value = cap_length_q;
+      RegCapAddrLo: read_value = cap_addr_lo_q;
+      RegCapAddrHi: read_value = cap_addr_hi_q;
+      RegCovIndexLo: read_value = cov_stat.valid ? cov_stat.index[31:0] : '0;
       RegCovIndexHi: read_value = cov_index_hi_q;
       RegCapStatus: begin
         read_value[CapStatusBusyLsb] = cap_stat.busy;
@@ -619,10 +695,23 @@ module ndb_regs
   assign adapt_cfg.clear_tripped = '0;
   assign adapt_cfg.beam = beam_adapt_q;
 
-  // The covariance and capture registers read as zero and ignore writes
-  // until those units are built.
-  assign cov_cfg = '0;
-  assign cap_cfg = '0;
+  assign cov_cfg.enable = cov_cfg_q[CovCfgEnableLsb];
+  assign cov_cfg.mode = cov_cfg_q[CovCfgModeLsb];
+  assign cov_cfg.source = cov_cfg_q[CovCfgSourceLsb];
+  assign cov_cfg.log2_block = cov_cfg_q[CovCfgLog2BlockLsb+:CovCfgLog2BlockWidth];
+  assign cov_cfg.exp_shift = cov_cfg_q[CovCfgExpShiftLsb+:CovCfgExpShiftWidth];
+  assign cov_cfg.log2_interval = cov_interval_q[CovIntervalLog2ClocksLsb+:CovIntervalLog2ClocksWidth];
+  assign cov_cfg.latch = cov_latch_q;
+  assign cov_cfg.release_copy = cov_release_q;
+
+  assign cap_cfg.mode = cap_ctrl_q[CapCtrlModeLsb+:CapCtrlModeWidth];
+  assign cap_cfg.source = cap_ctrl_q[CapCtrlSourceLsb+:CapCtrlSourceWidth];
+  assign cap_cfg.on_event = cap_ctrl_q[CapCtrlOnEventLsb];
+  assign cap_cfg.lanes = cap_lanes_q[CapLanesMaskLsb+:CapLanesMaskWidth];
+  assign cap_cfg.length = cap_length_q[CapLengthRowsLsb+:CapLengthRowsWidth];
+  assign cap_cfg.addr = {cap_addr_hi_q, cap_addr_lo_q};
+  assign cap_cfg.start = cap_start_q;
+  assign cap_cfg.stop = cap_stop_q;
 
   assign irq = irq_q;
 

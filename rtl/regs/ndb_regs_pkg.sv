@@ -57,12 +57,19 @@ package ndb_regs_pkg;
   localparam target_t RegCapStatus = 6'd44;
   localparam target_t RegCapErrAddrLo = 6'd45;
   localparam target_t RegCapErrAddrHi = 6'd46;
-  localparam target_t RegInert = 6'd47;
+  localparam target_t RegCovCfg = 6'd47;
   localparam target_t WinEq = 6'd48;
   localparam target_t WinWeight = 6'd49;
   localparam target_t WinStaging = 6'd50;
   localparam target_t WinCov = 6'd51;
   localparam target_t WinCapture = 6'd52;
+  localparam target_t RegCovInterval = 6'd53;
+  localparam target_t RegCapCtrl = 6'd54;
+  localparam target_t RegCapLanes = 6'd55;
+  localparam target_t RegCapLength = 6'd56;
+  localparam target_t RegCapAddrLo = 6'd57;
+  localparam target_t RegCapAddrHi = 6'd58;
+  localparam target_t RegCapStart = 6'd59;
 
   typedef enum logic [2:0] {
     PortEq,
@@ -190,9 +197,14 @@ package ndb_regs_pkg;
         AddrCapStatus: result.target = RegCapStatus;
         AddrCapErrAddrLo: result.target = RegCapErrAddrLo;
         AddrCapErrAddrHi: result.target = RegCapErrAddrHi;
-        AddrCovCfg, AddrCovInterval, AddrCapCtrl, AddrCapLanes, AddrCapLength, AddrCapAddrLo,
-        AddrCapAddrHi, AddrCapStart:
-        result.target = RegInert;
+        AddrCovCfg: result.target = RegCovCfg;
+        AddrCovInterval: result.target = RegCovInterval;
+        AddrCapCtrl: result.target = RegCapCtrl;
+        AddrCapLanes: result.target = RegCapLanes;
+        AddrCapLength: result.target = RegCapLength;
+        AddrCapAddrLo: result.target = RegCapAddrLo;
+        AddrCapAddrHi: result.target = RegCapAddrHi;
+        AddrCapStart: result.target = RegCapStart;
         default: result.target = RegNone;
       endcase
     end
@@ -202,7 +214,7 @@ package ndb_regs_pkg;
       RegImmIndexLo, RegImmIndexHi, RegSchedStatus, RegSchedNextLo, RegSchedNextHi, RegAdStatus,
       RegCovStatus, RegCovIndexLo, RegCovIndexHi, RegCapStatus, RegCapErrAddrLo, RegCapErrAddrHi:
       result.read_only = 1'b1;
-      RegCmd, RegImmEvent, RegCmdOp, RegPageCmd: result.write_only = 1'b1;
+      RegCmd, RegImmEvent, RegCmdOp, RegPageCmd, RegCapStart: result.write_only = 1'b1;
       default: ;
     endcase
 

@@ -120,6 +120,16 @@ module ndb_top
 
   ndb_beam_if #(.NumBeam(NumBeam)) beams ();
 
+  ndb_traj_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) traj ();
+
+  ndb_snap_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) snaps ();
+
   ndb_mem_if mem_eq ();
   ndb_mem_if mem_weight ();
   ndb_mem_if mem_engine ();
@@ -289,124 +299,157 @@ module ndb_top
     end
   end
 
-  // Adaptation stand-in: every beam frozen on page 0, no commits, and the
-  // staging window and PAGE_CMD answer with an error.
-  assign commit.valid = 1'b0;
-  assign commit.beam = '0;
-  assign commit.swap = 1'b0;
-  assign commit.weight = '0;
-  assign commit.owned = '0;
+  // Adaptation cluster
+  logic                                            snap_drop;
+  logic        [       NumBeam-1:0]                pending_valid;
+  logic        [       NumBeam-1:0]                pending_page;
+  adapt_stat_t                                     engine_stat;
+  logic                                            update_valid;
+  logic        [               1:0]                update_beam;
+  logic        [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa;
 
-  assign adapt_stat.frozen = '1;
-  assign adapt_stat.page = '0;
-  assign adapt_stat.tripped = '0;
-  assign adapt_stat.acquiring = '0;
-  assign adapt_stat.update = '0;
-  assign adapt_stat.commit = '0;
-  assign adapt_stat.trip = '0;
-  assign adapt_stat.snap_drop = 1'b0;
+  ndb_snapshot #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) u_snapshot (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .soft_rst     (soft_rst),
+      .in           (cal_stream),
+      .cfg          (adapt_cfg),
+      .drop         (snap_drop),
+      .snap         (snaps),
+      .pending_valid(pending_valid),
+      .pending_page (pending_page)
+  );
 
-  logic engine_done_q;
+  ndb_engine #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) u_engine (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .soft_rst     (soft_rst),
+      .cfg          (adapt_cfg),
+      .stat         (engine_stat),
+      .snap         (snaps),
+      .pending_valid(pending_valid),
+      .pending_page (pending_page),
+      .commit       (commit),
+      .traj         (traj),
+      .mem          (mem_engine),
+      .update_valid (update_valid),
+      .update_beam  (update_beam),
+      .update_wa    (update_wa)
+  );
+
+  always_comb begin
+    adapt_stat           = engine_stat;
+    adapt_stat.snap_drop = snap_drop;
+  end
+
+  // Covariance estimator
+  ndb_covariance #(
+      .NumElem(NumElem)
+  ) u_covariance (
+      .clk     (clk),
+      .rst_n   (rst_sync_n),
+      .soft_rst(soft_rst),
+      .raw     (raw_stream),
+      .cal     (cal_stream),
+      .cfg     (cov_cfg),
+      .stat    (cov_stat),
+      .mem     (mem_cov)
+  );
+
+  // Capture unit. Its soft reset is held on after CTRL.SOFT_RESET clears
+  // until no AXI burst is outstanding, so a start cannot be taken while an
+  // aborted drain or fill still waits for its responses.
+  logic capture_soft_rst;
+  logic capture_ready;
+  logic capture_hold_q;
+  logic capture_awvalid;
+  logic capture_wvalid;
+  logic capture_bready;
+  logic capture_arvalid;
+  logic capture_rready;
 
   always_ff @(posedge clk) begin
     if (!rst_sync_n) begin
-      engine_done_q <= 1'b0;
+      capture_hold_q <= 1'b0;
     end else begin
-      engine_done_q <= mem_engine.req && !engine_done_q;
+      capture_hold_q <= capture_soft_rst && !capture_ready;
     end
   end
 
-  assign mem_engine.done  = engine_done_q;
-  assign mem_engine.error = engine_done_q;
-  assign mem_engine.rdata = '0;
+  assign capture_soft_rst = soft_rst || capture_hold_q;
 
-  // Covariance and capture are not built. Their windows answer with an
-  // error, playback is off and the AXI4 master stays idle.
-  logic cov_done_q;
-  logic capture_done_q;
+  ndb_capture #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) u_capture (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .soft_rst      (capture_soft_rst),
+      .raw           (raw_stream),
+      .cal           (cal_stream),
+      .beams         (beams),
+      .traj          (traj),
+      .cfg           (cap_cfg),
+      .stat          (cap_stat),
+      .mem           (mem_capture),
+      .playback      (playback),
+      .soft_rst_ready(capture_ready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awlock  (m_axi_awlock),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awqos   (m_axi_awqos),
+      .m_axi_awvalid (capture_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (capture_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (capture_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arlock  (m_axi_arlock),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arqos   (m_axi_arqos),
+      .m_axi_arvalid (capture_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (capture_rready)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_sync_n) begin
-      cov_done_q     <= 1'b0;
-      capture_done_q <= 1'b0;
-    end else begin
-      cov_done_q     <= mem_cov.req && !cov_done_q;
-      capture_done_q <= mem_capture.req && !capture_done_q;
-    end
-  end
+  // AXI4 valid and ready outputs drop with the synchronized reset, before the
+  // first reset edge clears the capture unit's flops
+  assign m_axi_awvalid = capture_awvalid && rst_sync_n;
+  assign m_axi_wvalid  = capture_wvalid && rst_sync_n;
+  assign m_axi_bready  = capture_bready && rst_sync_n;
+  assign m_axi_arvalid = capture_arvalid && rst_sync_n;
+  assign m_axi_rready  = capture_rready && rst_sync_n;
 
-  assign mem_cov.done      = cov_done_q;
-  assign mem_cov.error     = cov_done_q;
-  assign mem_cov.rdata     = '0;
-  assign mem_capture.done  = capture_done_q;
-  assign mem_capture.error = capture_done_q;
-  assign mem_capture.rdata = '0;
-
-  assign cov_stat          = '0;
-  assign cap_stat          = '0;
-
-  assign playback.active   = 1'b0;
-  assign playback.data     = '0;
-
-  assign m_axi_awid        = '0;
-  assign m_axi_awaddr      = '0;
-  assign m_axi_awlen       = '0;
-  assign m_axi_awsize      = '0;
-  assign m_axi_awburst     = '0;
-  assign m_axi_awlock      = 1'b0;
-  assign m_axi_awcache     = '0;
-  assign m_axi_awprot      = '0;
-  assign m_axi_awqos       = '0;
-  assign m_axi_awvalid     = 1'b0;
-  assign m_axi_wdata       = '0;
-  assign m_axi_wstrb       = '0;
-  assign m_axi_wlast       = 1'b0;
-  assign m_axi_wvalid      = 1'b0;
-  assign m_axi_bready      = 1'b0;
-  assign m_axi_arid        = '0;
-  assign m_axi_araddr      = '0;
-  assign m_axi_arlen       = '0;
-  assign m_axi_arsize      = '0;
-  assign m_axi_arburst     = '0;
-  assign m_axi_arlock      = 1'b0;
-  assign m_axi_arcache     = '0;
-  assign m_axi_arprot      = '0;
-  assign m_axi_arqos       = '0;
-  assign m_axi_arvalid     = 1'b0;
-  assign m_axi_rready      = 1'b0;
-
-  // Signals with no reader in this build
+  // The engine's per-update wa has no reader at the top, and the engine
+  // leaves snapshot drops to the former.
   logic unused;
-  assign unused = ^{
-    adapt_cfg,
-    cov_cfg,
-    cap_cfg,
-    beam_cfg.shift,
-    playback.take,
-    beams.ev_capture,
-    m_axi_awready,
-    m_axi_wready,
-    m_axi_bid,
-    m_axi_bresp,
-    m_axi_bvalid,
-    m_axi_arready,
-    m_axi_rid,
-    m_axi_rdata,
-    m_axi_rresp,
-    m_axi_rlast,
-    m_axi_rvalid,
-    mem_engine.write,
-    mem_engine.addr,
-    mem_engine.wdata,
-    mem_engine.strb,
-    mem_cov.write,
-    mem_cov.addr,
-    mem_cov.wdata,
-    mem_cov.strb,
-    mem_capture.write,
-    mem_capture.addr,
-    mem_capture.wdata,
-    mem_capture.strb
-  };
+  assign unused = ^{beam_cfg.shift, engine_stat.snap_drop, update_valid, update_beam, update_wa};
 
 endmodule

@@ -1,0 +1,349 @@
+// Checker bindings, simulation and lint only
+
+bind ndb_ram_sp ndb_ram_sp_chk #(
+    .Depth(Depth)
+) u_ram_sp_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .en  (en),
+    .we  (we),
+    .addr(addr)
+);
+
+bind ndb_sat_counter ndb_sat_counter_chk #(
+    .Width (Width),
+    .MaxInc(MaxInc)
+) u_sat_counter_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .inc  (inc),
+    .count(count)
+);
+
+bind ndb_equalizer ndb_equalizer_chk #(
+    .NumElem     (NumElem),
+    .NumBeam     (NumBeam),
+    .Latency     (Latency),
+    .RoundedWidth(RoundedWidth)
+) u_equalizer_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(in.valid),
+    .in_index(in.index),
+    .in_flags({
+      in.frame,
+      in.overrange,
+      in.ev_bank,
+      in.ev_engine,
+      in.ev_eq,
+      in.ev_mask,
+      in.ev_capture,
+      in.engine_op
+    }),
+    .in_ev_eq(in.ev_eq),
+    .out_valid(out.valid),
+    .out_index(out.index),
+    .out_flags({
+      out.frame,
+      out.overrange,
+      out.ev_bank,
+      out.ev_engine,
+      out.ev_eq,
+      out.ev_mask,
+      out.ev_capture,
+      out.engine_op
+    }),
+    .rounded(rounded),
+    .out_data(out.data),
+    .sat_flags(sat_flags),
+    .saturated(saturated),
+    .mem_req(mem.req),
+    .mem_done(mem.done),
+    .mem_error(mem.error),
+    .swap(swap),
+    .active(active)
+);
+
+bind ndb_combiner ndb_combiner_chk #(
+    .NumElem (NumElem),
+    .NumBeam (NumBeam),
+    .Latency (Latency),
+    .SumWidth(SumWidth)
+) u_combiner_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (in.valid),
+    .in_index      (in.index),
+    .in_overrange  (in.overrange),
+    .in_ev_capture (in.ev_capture),
+    .in_new_bank   (weights.new_bank),
+    .out_valid     (out.valid),
+    .out_index     (out.index),
+    .out_overrange (out.overrange),
+    .out_ev_capture(out.ev_capture),
+    .out_new_bank  (out.new_bank),
+    .shifted       (shifted),
+    .out_data      (out.data),
+    .out_saturated (out.saturated)
+);
+
+bind ndb_ingest_lane ndb_ingest_lane_chk #(
+    .Depth(Depth)
+) u_ingest_lane_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .flush  (flush),
+    .write  (write),
+    .read   (read),
+    .active (active),
+    .started(started_q)
+);
+
+bind ndb_ingest ndb_ingest_chk #(
+    .NumElem  (NumElem),
+    .NumTarget(NumTarget)
+) u_ingest_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .soft_rst       (soft_rst),
+    .running        (running),
+    .playback_active(playback_now),
+    .index_out      (index_out),
+    .out_valid      (out_valid_q),
+    .out_frame      (out_frame_q),
+    .out_data       (out_data_q),
+    .out_overrange  (out_overrange_q),
+    .out_event      (out_event_q),
+    .slot_armed     (slot_armed),
+    .slot_index     (slot_index),
+    .fire           (fire)
+);
+
+bind ndb_schedule ndb_schedule_chk #(
+    .NumTarget (NumTarget),
+    .EntryWidth($bits(entry_t)),
+    .Depth     (Depth)
+) u_schedule_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push       (cfg.push),
+    .imm        (cfg.imm),
+    .cmd_index  (cfg.cmd_index),
+    .lookahead  (cfg.lookahead),
+    .push_accept(push_accept_q),
+    .push_reject(push_reject_q),
+    .imm_accept (imm_accept_q),
+    .imm_reject (imm_reject_q),
+    .level      (level_q),
+    .queue      ({queue_q}),
+    .slot_armed (slot_armed_q),
+    .slot_load  (load_head | load_imm),
+    .fired      (fired),
+    .pending    (pending_q),
+    .now_index  (events.index),
+    .late_thr   (late_thr_q),
+    .imm_place  (imm_place_q)
+);
+
+bind ndb_weight_bank ndb_weight_bank_chk #(
+    .NumElem(NumElem),
+    .NumBeam(NumBeam)
+) u_weight_bank_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in.valid),
+    .ev_bank     (in.ev_bank),
+    .commit_valid(commit.valid),
+    .commit_beam (commit.beam),
+    .commit_swap (commit.swap),
+    .commit_owned(commit.owned),
+    .active      (active_q),
+    .shadow      (shadow_q),
+    .weight      (weights.weight),
+    .new_bank    (weights.new_bank),
+    .mem_req     (mem.req),
+    .mem_write   (mem.write),
+    .mem_addr    (mem.addr),
+    .mem_done    (mem.done),
+    .mem_error   (mem.error)
+);
+
+bind ndb_beam_out ndb_beam_out_chk #(
+    .NumBeam(NumBeam)
+) u_beam_out_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .soft_rst     (soft_rst),
+    .in_valid     (in.valid),
+    .in_data      (in.data),
+    .in_saturated (in.saturated),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tuser (m_axis_tuser),
+    .drop         (drop),
+    .saturated    (saturated)
+);
+
+bind ndb_regs ndb_regs_chk u_regs_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .prdata(prdata),
+    .mem_req({mem_capture.req, mem_cov.req, mem_engine.req, mem_weight.req, mem_eq.req}),
+    .mem_done({mem_capture.done, mem_cov.done, mem_engine.done, mem_weight.done, mem_eq.done}),
+    .mem_error({
+      mem_capture.error, mem_cov.error, mem_engine.error, mem_weight.error, mem_eq.error
+    }),
+    .mem_addr(mem_eq.addr),
+    .mem_write(mem_eq.write),
+    .mem_wdata(mem_eq.wdata),
+    .push(sched_cfg.push),
+    .push_accept(sched_stat.push_accept),
+    .push_reject(sched_stat.push_reject),
+    .imm(sched_cfg.imm),
+    .imm_accept(sched_stat.imm_accept),
+    .imm_reject(sched_stat.imm_reject),
+    .irq_status(irq_status_q),
+    .irq_enable(irq_enable_q),
+    .irq(irq)
+);
+
+bind ndb_top ndb_top_chk #(
+    .NumBeam(NumBeam)
+) u_top_chk (
+    .clk          (clk),
+    .rst_sync_n   (rst_sync_n),
+    .soft_rst     (soft_rst),
+    .draining     (draining_q),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tuser (m_axis_tuser),
+    .pready       (pready),
+    .irq          (irq),
+    .axi_handshake({m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready})
+);
+
+bind ndb_snapshot ndb_snapshot_chk #(
+    .NumElem(NumElem),
+    .NumBeam(NumBeam)
+) u_snapshot_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .soft_rst      (soft_rst),
+    .valid         (snap.valid),
+    .ready         (snap.ready),
+    .has_data      (snap.has_data),
+    .buffer        (snap.buffer),
+    .index         (snap.index),
+    .event_valid   (snap.event_valid),
+    .event_op      (snap.event_op),
+    .release_buffer(snap.release_buffer),
+    .busy          (busy),
+    .capture       (capture),
+    .capture_buffer(capture_buffer),
+    .x             (snap.x)
+);
+
+bind ndb_engine ndb_adapt_chk #(
+    .NumBeam(NumBeam)
+) u_adapt_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .soft_rst      (soft_rst),
+    .snap_valid    (snap.valid),
+    .snap_ready    (snap.ready),
+    .snap_has_data (snap.has_data),
+    .snap_buffer   (snap.buffer),
+    .release_buffer(snap.release_buffer),
+    .page_valid    (page_bus.valid),
+    .page_last     (page_bus.last),
+    .page_do_commit(page_bus.do_commit),
+    .page_beam     (page_bus.beam),
+    .commit_valid  (commit.valid),
+    .commit_beam   (commit.beam),
+    .commit_owned  (commit.owned),
+    .frozen        (frozen),
+    .page_sel      (page_sel),
+    .page_held     (page_held),
+    .ram_write     (u_cstore.ram_we),
+    .ram_write_beam(u_cstore.cmd_beam),
+    .ram_write_page(u_cstore.cmd_page),
+    .mem_req       (mem.req),
+    .mem_write     (mem.write),
+    .mem_addr      (mem.addr),
+    .mem_done      (mem.done)
+);
+
+bind ndb_covariance ndb_covariance_chk u_covariance_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .take        (take),
+    .snap_pending(snap_pending_q),
+    .issuing     (issuing_q && !pass_q.hold),
+    .acc_read    (ctl_q[ReadStage].valid && !ctl_q[ReadStage].zero),
+    .acc_write   (ctl_q[WriteStage].valid && ctl_q[WriteStage].acc_write),
+    .read_issue  (read_issue),
+    .flip        (flip),
+    .release_copy(cfg.release_copy),
+    .mem_req     (mem.req),
+    .mem_done    (mem.done),
+    .held        (stat.held),
+    .valid       (stat.valid),
+    .ready       (stat.ready),
+    .missed      (stat.missed)
+);
+
+bind ndb_capture ndb_capture_chk u_capture_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .soft_rst       (soft_rst),
+    .busy           (stat.busy),
+    .soft_rst_ready (soft_rst_ready),
+    .mem_req        (mem.req),
+    .mem_done       (mem.done),
+    .mem_error      (mem.error),
+    .playback_active(playback.active),
+    .playback_take  (playback.take),
+    .m_axi_awid     (m_axi_awid),
+    .m_axi_awaddr   (m_axi_awaddr),
+    .m_axi_awlen    (m_axi_awlen),
+    .m_axi_awsize   (m_axi_awsize),
+    .m_axi_awburst  (m_axi_awburst),
+    .m_axi_awlock   (m_axi_awlock),
+    .m_axi_awcache  (m_axi_awcache),
+    .m_axi_awprot   (m_axi_awprot),
+    .m_axi_awqos    (m_axi_awqos),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_wdata    (m_axi_wdata),
+    .m_axi_wstrb    (m_axi_wstrb),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_bvalid   (m_axi_bvalid),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_arid     (m_axi_arid),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_arsize   (m_axi_arsize),
+    .m_axi_arburst  (m_axi_arburst),
+    .m_axi_arlock   (m_axi_arlock),
+    .m_axi_arcache  (m_axi_arcache),
+    .m_axi_arprot   (m_axi_arprot),
+    .m_axi_arqos    (m_axi_arqos),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_rlast    (m_axi_rlast),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready)
+);
