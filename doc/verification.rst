@@ -202,6 +202,26 @@ Tests
        and ``SCHED_NEXT``, flush, and a late command with a lookahead below
        16 (counter and interrupt)
      - Use case 3, schedule rules
+   * - ``engine_event_alone``
+     - With ``ENG_CTRL.SNAP_EN = 0`` and the stream aligned, an immediate
+       engine-control event thaws each beam and a second one freezes it
+       again, first on page 0 and then on page 1. Each event completes
+       without PSLVERR, ``AD_STATUS.FROZEN`` and ``PAGE`` of the beam reach
+       the commanded values within 200 clocks of the ``IMM_EVENT`` write,
+       and the other beams stay frozen on their own page. The expected
+       values come from the engine-control rules of the specification, not
+       from the engine model
+     - Engine control and freeze, lone events
+   * - ``shadow_readback``
+     - With every beam frozen after ``rst_n``, random 32-bit words go to all
+       256 words of ``WIN_WEIGHT_SHADOW``. Each word is read back twice,
+       interleaved with reads of random ``WIN_WEIGHT_ACTIVE`` words (which
+       must agree between reads, as their value before the first swap is
+       undefined) and of random other shadow words, and every shadow read
+       returns the written value. After an immediate bank swap of all beams
+       ``WIN_WEIGHT_ACTIVE`` equals the written words and the shadow is
+       unchanged
+     - Register file, weight banks
 
 Cover points
 ------------

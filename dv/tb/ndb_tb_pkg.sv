@@ -350,5 +350,6 @@ package ndb_tb_pkg;
   `include "ndb_tests_cal.sv"
   `include "ndb_tests.sv"
   `include "ndb_tests_adapt.sv"
+  `include "ndb_tests_extra.sv"
 
 endpackage

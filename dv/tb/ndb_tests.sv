@@ -1,5 +1,6 @@
 // Top-level tests, selected by +TEST=<name>
 typedef class ndb_tests_adapt;
+typedef class ndb_tests_extra;
 
 class ndb_tests;
   ndb_env env;
@@ -26,6 +27,12 @@ class ndb_tests;
         ndb_tests_cal cal_tests;
         cal_tests = new(env);
         cal_tests.run(name);
+      end
+      "engine_event_alone", "shadow_readback": begin : extra
+        ndb_tests_extra extra_tests;
+        bit found;
+        extra_tests = new(env);
+        extra_tests.run_extra(name, found);
       end
       default: begin
         ndb_tests_adapt adapt;
