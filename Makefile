@@ -59,7 +59,7 @@ LINT_SLANG := $(addprefix lint-slang-,$(LINT_BUILDS))
 TEST_DIRS := model tb engine_tb
 TESTS := $(addprefix test-,$(TEST_DIRS))
 
-.PHONY: all lint elab test formal mutants mutants-ci clean
+.PHONY: all lint elab test formal synth mutants mutants-ci clean
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(TESTS)
 
 all: lint elab test
@@ -93,6 +93,10 @@ test: $(TESTS)
 $(TESTS): test-%:
 	@test -f dv/$*/Makefile || { echo "test: dv/$*/Makefile is missing" >&2; exit 1; }
 	$(MAKE) -C dv/$* test
+
+# Full-size synthesis and slow-corner timing, writes syn/results.rst
+synth:
+	SYNTH_BUILD=$(BUILD)/synth bash syn/run_synth.sh
 
 # Formal proofs, small builds of single units
 formal:
