@@ -79,6 +79,8 @@ Every figure is from a run of the make target named beside it, at full size
 | Interferer inside the main lobe, derivative constraints | | 1.3 dB below the constrained optimum after 383 updates | `make test` (`mainlobe_derivative`) |
 | Column commit wait while the engine runs | at most 80 clocks (specification) | 59 clocks | `make test` (`column_commit_running`) |
 | Committed weights against the distortionless constraint | within the stated bound | worst 0.131 of the bound over 240 commits | `make test` (`distortionless`) |
+| Worst setup slack at the slow corner, 368.64 MHz, per unit before placement | no negative slack | +503 ps (engine) to +1,677 ps (beam out), every unit positive | `make synth` (syn/results.rst) |
+| Cells at full size, sum of the units | | 5.57 million, 32 RAM macros | `make synth` (syn/results.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
 interferer angular rate in degrees per update against the tracking step
@@ -105,10 +107,20 @@ weakness found, with its reason.
   (k = 7) those modes do not come within 3 dB of the optimum in 4,096 updates.
   The model alone gives the same result, so it is the step setting, not the
   RTL. The requirement's scenario (one user, all beams) passes.
-- Timing is not closed. See `syn/results.rst` for what `make synth` measured
-  and which units were not synthesized.
+- `make synth` times each unit on its own at full size, before placement and
+  with 30% port budgets, because the whole block does not fit this machine's
+  memory in one run. The complex multiplier and adder tree are mapped once per
+  unit and timed as models (syn/results.rst says how the figures are
+  composed). Paths through the top level's own glue are not timed.
 - `make coverage` and `make pnr` do not exist yet, so line, branch and cover
   point coverage and the layout are not measured.
+- Mutant survivors, so their units' shares are not yet in CI
+  (`dv/mutants_ci.txt` lists the units whose mutants are all killed): M009
+  (weight banks, a shadow read that also writes), M020, M022 and M024
+  (adaptation: an event-valid value after apply, a snapshot event-drop
+  condition, the page write protection), and M026 (capture packer start
+  value). M020 looks equivalent but is not proved so. The beam output unit has
+  no row in the table.
 - CI takes far longer than the ten-minute aim, because every mutant rebuilds
   the full-size testbench (about 2.5 minutes a build on this machine).
 - The formal proofs of the schedule and the snapshot former are bounded (12 and
