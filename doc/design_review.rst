@@ -121,3 +121,12 @@ specification, and the test that covers it. A test named here runs in
        every beam frozen on page 0.
      - ``reset_midflight`` (engine testbench) and ``regs`` (reset values of
        ``AD_STATUS``)
+   * - RF-1
+     - The register file had grown to about 720 lines in one module, past the
+       house limit of about 600 lines of logic per file.
+     - low
+     - The APB sequencing stays in ``ndb_regs``, and the configuration
+       registers, the status and interrupt registers and the window routing
+       moved into ``ndb_regs_config``, ``ndb_regs_status`` and
+       ``ndb_regs_window``, with no change in behaviour.
+     - ``regs``, ``uc2_bitexact``

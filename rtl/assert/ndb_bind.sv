@@ -212,8 +212,8 @@ bind ndb_regs ndb_regs_chk u_regs_chk (
     .imm(sched_cfg.imm),
     .imm_accept(sched_stat.imm_accept),
     .imm_reject(sched_stat.imm_reject),
-    .irq_status(irq_status_q),
-    .irq_enable(irq_enable_q),
+    .irq_status(irq_status),
+    .irq_enable(irq_enable),
     .irq(irq)
 );
 

@@ -81,6 +81,9 @@ package ndb_regs_pkg;
 
   localparam int unsigned NumPorts = 5;
 
+  // Interrupt sources in IRQ_STATUS and IRQ_ENABLE
+  localparam int unsigned IrqWidth = 16;
+
   typedef struct packed {
     target_t target;
     logic [BeamFieldWidth-1:0] beam;
