@@ -31,6 +31,7 @@ rtl/covariance/ndb_covariance.sv
 rtl/capture/ndb_capture_pack.sv
 rtl/capture/ndb_capture_axi.sv
 rtl/capture/ndb_capture.sv
+rtl/adapt/ndb_adapt_pkg.sv
 rtl/adapt/ndb_recip.sv
 rtl/adapt/ndb_adapt_mac.sv
 rtl/adapt/ndb_adapt_update.sv

@@ -14,7 +14,8 @@ LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
 ENGINE_UNITS := ndb_engine ndb_adapt ndb_adapt_tail ndb_recip ndb_cstore ndb_commit ndb_snapshot \
                 ndb_ram_sp ndb_sat_counter
 RTL := $(REPO)/rtl/pkg/ndb_pkg.sv $(REPO)/rtl/pkg/ndb_regmap_pkg.sv $(wildcard $(REPO)/rtl/if/*.sv) \
-       $(wildcard $(REPO)/rtl/common/*.sv) $(wildcard $(REPO)/rtl/adapt/*.sv) \
+       $(wildcard $(REPO)/rtl/common/*.sv) $(REPO)/rtl/adapt/ndb_adapt_pkg.sv \
+       $(filter-out %/ndb_adapt_pkg.sv,$(wildcard $(REPO)/rtl/adapt/*.sv)) \
        $(REPO)/dv/models/fakeram7_256x256.sv
 CHECKERS := $(wildcard $(foreach unit,$(ENGINE_UNITS),$(REPO)/rtl/assert/$(unit)_chk.sv))
 TB := $(addprefix $(REPO)/dv/engine_tb/,ndb_engine_tb_if.sv ndb_engine_tb_pkg.sv ndb_engine_env_pkg.sv \

@@ -8,6 +8,7 @@
 // back to the sequencer as soon as its update has started reading it.
 module ndb_adapt_tail
   import ndb_pkg::*;
+  import ndb_adapt_pkg::*;
 #(
     parameter  int unsigned NumElem = 16,
     parameter  int unsigned NumBeam = 4,
@@ -56,8 +57,6 @@ module ndb_adapt_tail
 );
 
   localparam int unsigned MaxAux = Entries - 1;
-  localparam int unsigned Half = 12;
-  localparam int unsigned ProdWidth = 48;
   localparam int unsigned AccWidth = 56;
   localparam int unsigned AccLow = 28;
   localparam int unsigned PWidth = 56;
@@ -65,37 +64,6 @@ module ndb_adapt_tail
   localparam int unsigned ErrShift = 20;
   localparam int unsigned GainShift = 24;
   localparam int unsigned ExpOffset = 43;
-
-  typedef logic signed [ProdWidth-1:0] prod_t;
-
-  function automatic logic signed [WaWidth-1:0] sat24(input logic signed [63:0] value);
-    if (value > 64'sd8388607) return 24'sh7FFFFF;
-    if (value < -64'sd8388608) return 24'sh800000;
-    return value[WaWidth-1:0];
-  endfunction
-
-  // Split signed 24x24 product, a times the signed high and the unsigned
-  // low half of b
-  // The low half is widened by a size cast, not by {1'b0, b_low}, because the
-  // concatenation is sign-extended inside a signed product by Verilator 5.052.
-  function automatic logic signed [Half+WaWidth-1:0] mul_high(input logic signed [WaWidth-1:0] a,
-                                                              input logic signed [Half-1:0] b_high);
-    return (Half + WaWidth)'(a) * (Half + WaWidth)'(b_high);
-  endfunction
-
-  function automatic logic signed [Half+WaWidth:0] mul_low(input logic signed [WaWidth-1:0] a,
-                                                           input logic [Half-1:0] b_low);
-    return (Half + WaWidth + 1)'(a) * $signed((Half + WaWidth + 1)'(b_low));
-  endfunction
-
-  function automatic prod_t combine(input logic signed [Half+WaWidth-1:0] high,
-                                    input logic signed [Half+WaWidth:0] low);
-    prod_t value;
-    logic signed [Half+WaWidth-1:0] upper;
-    upper = high + (Half + WaWidth)'(low >>> Half);
-    value = {upper, low[Half-1:0]};
-    return value;
-  endfunction
 
   // Storage
   cplx24_t [1:0][MaxAux-1:0] ubuf;
