@@ -33,6 +33,10 @@ void ndb_em_reset(void) { ndb_engine_model_reset(model); }
 
 void ndb_em_soft_reset(void) { ndb_engine_model_soft_reset(model); }
 
+void ndb_em_soft_reset_abort(int aborted) {
+  ndb_engine_model_soft_reset_abort(model, (unsigned)aborted);
+}
+
 void ndb_em_set_cfg(int beam, int num_aux, int commit_period, int auto_swap, int acq_mu,
                     int acq_leak, int trk_mu, int trk_leak, int smooth, int acq_len, int delta,
                     int guard) {

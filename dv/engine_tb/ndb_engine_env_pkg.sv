@@ -1374,6 +1374,321 @@ package ndb_engine_env_pkg;
       check_status("end");
     endtask
 
+
+    // Soft reset on every clock around a guard trip. A trip whose update has
+    // been reported before the soft reset must still end with wd committed
+    // and swapped, the beam frozen and tripped, and one trip pulse. A soft
+    // reset before the report aborts the pass, and the beam keeps running.
+    task test_guard_soft_reset();
+      int x_re[16][64];
+      int x_im[16][64];
+      int wd_re[64];
+      int wd_im[64];
+      int re[64];
+      int im[64];
+      setting_t s;
+      bit rejected;
+      int aux = 8;
+      int trip_snapshot = -1;
+      int report_at;
+      int pulse_at;
+      int first;
+      int runs = 0;
+      int completed = 0;
+      bit done;
+
+      reset_dut();
+      for (int w = 0; w <= aux; w++) begin
+        for (int k = 0; k < Entries; k++) begin
+          re[k] = rand_signed(14);
+          im[k] = rand_signed(14);
+        end
+        if (w == 0) begin
+          wd_re = re;
+          wd_im = im;
+        end
+        write_page_word(0, 0, w, re, im, 1'b1, rejected);
+      end
+      s = default_setting();
+      s.num_aux = aux;
+      s.commit_period = 1;
+      s.acq_mu = 0;
+      s.guard = 0;
+      apply_setting(0, s);
+      for (int n = 0; n < 16; n++) begin
+        for (int k = 0; k < Entries; k++) begin
+          x_re[n][k] = rand_signed(16);
+          x_im[n][k] = rand_signed(16);
+        end
+      end
+
+      // First the snapshot that trips, then the clocks of the trip without a soft reset
+      guard_soft_run(x_re, x_im, wd_re, wd_im, -1, 0, trip_snapshot, report_at, pulse_at, done);
+      if (trip_snapshot < 0) begin
+        board.error("no snapshot trips the guard");
+        return;
+      end
+      guard_soft_run(x_re, x_im, wd_re, wd_im, 0, 0, trip_snapshot, report_at, pulse_at, done);
+      if (!done || report_at < 0 || pulse_at < 0) begin
+        board.error($sformatf("reference run: update report %0d, trip pulse %0d", report_at,
+                              pulse_at));
+        return;
+      end
+      $display("trip on snapshot %0d, update reported %0d and trip pulse %0d clocks after the hand-over",
+               trip_snapshot, report_at, pulse_at);
+
+      // Every clock from before the report to after the pulse, and every
+      // eighth clock of the pass before that, with soft resets of 1 and 4 clocks
+      first = report_at - 24;
+      for (int offset = 1; offset <= pulse_at + 4; offset++) begin
+        int unused_report;
+        int unused_pulse;
+        if (offset < first && offset % 8 != 1) continue;
+        guard_soft_run(x_re, x_im, wd_re, wd_im, offset, 1 + 3 * (offset % 2), trip_snapshot,
+                       unused_report, unused_pulse, done);
+        runs++;
+        if (done) completed++;
+        if ((offset >= report_at) != done) begin
+          board.error($sformatf("soft reset %0d clocks after the hand-over: trip %s", offset,
+                                done ? "kept" : "lost"));
+        end
+      end
+      $display("%0d soft reset offsets, the trip completed in %0d", runs, completed);
+    endtask
+
+    // One run from rst_n: beam 0 is thawed and takes the snapshots up to the
+    // one that trips. With trip_snapshot unknown, snapshots are sent until the
+    // model trips. With an offset of 1 or more, soft reset is raised that many
+    // clocks after the tripping snapshot is handed over, for length clocks.
+    task guard_soft_run(input int x_re[16][64], input int x_im[16][64], input int wd_re[64],
+                        input int wd_im[64], input int offset, input int length,
+                        inout int trip_snapshot, output int report_at, output int pulse_at,
+                        output bit done);
+      ectl_t ops[NumBeam];
+      int frozen, page, tripped, acquiring, updates, commits, trips;
+      int swap_commits = 0;
+      int pulses = 0;
+      int clocks = 0;
+      bit aborted;
+      bit watch;
+      int last_re[64];
+      int last_im[64];
+      record_t keep_commit;
+      record_t keep_traj;
+      bit keep;
+      int seen_report = -1;
+      int seen_pulse = -1;
+      int released = -1;
+
+      report_at = -1;
+      pulse_at = -1;
+      done = 0;
+      hard_reset(2);
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+      ops[0] = make_op(RUN_THAW, 1'b1, 1'b0);
+      send_events(4'b0001, ops);
+
+      if (trip_snapshot < 0) begin
+        for (int n = 0; n < 16; n++) begin
+          send_snapshot(x_re[n], x_im[n]);
+          wait_idle(8);
+          ndb_em_status(0, frozen, page, tripped, acquiring, updates, commits, trips);
+          if (trips != 0) begin
+            trip_snapshot = n;
+            break;
+          end
+        end
+        return;
+      end
+
+      for (int n = 0; n < trip_snapshot; n++) begin
+        send_snapshot(x_re[n], x_im[n]);
+        wait_idle(8);
+      end
+      send_snapshot(x_re[trip_snapshot], x_im[trip_snapshot]);
+
+      // Update reports, swapping commits and trip pulses of beam 0 in every
+      // clock, in soft reset or not
+      watch = 1;
+      fork
+        begin
+          while (watch) begin
+            @(negedge tb.clk);
+            clocks++;
+            if (tb.update_valid && tb.update_beam == 2'd0 && seen_report < 0) seen_report = clocks;
+            if (commit.valid && commit.beam == 2'd0 && commit.swap) begin
+              swap_commits++;
+              for (int k = 0; k < Entries; k++) begin
+                last_re[k] = w_re_of(commit.weight[k]);
+                last_im[k] = w_im_of(commit.weight[k]);
+              end
+            end
+            if (tb.stat.trip[0]) begin
+              pulses++;
+              if (seen_pulse < 0) seen_pulse = clocks;
+            end
+          end
+        end
+      join_none
+
+      if (offset >= 1) begin
+        tick(offset);
+        tb.soft_rst = 1'b1;
+        #(SamplePoint);
+        aborted = seen_report < 0;
+        tick(length);
+
+        // The guard commit is expected again if the soft reset caught it in flight
+        keep = 0;
+        if (!aborted && swap_commits == 0 && board.commit_queue[0].size() != 0
+            && board.traj_queue[0].size() != 0) begin
+          keep_commit = board.commit_queue[0][$];
+          keep_traj = board.traj_queue[0][$];
+          keep = keep_commit.guard != 0;
+        end
+        board.flush();
+        if (keep) begin
+          board.commit_queue[0].push_back(keep_commit);
+          board.traj_queue[0].push_back(keep_traj);
+        end
+        ndb_em_soft_reset_abort(aborted ? 1 : 0);
+        buffer_free[0] = 1'b1;
+        buffer_free[1] = 1'b1;
+        buffer_released[0] = 1'b0;
+        buffer_released[1] = 1'b0;
+        @(negedge tb.clk);
+        tb.soft_rst = 1'b0;
+        released = clocks;
+      end
+      wait_idle(64);
+      watch = 0;
+      tick(2);
+      report_at = seen_report;
+      pulse_at = seen_pulse;
+
+      // Against the model
+      ndb_em_status(0, frozen, page, tripped, acquiring, updates, commits, trips);
+      done = trips != 0;
+      if (tb.stat.frozen[0] !== frozen[0] || tb.stat.tripped[0] !== tripped[0]
+          || tb.stat.page[0] !== page[0] || commit.owned[0] !== !frozen[0]) begin
+        board.error($sformatf(
+                    "offset %0d: beam 0 frozen/tripped/page/owned %0d%0d%0d%0d, expected %0d%0d%0d%0d",
+                    offset, tb.stat.frozen[0], tb.stat.tripped[0], tb.stat.page[0],
+                    commit.owned[0], frozen, tripped, page, !frozen[0]));
+      end
+      if (pulses != trips || swap_commits != trips) begin
+        board.error($sformatf("offset %0d: %0d trip pulses and %0d swapping commits, expected %0d",
+                              offset, pulses, swap_commits, trips));
+      end
+      if (released >= 0 && seen_pulse > released && seen_pulse - released > 16 + 1) begin
+        board.error($sformatf("offset %0d: trip pulse %0d clocks after the soft reset ended", offset,
+                              seen_pulse - released - 1));
+      end
+      if (trips != 0) begin
+        for (int k = 0; k < Entries; k++) begin
+          if (last_re[k] != wd_re[k] || last_im[k] != wd_im[k]) begin
+            board.error($sformatf("offset %0d: swapped commit entry %0d is (%0d,%0d), wd is (%0d,%0d)",
+                                  offset, k, last_re[k], last_im[k], wd_re[k], wd_im[k]));
+            break;
+          end
+        end
+      end
+    endtask
+
+    // Stages a random word and returns it, for a PAGE_CMD written later
+    task stage_random(output int re[64], output int im[64]);
+      bit error;
+      int clocks;
+      for (int k = 0; k < Entries; k++) begin
+        re[k] = rand_signed(14);
+        im[k] = rand_signed(14);
+        mem_write(WinStagingBase + AddrWidth'(4 * k), {im[k][15:0], re[k][15:0]}, error, clocks);
+        if (error) board.error($sformatf("staging write %0d rejected", k));
+      end
+    endtask
+
+    // PAGE_CMD of the staged word, checked against the given expectation
+    task page_cmd_checked(input int beam, input int page, input int word, input int re[64],
+                          input int im[64], input bit expect_rejected, input string where);
+      bit rejected;
+      int clocks;
+      mem_write(AddrPageCmd, 32'(word) | (32'(page) << 8) | (32'(beam) << 12), rejected, clocks);
+      if (rejected != expect_rejected) begin
+        board.error($sformatf("%s: page write beam %0d page %0d rejected %0d, expected %0d", where,
+                              beam, page, rejected, expect_rejected));
+      end
+      if (!rejected) void'(ndb_em_write_page(beam, page, word, re, im, 0, 0));
+    endtask
+
+    // Once an event is applied, the pages held for it are free again while
+    // the passes of its snapshot run. A frozen beam's page that no event
+    // selects can be written at any time.
+    task test_held_page_release();
+      int x_re[64];
+      int x_im[64];
+      int re[64];
+      int im[64];
+      setting_t s;
+      bit rejected;
+      ectl_t ops[NumBeam];
+      int blocked;
+
+      reset_dut();
+      for (int w = 0; w < 64; w++) write_random_word(0, 0, w, 14, 1'b1, rejected);
+      s = default_setting();
+      s.guard = -1;
+      apply_setting(0, s);
+      tick(2);
+
+      for (int delay = 87; delay >= 0; delay -= 3) begin
+        for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+        ops[0] = make_op(delay == 87 ? RUN_THAW : RUN_KEEP, delay == 87, 1'b0);
+        stage_random(re, im);
+        random_snapshot(x_re, x_im);
+        send(1'b1, x_re, x_im, 4'b0001, ops);
+        tick(delay);
+        blocked = ndb_em_page_blocked(1, 0, int'(tb.pending_valid), int'(tb.pending_page));
+        page_cmd_checked(1, 0, delay % 64, re, im, blocked != 0,
+                         $sformatf("%0d clocks after the snapshot", delay));
+        wait_idle(8);
+      end
+      check_status("end");
+    endtask
+
+    // A PAGE_CMD write with the engine idle writes the RAM two clocks after
+    // its request is taken and checks the locks of the clock before. An event
+    // that becomes pending in that clock already blocks the write.
+    task test_pending_lock_edge();
+      int re[64];
+      int im[64];
+      int blocked;
+      bit pending_seen;
+
+      reset_dut();
+      for (int rise = 0; rise < 4; rise++) begin
+        stage_random(re, im);
+        tb.pending_valid = '0;
+        tb.pending_page = '0;
+        fork
+          begin
+            tick(rise);
+            tb.pending_valid[1] = 1'b1;
+            tb.pending_page[1] = 1'b1;
+          end
+          begin
+            pending_seen = rise <= 1;
+            blocked = ndb_em_page_blocked(1, 1, pending_seen ? 2 : 0, pending_seen ? 2 : 0);
+            page_cmd_checked(1, 1, 7 + rise, re, im, blocked != 0,
+                             $sformatf("event pending %0d clocks after the request", rise));
+          end
+        join
+        tb.pending_valid = '0;
+        tb.pending_page = '0;
+        tick(4);
+      end
+      check_status("end");
+    endtask
+
     task run();
       void'($urandom(seed));
       if (ndb_em_init(NumElem, NumBeam) != 0) begin
@@ -1391,6 +1706,9 @@ package ndb_engine_env_pkg;
         "thaw_resume": test_thaw_resume();
         "freeze_then_write": test_freeze_then_write();
         "reset_midflight": test_reset_midflight();
+        "guard_soft_reset": test_guard_soft_reset();
+        "held_page_release": test_held_page_release();
+        "pending_lock_edge": test_pending_lock_edge();
         default: board.error($sformatf("unknown test %s", test_name));
       endcase
       finish_test();

@@ -16,6 +16,7 @@ package ndb_engine_tb_pkg;
   );
   import "DPI-C" function void ndb_em_reset();
   import "DPI-C" function void ndb_em_soft_reset();
+  import "DPI-C" function void ndb_em_soft_reset_abort(input int aborted);
   import "DPI-C" function void ndb_em_set_cfg(
     input int beam,
     input int num_aux,

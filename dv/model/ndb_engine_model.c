@@ -29,6 +29,8 @@ typedef struct {
   uint32_t commits;
   uint32_t trips;
   uint32_t passes;
+  int last_update;
+  int last_tripped;
 } beam_state;
 
 struct ndb_engine_model {
@@ -176,13 +178,35 @@ void ndb_engine_model_reset(ndb_engine_model *model) {
     beam->commits = 0;
     beam->trips = 0;
     beam->passes = 0;
+    beam->last_update = 0;
+    beam->last_tripped = 0;
   }
   model->queue_head = model->queue_tail = 0;
 }
 
 void ndb_engine_model_soft_reset(ndb_engine_model *model) {
+  ndb_engine_model_soft_reset_abort(model, 0u);
+}
+
+/*
+ * A soft reset aborts every pass whose update the engine has not yet
+ * reported. Such a pass neither updates nor trips, but a commit it already
+ * wrote stands. A trip reported before the soft reset completes.
+ */
+void ndb_engine_model_soft_reset_abort(ndb_engine_model *model, unsigned aborted) {
   for (int b = 0; b < model->num_beam; b++) {
     beam_state *beam = &model->beam[b];
+    if (((aborted >> b) & 1u) && beam->last_update) {
+      beam->updates--;
+      if (beam->last_tripped) {
+        beam->frozen = 0;
+        beam->tripped = 0;
+        beam->trips--;
+        beam->commits--;
+      }
+    }
+    beam->last_update = 0;
+    beam->last_tripped = 0;
     clear_wa(beam);
     beam->p = 0;
     beam->reload = 1;
@@ -420,6 +444,8 @@ static void run_pass(ndb_engine_model *model, int b, const int32_t *x_re, const 
     state->frozen = 1;
     state->tripped = 1;
     state->trips++;
+    state->last_update = 1;
+    state->last_tripped = 1;
     return;
   }
 
@@ -429,6 +455,8 @@ static void run_pass(ndb_engine_model *model, int b, const int32_t *x_re, const 
   memcpy(update->wa_im, new_im, sizeof(int32_t) * (size_t)aux);
   if (state->since_clear != SINCE_CLEAR_MAX) state->since_clear++;
   state->updates++;
+  state->last_update = 1;
+  state->last_tripped = 0;
 }
 
 void ndb_engine_model_snapshot(ndb_engine_model *model, const int32_t *x_re, const int32_t *x_im) {

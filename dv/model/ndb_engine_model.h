@@ -98,6 +98,7 @@ ndb_engine_model *ndb_engine_model_new(int num_elem, int num_beam);
 void ndb_engine_model_free(ndb_engine_model *model);
 void ndb_engine_model_reset(ndb_engine_model *model);
 void ndb_engine_model_soft_reset(ndb_engine_model *model);
+void ndb_engine_model_soft_reset_abort(ndb_engine_model *model, unsigned aborted);
 
 /* Configuration and pages */
 void ndb_engine_model_set_cfg(ndb_engine_model *model, int beam, const ndb_engine_cfg *cfg);

@@ -400,6 +400,15 @@ module ndb_adapt
   end
 
   // Per-beam state
+  logic [NumBeam-1:0] guard_wait;
+  logic [NumBeam-1:0] guard_done;
+
+  always_comb begin
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      guard_done[beam] = commit_done && commit_done_guard && commit_done_beam == 2'(beam);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frozen      <= '1;
@@ -407,18 +416,29 @@ module ndb_adapt
       tripped     <= '0;
       busy        <= '0;
       guard_req   <= '0;
+      guard_wait  <= '0;
       reload_mark <= '1;
       acq_count   <= '0;
       countdown   <= '0;
       trip_pulse  <= '0;
       pass_count  <= '0;
     end else if (soft_rst) begin
-      busy        <= '0;
-      guard_req   <= '0;
+      // A trip already reported outlives the soft reset. The guard commit still
+      // in flight is lost, so the guard pass is asked for again and the beam
+      // stays busy until its commit is written.
+      busy        <= guard_wait & ~guard_done;
+      guard_req   <= guard_wait & ~guard_done;
+      guard_wait  <= guard_wait & ~guard_done;
       reload_mark <= '1;
       acq_count   <= '0;
       countdown   <= '0;
-      trip_pulse  <= '0;
+      trip_pulse  <= guard_done;
+      for (int beam = 0; beam < NumBeam; beam++) begin
+        if (guard_done[beam]) begin
+          frozen[beam]  <= 1'b1;
+          tripped[beam] <= 1'b1;
+        end
+      end
     end else begin
       trip_pulse <= '0;
       for (int beam = 0; beam < NumBeam; beam++) begin
@@ -443,6 +463,7 @@ module ndb_adapt
         if (tail_done_valid && tail_done_beam == 2'(beam)) begin
           if (tail_done_trip) begin
             guard_req[beam] <= 1'b1;
+            guard_wait[beam] <= 1'b1;
             acq_count[beam] <= '0;
             countdown[beam] <= '0;
           end else begin
@@ -455,8 +476,9 @@ module ndb_adapt
         end
 
         // Guard commit written, the beam now belongs to firmware
-        if (commit_done && commit_done_guard && commit_done_beam == 2'(beam)) begin
+        if (guard_done[beam]) begin
           busy[beam] <= 1'b0;
+          guard_wait[beam] <= 1'b0;
           frozen[beam] <= 1'b1;
           tripped[beam] <= 1'b1;
           trip_pulse[beam] <= 1'b1;
