@@ -7,12 +7,14 @@ cover
 order: mode prove
 order: depth 6
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 14
 cover: mode cover
-cover: depth 12
+cover: depth 13
 
 [engines]
-smtbmc bitwuzla
+order: smtbmc bitwuzla
+bmc: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
 order: read_slang -D FORMAL -D ORDER_ONLY -D FREE_INDEX --top ndb_schedule_prop ndb_pkg.sv ndb_event_if.sv ndb_schedule.sv ndb_schedule_prop.sv

@@ -89,10 +89,13 @@ module ndb_schedule_prop
   index_t            arm_limit;
   index_t            late_limit;
 
+  // The arm threshold sees SCHED_LOOKAHEAD four clocks late
+  logic [3:0][15:0] lookahead_hist;
+
   assign started       = age == 2'd3;
   assign clear         = !rst_n || soft_rst || cfg.flush;
   assign lookahead_eff = (cfg.lookahead < MinLookahead) ? MinLookahead : cfg.lookahead;
-  assign arm_limit     = now_index + index_t'(lookahead_eff);
+  assign arm_limit     = now_index + index_t'(lookahead_hist[3]);
   assign late_limit    = now_index + index_t'(LateSamples);
 
   always_ff @(posedge clk) begin
@@ -109,6 +112,26 @@ module ndb_schedule_prop
     request_q2 <= request_q;
     index_q    <= now_index;
     cfg_q      <= cfg;
+    lookahead_hist <= {lookahead_hist[2:0], lookahead_eff};
+  end
+
+  // Ingest firing rule: an armed slot fires in the clock after its index
+  // matched the beat two ahead of the output, unless the slot was just loaded
+  localparam int unsigned LeadSamples = 4;
+
+  logic   [NumTarget-1:0] ingest_fire;
+  logic   [NumTarget-1:0] armed_prev;
+  logic   [NumTarget-1:0] match_q;
+  index_t                 lead_index;
+
+  assign lead_index  = now_index + index_t'(LeadSamples);
+  assign ingest_fire = armed_prev & armed & match_q & {NumTarget{!soft_rst}};
+
+  always_ff @(posedge clk) begin
+    armed_prev <= armed;
+    for (int unsigned t = 0; t < NumTarget; t++) begin
+      match_q[t] <= slot_index[t][IndexWidth-1:1] == lead_index[IndexWidth-1:1];
+    end
   end
 
   // One accepted command followed from its push to its end
@@ -136,6 +159,13 @@ module ndb_schedule_prop
   assign token_at = token_start ? dut.level_q - 1'b1 : token_pos;
   assign token_head = token_queued && token_at == '0;
   assign token_now = token_start ? cfg_q.cmd_index : token_index;
+
+  // Late discard of the tracked command, for the counter check
+  logic token_discard_q;
+
+  always_ff @(posedge clk) begin
+    token_discard_q <= rst_n && token_head && dut.discard;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -183,6 +213,10 @@ module ndb_schedule_prop
 
   // Head ready to arm: in the window, not late, its slots free
   logic ready_to_arm;
+  logic late_head;
+
+  assign late_head = started && rst_n && !soft_rst && !cfg.flush && dut.level_q != '0
+      && dut.head.index < late_limit;
 
   assign ready_to_arm = started && rst_n && !soft_rst && !cfg.flush && dut.level_q != '0
       && dut.head.index <= arm_limit && dut.head.index >= late_limit
@@ -191,11 +225,10 @@ module ndb_schedule_prop
 `ifdef FORMAL
   // Environment
   always_comb begin
-    if (!started) begin
+    if (age == 2'd0) begin
       assume (!rst_n);
     end
     if (age != 2'd0) begin
-      assume (cfg.lookahead == cfg_q.lookahead);
       assume (!cfg.push || cfg.cmd_index == cfg_q.cmd_index);
     end
 `ifdef FREE_INDEX
@@ -205,6 +238,7 @@ module ndb_schedule_prop
       assume (now_index > index_q);
     end
     assume (!now_index[0]);
+    assume ((fired & ~armed) == '0);
 `else
     // The index holds at zero in reset, so the thresholds are valid three
     // clocks after it. No register write can push a command that early.
@@ -217,11 +251,11 @@ module ndb_schedule_prop
     if (age != 2'd0 && rst_n_q) begin
       assume (now_index == index_q + index_t'(SamplesPerClk));
     end
+    assume (fired == ingest_fire);
 `endif
     assume (!((cfg.push || cfg.imm) && (request_q || request_q2)));
     assume (!(cfg.push && cfg.imm));
     assume (!(cfg.flush && (cfg.push || cfg.imm)));
-    assume ((fired & ~armed) == '0);
   end
 
   // Queue order, with the last accepted index above the tail
@@ -264,6 +298,13 @@ module ndb_schedule_prop
 
       // The head arms in the clock it becomes ready
       a_head_arms : assert (!ready_to_arm || dut.arm);
+
+      // Progress: a late head goes in the clock it is late and is counted,
+      // and an armed command never outlives the beat that holds its index
+      a_head_late_discards : assert (!late_head || dut.discard);
+      a_token_late_counted : assert (!token_discard_q || stat.late);
+      a_token_armed_in_time : assert (token_state != TOKEN_ARMED || clear
+          || token_index >= now_index + index_t'(SamplesPerClk));
     end
   end
 
@@ -281,6 +322,11 @@ module ndb_schedule_prop
       c_token_fired : cover (token_state == TOKEN_ARMED && (token_wait & fired) != '0);
       c_token_late : cover (token_head && dut.discard);
       c_two_queued : cover (dut.level_q == LevelWidth'(2));
+      c_head_waits : cover (started && dut.level_q != '0 && !dut.discard && !dut.arm
+          && dut.head.index <= arm_limit && dut.head.index >= late_limit);
+      c_token_overdue_slot : cover (token_state == TOKEN_ARMED
+          && (dut.head.action.targets & token_wait) != '0 && dut.level_q != '0
+          && dut.head.index <= arm_limit);
     end
   end
 `endif
@@ -289,13 +335,17 @@ module ndb_schedule_prop
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !started);
 
   for (genvar i = 1; i < Depth; i++) begin : g_order
     a_index_order_sva :
     assert property (32'(dut.level_q) > i |-> dut.queue_q[i-1].index <= dut.queue_q[i].index)
     else $error("ndb_schedule_prop: entry %0d above entry %0d", i - 1, i);
   end
+
+  a_level_range_sva :
+  assert property (32'(dut.level_q) <= Depth)
+  else $error("ndb_schedule_prop: queue level %0d", dut.level_q);
 
   a_tail_below_last_sva :
   assert property (dut.level_q != '0 |-> dut.has_last_q
@@ -304,8 +354,13 @@ module ndb_schedule_prop
 
   a_token_in_queue_sva :
   assert property (token_state == TOKEN_QUEUED |-> token_pos < dut.level_q
-      && dut.queue_q[token_pos].index == token_index)
+      && dut.queue_q[token_pos].index == token_index
+      && dut.queue_q[token_pos].action.targets == token_wait)
   else $error("ndb_schedule_prop: tracked command lost from the queue");
+
+  a_token_pushed_sva :
+  assert property (token_start |-> dut.queue_q[dut.level_q-1'b1].index == cfg_q.cmd_index)
+  else $error("ndb_schedule_prop: tracked command not at the tail");
 
   a_token_armed_sva :
   assert property (token_state == TOKEN_ARMED && !clear |-> (armed & token_wait) == token_wait)
@@ -315,17 +370,37 @@ module ndb_schedule_prop
   assert property (token_head && dut.discard |-> token_now < late_limit)
   else $error("ndb_schedule_prop: tracked command discarded while on time");
 
+  a_token_arm_window_sva :
+  assert property (token_head && dut.arm |-> token_now >= late_limit && token_now <= arm_limit)
+  else $error("ndb_schedule_prop: tracked command armed outside its window");
+
   a_fire_once_sva :
-  assert property (disable iff (clear) fired != '0 |=> (($past(
-      fired
-  ) & ~$past(
-      load
-  )) & armed) == '0)
+  assert property (!clear_q |-> (fired_q & ~load_q & armed) == '0)
   else $error("ndb_schedule_prop: slot still armed after firing");
 
   a_head_arms_sva :
   assert property (ready_to_arm |-> dut.arm)
   else $error("ndb_schedule_prop: head in its window did not arm");
+
+  a_head_late_discards_sva :
+  assert property (late_head |-> dut.discard)
+  else $error("ndb_schedule_prop: late head not discarded");
+
+  a_token_late_counted_sva :
+  assert property (token_discard_q |-> stat.late)
+  else $error("ndb_schedule_prop: late discard not counted");
+
+  a_token_armed_in_time_sva :
+  assert property (token_state == TOKEN_ARMED && !clear
+      |-> token_index >= now_index + index_t'(SamplesPerClk))
+  else $error("ndb_schedule_prop: command %0d still armed at index %0d", token_index, now_index);
+
+  for (genvar t = 0; t < NumTarget; t++) begin : g_token_slot
+    a_token_slot_index_sva :
+    assert property (token_state == TOKEN_ARMED && token_wait[t] && !clear
+        |-> slot_index[t] == token_index)
+    else $error("ndb_schedule_prop: slot %0d of the tracked command overwritten", t);
+  end
 `endif
 
 endmodule

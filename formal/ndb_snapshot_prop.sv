@@ -236,7 +236,9 @@ module ndb_snapshot_prop
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || soft_rst); a_desc_stable_sva :
+  default disable iff (!rst_n || soft_rst);
+
+  a_desc_stable_sva :
   assert property (snap.valid && !ready |=> snap.valid && $stable(desc))
   else $error("ndb_snapshot_prop: descriptor changed while waiting");
 
@@ -262,6 +264,14 @@ module ndb_snapshot_prop
   assert property (tracking && !delivered && take_data && !snap.event_valid[0]
       |-> snap.index < token_sample)
   else $error("ndb_snapshot_prop: snapshot %0d passed the event at %0d", snap.index, token_sample);
+
+  a_event_with_later_snapshot_sva :
+  assert property (token_take && snap.has_data |-> snap.index >= token_sample)
+  else $error("ndb_snapshot_prop: event at %0d sent with snapshot %0d", token_sample, snap.index);
+
+  a_lone_event_sent_sva :
+  assert property (lone_wait < 4'(LoneBound))
+  else $error("ndb_snapshot_prop: lone event held for %0d ready clocks", lone_wait);
 
   a_event_pending_sva :
   assert property (in_slot && !delivered && !token_take |-> pending_valid[0])

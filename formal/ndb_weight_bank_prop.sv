@@ -101,6 +101,13 @@ module ndb_weight_bank_prop
   bank_t [NumBeam-1:0] active_q;
   bank_t [NumBeam-1:0] shadow_q;
   bank_t               commit_weight_q;
+  logic  [NumBeam-1:0] ev_bank_q;
+  logic  [NumBeam-1:0] commit_swap_q;
+  logic  [NumBeam-1:0] commit_swap_q2;
+  bank_t               commit_weight_q2;
+  bank_t [NumBeam-1:0] presented_q;
+  logic  [NumBeam-1:0] owned_q;
+  logic                rst_n_q2;
 
   always_ff @(posedge clk) begin
     started         <= 1'b1;
@@ -110,6 +117,15 @@ module ndb_weight_bank_prop
     active_q        <= dut.active_q;
     shadow_q        <= dut.shadow_q;
     commit_weight_q <= commit_weight;
+    commit_weight_q2 <= commit_weight_q;
+    commit_swap_q2 <= commit_swap_q;
+    ev_bank_q <= ev_bank[0] | ev_bank[1];
+    owned_q <= commit_owned;
+    rst_n_q2 <= rst_n_q;
+    for (int unsigned b = 0; b < NumBeam; b++) begin
+      commit_swap_q[b] <= commit_hit[b] && commit_swap;
+      presented_q[b]   <= weights.weight[SamplesPerClk-1][b];
+    end
     for (int unsigned b = 0; b < NumBeam; b++) begin
       auto_swap_q[b] <= rst_n && commit_hit[b] && commit_swap;
     end
@@ -134,6 +150,17 @@ module ndb_weight_bank_prop
         a_swap_copies_old_shadow : assert (!swap_q[b] || dut.active_q[b] == shadow_q[b]);
         a_active_held_without_swap : assert (swap_q[b] || dut.active_q[b] == active_q[b]);
         a_commit_fills_shadow : assert (!commit_hit_q[b] || dut.shadow_q[b] == commit_weight_q);
+
+        // The combiner sees after a swap exactly the bank that becomes active
+        a_swap_presented_whole : assert (!swap_q[b] || dut.active_q[b] == presented_q[b]);
+
+        // While the engine owns the beam only a commit changes the shadow
+        a_owned_shadow_commit_only :
+        assert (!owned_q[b] || commit_hit_q[b] || dut.shadow_q[b] == shadow_q[b]);
+      end
+      if (checking && rst_n_q2) begin
+        // A commit with swap is active, whole, two clocks later
+        a_commit_swap_new : assert (!commit_swap_q2[b] || dut.active_q[b] == commit_weight_q2);
       end
     end
 
@@ -141,6 +168,8 @@ module ndb_weight_bank_prop
       if (checking) begin
         c_swap_with_commit :
         cover (swap_q[b] && commit_hit_q[b] && dut.active_q[b] != dut.shadow_q[b]);
+        c_commit_swap_with_event :
+        cover (swap_q[b] && commit_swap_q[b] && ev_bank_q[b] && dut.active_q[b] != commit_weight_q);
         c_swap_with_apb_write :
         cover (swap_q[b] && !commit_hit_q[b] && dut.shadow_q[b] != shadow_q[b]
             && dut.active_q[b] != dut.shadow_q[b]);
@@ -164,6 +193,24 @@ module ndb_weight_bank_prop
     a_commit_fills_shadow_sva :
     assert property (disable iff (!rst_n) commit_hit[b] |=> dut.shadow_q[b] == $past(commit_weight))
     else $error("ndb_weight_bank_prop: beam %0d commit did not fill the shadow", b);
+
+    a_swap_presented_whole_sva :
+    assert property (disable iff (!rst_n) swap[b] |=> dut.active_q[b] == $past(
+        weights.weight[SamplesPerClk-1][b]
+    ))
+    else $error("ndb_weight_bank_prop: beam %0d combiner saw another bank than the swap made active", b);
+
+    a_owned_shadow_commit_only_sva :
+    assert property (disable iff (!rst_n) commit_owned[b] && !commit_hit[b] |=> $stable(
+        dut.shadow_q[b]
+    ))
+    else $error("ndb_weight_bank_prop: beam %0d shadow written while the engine owns it", b);
+
+    a_commit_swap_new_sva :
+    assert property (disable iff (!rst_n) commit_hit[b] && commit_swap ##1 1 |=> dut.active_q[b] == $past(
+        commit_weight, 2
+    ))
+    else $error("ndb_weight_bank_prop: beam %0d commit with swap not active two clocks later", b);
   end
 `endif
 

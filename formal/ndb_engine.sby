@@ -1,0 +1,42 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 24
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL --top ndb_engine_prop ndb_pkg.sv ndb_regmap_pkg.sv ndb_snap_if.sv ndb_commit_if.sv ndb_traj_if.sv ndb_mem_if.sv ndb_page_if.sv ndb_engine.sv ndb_adapt.sv ndb_adapt_mac.sv ndb_adapt_tail.sv ndb_adapt_update.sv ndb_recip.sv ndb_cstore.sv ndb_commit.sv ndb_ram_sp.sv fakeram7_256x256.sv ndb_engine_prop.sv
+prep -top ndb_engine_prop
+
+# Tail cut out, its reports come from free values under the harness contract
+select -assert-count 5 w:dut.u_adapt.tail_slot_release w:dut.u_adapt.tail_done_valid w:dut.u_adapt.tail_done_beam w:dut.u_adapt.tail_done_trip w:dut.u_adapt.tail_rd_wa
+cutpoint w:dut.u_adapt.tail_slot_release w:dut.u_adapt.tail_done_valid w:dut.u_adapt.tail_done_beam w:dut.u_adapt.tail_done_trip w:dut.u_adapt.tail_rd_wa
+opt_clean
+
+[files]
+../rtl/pkg/ndb_pkg.sv
+../rtl/pkg/ndb_regmap_pkg.sv
+../rtl/if/ndb_snap_if.sv
+../rtl/if/ndb_commit_if.sv
+../rtl/if/ndb_traj_if.sv
+../rtl/if/ndb_mem_if.sv
+../rtl/if/ndb_page_if.sv
+../rtl/adapt/ndb_engine.sv
+../rtl/adapt/ndb_adapt.sv
+../rtl/adapt/ndb_adapt_mac.sv
+../rtl/adapt/ndb_adapt_tail.sv
+../rtl/adapt/ndb_adapt_update.sv
+../rtl/adapt/ndb_recip.sv
+../rtl/adapt/ndb_cstore.sv
+../rtl/adapt/ndb_commit.sv
+../rtl/common/ndb_ram_sp.sv
+../dv/models/fakeram7_256x256.sv
+ndb_engine_prop.sv

@@ -1,0 +1,338 @@
+// Adaptation engine proof harness: engine-control events wait for every earlier commit write
+
+// Harness state is read by one branch only, and the proof needs its first-clock flag
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off PROCASSINIT */
+module ndb_engine_prop
+  import ndb_pkg::*;
+  import ndb_regmap_pkg::*;
+#(
+    parameter  int unsigned NumElem     = 1,
+    parameter  int unsigned NumBeam     = 2,
+    localparam int unsigned Entries     = NumElem * StTaps,
+    localparam int unsigned SampleWidth = 2 * CalWidth
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             soft_rst,
+    input adapt_cfg_t                                       cfg,
+    input logic                                             snap_valid,
+    input logic                                             snap_has_data,
+    input logic                                             snap_buffer,
+    input index_t                                           snap_index,
+    input logic       [NumBeam-1:0]                         snap_event_valid,
+    input ectl_t      [NumBeam-1:0]                         snap_event_op,
+    input logic       [      1:0][Entries-1:0][SampleWidth-1:0] snap_x,
+    input logic       [NumBeam-1:0]                         pending_valid,
+    input logic       [NumBeam-1:0]                         pending_page,
+    input logic                                             mem_req,
+    input logic                                             mem_write,
+    input logic       [AddrWidth-1:0]                       mem_addr,
+    input logic       [     31:0]                           mem_wdata,
+    input logic       [      3:0]                           mem_strb,
+    input logic                                             pick
+);
+
+  localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
+
+  // Issue of a word to the commit write that it ends: two clocks to the page
+  // bus, then the commit pipeline
+  localparam int unsigned PageDelay = 2;
+  localparam int unsigned WriteDelay = PageDelay + 6;
+
+  ndb_snap_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) snap ();
+  ndb_commit_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) commit ();
+  ndb_traj_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) traj ();
+  ndb_mem_if mem ();
+
+  adapt_stat_t                                     stat;
+  logic                                            update_valid;
+  logic        [        1:0]                       update_beam;
+  logic        [Entries-1:0][2*WaWidth-1:0]        update_wa;
+
+  // Free stimulus
+  assign snap.valid       = snap_valid;
+  assign snap.has_data    = snap_has_data;
+  assign snap.buffer      = snap_buffer;
+  assign snap.index       = snap_index;
+  assign snap.event_valid = snap_event_valid;
+  assign snap.event_op    = snap_event_op;
+  assign snap.x           = snap_x;
+
+  assign mem.req          = mem_req;
+  assign mem.write        = mem_write;
+  assign mem.addr         = mem_addr;
+  assign mem.wdata        = mem_wdata;
+  assign mem.strb         = mem_strb;
+
+  ndb_engine #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .soft_rst     (soft_rst),
+      .cfg          (cfg),
+      .stat         (stat),
+      .snap         (snap),
+      .pending_valid(pending_valid),
+      .pending_page (pending_page),
+      .commit       (commit),
+      .traj         (traj),
+      .mem          (mem),
+      .update_valid (update_valid),
+      .update_beam  (update_beam),
+      .update_wa    (update_wa)
+  );
+
+  // Sequencer and tail signals
+  logic       live;
+  logic       applied;
+  logic       iss_valid;
+  logic       iss_first;
+  logic       iss_guard;
+  logic [1:0] iss_beam;
+  logic       word_valid;
+  logic       word_last;
+  logic       word_guard;
+  logic [1:0] word_beam;
+  logic       ctx_write;
+  logic       ctx_slot;
+  logic [1:0] slot_release;
+  logic       done_valid;
+  logic [1:0] done_beam;
+  logic       done_trip;
+
+  assign live         = rst_n && !soft_rst;
+  assign applied      = live && dut.u_adapt.apply_events;
+  assign iss_valid    = dut.u_adapt.iss_valid;
+  assign iss_first    = dut.u_adapt.iss_first;
+  assign iss_guard    = dut.u_adapt.iss_guard;
+  assign iss_beam     = dut.u_adapt.iss_beam;
+  assign word_valid   = dut.u_adapt.word_valid;
+  assign word_last    = dut.u_adapt.word_tag.last;
+  assign word_guard   = dut.u_adapt.word_tag.guard;
+  assign word_beam    = dut.u_adapt.word_tag.beam;
+  assign ctx_write    = dut.u_adapt.tail_ctx_write;
+  assign ctx_slot     = dut.u_adapt.tail_ctx_slot;
+  assign slot_release = dut.u_adapt.tail_slot_release;
+  assign done_valid   = dut.u_adapt.tail_done_valid;
+  assign done_beam    = dut.u_adapt.tail_done_beam;
+  assign done_trip    = dut.u_adapt.tail_done_trip;
+
+  // One applied event tracked from its clock on
+  logic token_start;
+  logic token_active;
+  logic checking;
+
+  assign token_start = applied && pick && !token_active;
+  assign checking    = token_active || token_start;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      token_active <= 1'b0;
+    end else if (token_start) begin
+      token_active <= 1'b1;
+    end
+  end
+
+  // Every issued word carries the age of its pass: old when the pass started
+  // before the tracked event was applied, or when it is the guard pass of a
+  // trip in an old pass
+  logic [NumBeam-1:0]      guard_old;
+  logic [NumBeam-1:0]      owed_old;
+  logic [NumBeam-1:0][1:0] owed;
+  logic                    pass_old_q;
+  logic                    iss_old;
+  logic [  WriteDelay:0]   pipe_valid;
+  logic [  WriteDelay:0]   pipe_old;
+  logic                    streamed;
+  logic                    commit_old;
+
+  assign iss_old = iss_first ? (!checking || (iss_guard && guard_old[BeamIndexWidth'(iss_beam)]))
+                             : pass_old_q;
+  assign pipe_valid[0] = iss_valid;
+  assign pipe_old[0] = iss_old;
+  assign commit_old = pipe_old[WriteDelay];
+  assign streamed = word_valid && word_last && !word_guard;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      pipe_valid[WriteDelay:1] <= '0;
+    end else begin
+      pipe_valid[WriteDelay:1] <= pipe_valid[WriteDelay-1:0];
+    end
+    pipe_old[WriteDelay:1] <= pipe_old[WriteDelay-1:0];
+    if (iss_valid) begin
+      pass_old_q <= iss_old;
+    end
+  end
+
+  // Tail passes owed a report per beam, and the age a trip hands to the guard pass
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      owed      <= '0;
+      guard_old <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBeam; b++) begin
+        logic streamed_b;
+        logic done_b;
+        streamed_b = streamed && 32'(word_beam) == b;
+        done_b = done_valid && 32'(done_beam) == b;
+        owed[b] <= owed[b] + 2'(streamed_b) - 2'(done_b);
+        if (streamed_b) begin
+          owed_old[b] <= pipe_old[PageDelay];
+        end
+        if (done_b && done_trip) begin
+          guard_old[b] <= owed_old[b];
+        end
+      end
+    end
+  end
+
+  // Tail slots holding a streamed pass, not yet handed back
+  logic [1:0] slot_ctx;
+  logic [1:0] slot_streamed;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      slot_ctx      <= '0;
+      slot_streamed <= '0;
+    end else begin
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (ctx_write && 32'(ctx_slot) == s) begin
+          slot_ctx[s]      <= 1'b1;
+          slot_streamed[s] <= 1'b0;
+        end
+        if (streamed && 32'(dut.u_adapt.word_tag.slot) == s) begin
+          slot_streamed[s] <= 1'b1;
+        end
+        if (slot_release[s]) begin
+          slot_ctx[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Descriptor held while not taken
+  logic       started = 1'b0;
+  logic       hold_q;
+  logic [1:0] desc_q;
+  logic       desc_same;
+  index_t     index_q;
+  logic [NumBeam-1:0] ev_valid_q;
+  ectl_t [NumBeam-1:0] ev_op_q;
+
+  assign desc_same = {snap_has_data, snap_buffer} == desc_q && snap_index == index_q
+      && snap_event_valid == ev_valid_q && snap_event_op == ev_op_q;
+
+  always_ff @(posedge clk) begin
+    started    <= 1'b1;
+    hold_q     <= live && snap_valid && !snap.ready;
+    desc_q     <= {snap_has_data, snap_buffer};
+    index_q    <= snap_index;
+    ev_valid_q <= snap_event_valid;
+    ev_op_q    <= snap_event_op;
+  end
+
+`ifdef FORMAL
+  // Environment
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+    if (started && hold_q) begin
+      assume (snap_valid && desc_same);
+    end
+  end
+
+  // Contract of the tail, which the proof cuts out
+  for (genvar b = 0; b < NumBeam; b++) begin : g_tail_env
+    always_comb begin
+      if (live && done_valid && 32'(done_beam) == b) begin
+        assume (owed[b] != '0);
+      end
+    end
+  end
+
+  always_comb begin
+    if (live) begin
+      assume (32'(done_beam) < NumBeam || !done_valid);
+      assume ((slot_release & ~(slot_ctx & slot_streamed)) == '0);
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      // Harness pipeline against the unit
+      a_page_tracked : assert (!live || pipe_valid[PageDelay] == dut.page_bus.valid);
+      a_write_tracked : assert (!live || !commit.valid || pipe_valid[WriteDelay]);
+
+      // No commit write of an earlier pass in the clock of the event or after it
+      a_event_after_commits : assert (!(checking && commit.valid && commit_old));
+
+    end
+  end
+
+  // One tail pass per beam at a time
+  for (genvar b = 0; b < NumBeam; b++) begin : g_one_pass
+    always_comb begin
+      if (started && live) begin
+        a_one_pass_per_beam : assert (owed[b] < 2'd2);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && live) begin
+      c_event_applied : cover (token_start && dut.u_adapt.cur_has_data);
+      c_old_write_before : cover (token_active && commit.valid && !commit_old);
+      c_guard_commit : cover (commit.valid && commit.swap && !token_active && started);
+      c_event_after_guard : cover (token_start && guard_old != '0);
+    end
+  end
+`else
+  // Simulation copies of the proof properties and of the tail contract
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || soft_rst);
+
+  a_page_tracked_sva :
+  assert property (pipe_valid[PageDelay] == dut.page_bus.valid)
+  else $error("ndb_engine_prop: page bus word not where the harness expects it");
+
+  a_write_tracked_sva :
+  assert property (commit.valid |-> pipe_valid[WriteDelay])
+  else $error("ndb_engine_prop: commit write without a tracked pass");
+
+  a_event_after_commits_sva :
+  assert property (checking && commit.valid |-> !commit_old)
+  else $error("ndb_engine_prop: commit write of an earlier pass after the event");
+
+  for (genvar b = 0; b < NumBeam; b++) begin : g_tail
+    a_one_pass_per_beam_sva :
+    assert property (owed[b] < 2'd2)
+    else $error("ndb_engine_prop: beam %0d has two tail passes", b);
+
+    a_tail_done_owed_sva :
+    assert property (done_valid && 32'(done_beam) == b |-> owed[b] != '0)
+    else $error("ndb_engine_prop: tail report for beam %0d without a streamed pass", b);
+  end
+
+  a_tail_release_sva :
+  assert property ((slot_release & ~(slot_ctx & slot_streamed)) == '0)
+  else $error("ndb_engine_prop: tail slot handed back before its pass streamed");
+`endif
+
+endmodule
