@@ -121,3 +121,33 @@ specification, and the test that covers it. A test named here runs in
        every beam frozen on page 0.
      - ``reset_midflight`` (engine testbench) and ``regs`` (reset values of
        ``AD_STATUS``)
+   * - FV-1
+     - The schedule proof stopped at depth 12, before a second command can
+       arm on a target whose first command is still armed. A deliberate test
+       bug on a copy, in which the head arms over an armed slot and so loses
+       the earlier command, passed the proof. Nothing proved either that an
+       accepted command fires on its index or is discarded and counted.
+     - medium
+     - The harness lets ``SCHED_LOOKAHEAD`` change in any clock, which brings
+       the second arming within the bound, models the ingest's firing rule
+       and holds reset for one clock only. Progress properties were added.
+       The bug on the copy is now caught at step 9. No RTL change.
+     - ``make formal``: ``ndb_schedule`` ``bmc`` at depth 14
+       (``a_token_slot_index``, ``a_token_armed_in_time``,
+       ``a_head_arms``, ``a_head_late_discards``,
+       ``a_token_late_counted``) and ``sim-ndb_schedule``
+   * - FV-2
+     - The hand-over between snapshots and commits was proved only on the
+       former's descriptor channel. No proof showed that an engine-control
+       event waits for every commit write of earlier snapshots, or that a
+       commit write and a scheduled swap of one beam in one clock leave the
+       active bank entirely old or entirely new.
+     - medium
+     - New engine proof with the tail cut out, and three more weight bank
+       properties on the commit interface. Both hold on the RTL as it is.
+       No RTL change.
+     - ``make formal``: ``ndb_engine`` ``bmc`` at depth 24
+       (``a_event_after_commits``), ``ndb_weight_bank`` ``prove``
+       (``a_swap_copies_old_shadow``, ``a_swap_presented_whole``,
+       ``a_commit_swap_new``, ``a_owned_shadow_commit_only``), and
+       ``sim-ndb_engine``, ``sim-ndb_weight_bank``
