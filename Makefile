@@ -94,6 +94,13 @@ $(TESTS): test-%:
 	@test -f dv/$*/Makefile || { echo "test: dv/$*/Makefile is missing" >&2; exit 1; }
 	$(MAKE) -C dv/$* test
 
+# Line, branch and cover-point coverage of the shipped RTL, merged from the
+# data files that the test runs leave beside their logs
+.PHONY: coverage
+coverage: test-tb test-engine_tb
+	$(PYTHON) dv/coverage/coverage.py --root . --suite dv/tb=build/tb/logs \
+	  --suite dv/engine_tb=build/engine_tb/logs --out $(BUILD)/coverage
+
 # Full-size synthesis and slow-corner timing, writes syn/results.rst
 synth:
 	SYNTH_BUILD=$(BUILD)/synth bash syn/run_synth.sh

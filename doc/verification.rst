@@ -1007,3 +1007,84 @@ Open points
 * The distortionless bound is a worst case, and the deviations measured stay
   below 0.14 of it. On its own the check would miss an arithmetic error
   smaller than the bound, which the bit-exact tests catch instead.
+
+Coverage
+--------
+
+Both testbenches are built with Verilator line and cover-property counters
+(``--coverage-line --coverage-user``, with ``dv/coverage/coverage.vlt``
+turning the counters off in the testbench files). In Verilator 5 the line
+counters include the branch points, an ``if`` and its ``else`` and both arms
+of a ``?:`` in procedural code, while every ``case`` item is a line point.
+Each test writes its own data file beside its log (``logs/<test>.dat``), so
+parallel runs never share one. ``make coverage`` runs both suites (each
+exactly once when called as ``make test coverage``), merges the data files of
+every listed test with ``verilator_coverage`` into ``build/coverage/merged.dat``
+and computes the figures with ``dv/coverage/coverage.py``.
+
+Only the shipped RTL counts. Checkers (``rtl/assert``), interfaces
+(``rtl/if``), packages (``rtl/pkg`` and every ``*_pkg.sv``), the RAM model and
+the testbench files are left out. A source line counts as covered when every
+line point that spans it ran at least once. The branch figure counts branch
+points. The target is at least 90% of each.
+
+Points that can never be reached are listed with their reasons in
+``dv/coverage/exclusions.txt``. An entry names the file and a fragment of code
+that must appear on exactly one line, so that entries survive edits that move
+lines and a stale entry fails the run. Targets not met and cover points not
+hit fail ``make coverage`` unless ``dv/coverage/known_issues.txt`` gives the
+reason. The script also fails on a line of a data file that it cannot parse,
+on a missing data file (tests listed as known failures are reported and
+skipped) and on a cover point of the table above that has no cover property.
+It writes ``build/coverage/report.txt``, the unreached points per file in
+``missed.txt`` and annotated sources in ``annotate/``.
+
+The cover points of the table above are SVA ``cover property`` statements in
+``rtl/assert/ndb_cover.sv``, bound into ``ndb_top`` and named ``c_<point>``.
+``make coverage`` reports each one as hit or missed from the counts in the
+data files, because ``get_coverage()`` reads 0 under Verilator. They watch the
+nets of ``ndb_top`` as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Condition
+   * - ``tuser_*_sample0``, ``tuser_*_sample1``
+     - An accepted beat on any beam with that ``tuser`` bit set
+   * - ``event_even_index``, ``event_odd_index``
+     - Any timed event on sample 0 or sample 1 of a beat of the raw stream
+   * - ``bank_swaps_sharing_an_index``
+     - Two accepted bank-swap pushes with one index, then bank swaps of more
+       than one beam on one beat
+   * - ``beat_dropped``
+     - A drop pulse on any beam
+   * - ``beat_held_at_stream_end``
+     - The alignment ends while a beam holds a beat that is not accepted
+   * - ``beat_held_through_soft_reset``
+     - A beam holds a beat in the last clock of a soft reset
+   * - ``alignment_ended``
+     - ``STATUS.ALIGNED`` falls
+   * - ``alignment_refused_late_lane``
+     - A marker error while the lanes were not aligned in this clock or the
+       one before, which is the late lane at the release clock
+   * - ``alignment_at_skew_8``
+     - An alignment whose taking-part lanes had their last markers 8 clocks
+       apart
+   * - ``valid_gap_while_aligned``
+     - A valid error while aligned
+   * - ``auto_realign_on_marker_error``
+     - The alignment lost on a marker error
+   * - ``access_and_frame_pulse_first_clock_after_rst_n``
+     - ``psel`` in the first clock after the synchronized reset is released,
+       with a frame pulse in that clock or the four before
+   * - ``access_first_clock_after_soft_reset``
+     - ``psel`` in the first clock after a soft reset ends
+   * - ``timed_mask_set``
+     - A timed mask change on the raw stream
+   * - ``eq_swap_after_one_element``
+     - An equalizer swap after shadow writes to exactly one element since the
+       previous swap
+   * - ``push_rejected``, ``late_command``
+     - The schedule rejects a push, or reports a late command

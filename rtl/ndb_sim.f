@@ -15,4 +15,5 @@ rtl/assert/ndb_covariance_chk.sv
 rtl/assert/ndb_capture_chk.sv
 rtl/assert/ndb_adapt_chk.sv
 rtl/assert/ndb_snapshot_chk.sv
+rtl/assert/ndb_cover.sv
 rtl/assert/ndb_bind.sv

@@ -10,6 +10,10 @@ KNOWN := known_fail.txt
 SIM := $(BUILD)/Vndb_engine_tb
 LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
 
+# Line, branch and cover-property counts, one data file per test beside its log
+COVERAGE ?= --coverage-line --coverage-user $(REPO)/dv/coverage/coverage.vlt
+COVERAGE_DATA := $(LOGS:.log=.dat)
+
 # The engine cluster and what it instantiates, with its own checkers only
 ENGINE_UNITS := ndb_engine ndb_adapt ndb_adapt_tail ndb_recip ndb_cstore ndb_commit ndb_snapshot \
                 ndb_ram_sp ndb_sat_counter
@@ -28,11 +32,13 @@ CFLAGS := -O2 -std=c11 -Wall -Wextra -I$(REPO)/dv/model
 
 VFLAGS := --binary --timing --timescale 1ns/1ps --assert -O3 -j $(JOBS) -Wno-fatal \
           --x-assign unique --x-initial unique --top-module ndb_engine_tb -Mdir $(BUILD)/obj \
-          -o $(SIM) -LDFLAGS -lm
+          -o $(SIM) -LDFLAGS -lm $(COVERAGE)
 
 .PHONY: build test clean
 
 build: $(SIM)
+
+$(SIM): $(REPO)/dv/coverage/coverage.vlt
 
 # bind lines of the engine's units only, the others' modules are not built here
 $(BIND): $(wildcard $(REPO)/rtl/assert/ndb_bind.sv)
@@ -56,7 +62,7 @@ $(SIM): $(RTL) $(CHECKERS) $(TB) $(BIND) $(CLIB)
 	  { grep -E '%Error' $(BUILD)/build.log | head -20; tail -5 $(BUILD)/build.log; exit 1; }
 
 test: build
-	@rm -f $(LOGS)
+	@rm -f $(LOGS) $(COVERAGE_DATA)
 	@$(MAKE) --no-print-directory -j$(JOBS) $(LOGS)
 	@passed=0; failed=0; blocking=0; \
 	for t in $(TESTS); do \
@@ -78,7 +84,7 @@ test: build
 $(BUILD)/logs/%.log: $(SIM)
 	@mkdir -p $(@D)
 	@cd $(BUILD) && timeout $(TIMEOUT) $(SIM) +TEST=$* +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	  > $@ 2>&1; echo "simulator exit $$?" >> $@
+	  +verilator+coverage+file+$(@:.log=.dat) > $@ 2>&1; echo "simulator exit $$?" >> $@
 
 clean:
 	rm -rf $(BUILD)

@@ -9,6 +9,9 @@ VERILATOR ?= verilator
 # Extra Verilator options, for example -GNumElem=4 -GNumBeam=1 while developing
 PARAMS ?=
 
+# Line, branch and cover-property counts, one data file per test beside its log
+COVERAGE ?= --coverage-line --coverage-user $(ROOT)/dv/coverage/coverage.vlt
+
 SIM := $(BUILD)/Vndb_tb_top
 TB_DIR := $(ROOT)/dv/tb
 MODEL_DIR := $(ROOT)/dv/model
@@ -34,16 +37,19 @@ TEST_LIST := $(TB_DIR)/tests.txt
 KNOWN := $(TB_DIR)/known_fail.txt
 TESTS := $(shell sed -e 's/\#.*//' $(TEST_LIST) | awk 'NF { print $$1 }')
 LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
+COVERAGE_DATA := $(LOGS:.log=.dat)
 
 VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
           --timescale 1ps/1ps \
           --top-module ndb_tb_top -Mdir $(BUILD)/obj -o $(SIM) -I$(TB_DIR) \
           -Wno-fatal -Wno-lint -Wno-style \
-          -LDFLAGS -lm
+          -LDFLAGS -lm $(COVERAGE)
 
 .PHONY: build test clean
 
 build: $(SIM)
+
+$(SIM): $(ROOT)/dv/coverage/coverage.vlt
 
 # The RTL list paths are relative to the repository root
 $(SIM): $(RTL) $(TB) $(TB_CLASSES) $(COBJ)
@@ -56,7 +62,7 @@ $(BUILD)/cobj/%.o: $(MODEL_DIR)/%.c $(CHDR)
 	$(CC) $(CFLAGS_MODEL) -c $< -o $@
 
 test: build
-	@rm -f $(LOGS)
+	@rm -f $(LOGS) $(COVERAGE_DATA)
 	@sed -e 's/#.*//' $(KNOWN) | awk 'NF == 1 { print "known_fail.txt: " $$1 " has no reason"; bad = 1 } \
 	  END { exit bad }'
 	@$(MAKE) --no-print-directory -j$(JOBS) $(LOGS)
@@ -81,7 +87,8 @@ $(BUILD)/logs/%.log: $(SIM)
 	@mkdir -p $(@D)
 	@seed=$$(sed -e 's/#.*//' $(TEST_LIST) | awk -v t=$* '$$1 == t { print $$2 }'); \
 	cd $(BUILD) && timeout $(TIMEOUT) $(SIM) +TEST=$* +SEED=$$seed +verilator+rand+reset+2 \
-	  +verilator+seed+$$seed > $@ 2>&1; echo "simulator exit $$?" >> $@
+	  +verilator+seed+$$seed +verilator+coverage+file+$(@:.log=.dat) > $@ 2>&1; \
+	  echo "simulator exit $$?" >> $@
 
 clean:
 	rm -rf $(BUILD)

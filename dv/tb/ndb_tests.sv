@@ -1,6 +1,7 @@
 // Top-level tests, selected by +TEST=<name>
 typedef class ndb_tests_adapt;
 typedef class ndb_tests_extra;
+typedef class ndb_tests_cov;
 
 class ndb_tests;
   ndb_env env;
@@ -39,6 +40,7 @@ class ndb_tests;
         bit found;
         adapt = new(env);
         adapt.run_adapt(name, found);
+        if (!found) ndb_tests_cov::dispatch(env, name, found);
         if (!found) ndb_log::error($sformatf("unknown test %s", name));
       end
     endcase

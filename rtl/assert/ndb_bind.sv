@@ -347,3 +347,4 @@ bind ndb_capture ndb_capture_chk u_capture_chk (
     .m_axi_rvalid   (m_axi_rvalid),
     .m_axi_rready   (m_axi_rready)
 );
+bind ndb_top ndb_cover #(.NumElem(NumElem), .NumBeam(NumBeam)) u_cover (.*);

@@ -1,0 +1,5 @@
+`verilator_config
+// Only the RTL is measured, so the testbench classes carry no line counters
+coverage_off -file "*/dv/tb/*"
+coverage_off -file "*/dv/engine_tb/*"
+coverage_off -file "*/dv/models/*"
