@@ -103,11 +103,14 @@ formal:
 	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
 
 # Mutants, deliberate test bugs applied to copies under build/mutants
+MUTANTS := $(PYTHON) scripts/mutants.py
+MUTANT_OPTIONS := --jobs $(JOBS) --reduced "$(REDUCED_PARAMS)"
+
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	$(MUTANTS) run $(MUTANT_OPTIONS)
 
 mutants-ci:
-	$(PYTHON) scripts/mutants.py run --ci --jobs $(JOBS)
+	$(MUTANTS) run --ci $(MUTANT_OPTIONS)
 
 clean:
 	rm -rf $(BUILD)

@@ -2,11 +2,14 @@
 """Draw one-line RTL mutants into dv/mutants.tsv and run them on copies.
 
 The catching test of a row is written as DIR:TEST, a test named in DIR's
-tests.txt. In the copy we run `make -C DIR build`, where a failure means the
-mutant does not build, and then `make -C DIR test TESTS=TEST`, whose closing
-"N passed, M failed" line decides. The testbench's own cycle limit is the
-watchdog, and its wall-clock limit is raised above ours so that a hang ends as
-a timeout, which is no kill.
+tests.txt. Each row also names its build. A reduced row runs on the
+NumElem=4 NumBeam=1 build, which only rows whose test passes unmutated at that
+size may use (the builds command finds them), and a full row on the full-size
+build. In the copy we run `make -C DIR build`, where a failure means the mutant
+does not build, and then `make -C DIR test TESTS=TEST`, whose PASS or FAIL line
+for the test decides. The testbench's own cycle limit is the watchdog, and its
+wall-clock limit is raised above ours so that a hang ends as a timeout, which
+is no kill.
 """
 
 import argparse
@@ -14,10 +17,12 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -26,18 +31,25 @@ TABLE = ROOT / "dv" / "mutants.tsv"
 CI_UNITS = ROOT / "dv" / "mutants_ci.txt"
 WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "include", "Makefile"]
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "waived"]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "waived", "build"]
+BUILDS = ("reduced", "full")
 HEADER = (
     "# Deliberate test bugs. Each row is a one-line RTL fault that "
     "scripts/mutants.py applies to a copy of the repository under "
     "build/mutants/<id>, never to the design itself.\n"
     "# The test column is DIR:TEST for a test in DIR/tests.txt, or - while no "
     "test is named.\n"
+    "# The waived column is empty, 'waived: reason', or 'equivalent: "
+    "formal/FILE' for a mutant proved equivalent by that proof in make formal.\n"
+    "# The build column is reduced (NumElem=4 NumBeam=1) where the test passes "
+    "unmutated on the reduced build, as found by scripts/mutants.py builds, and "
+    "full otherwise.\n"
     + "\t".join(COLUMNS)
     + "\n"
 )
 MAX_WAIVED = 2
 DEFAULT_SEED = "narmada-dbf mutants"
+DEFAULT_REDUCED = "NumElem=4 NumBeam=1"
 
 # Fault list, in order: name, pattern, replacement
 OPERATORS = [
@@ -83,6 +95,24 @@ def fail(message):
 
 # Table
 
+def parse_row(text, number):
+    fields = text.split("\t")
+    # Rows written before the build column have 7 or 8 fields
+    while len(fields) < len(COLUMNS) and len(fields) >= 7:
+        fields.append("")
+    if len(fields) != len(COLUMNS):
+        fail(f"{TABLE.name}:{number}: expected {len(COLUMNS)} columns, found {len(fields)}")
+    row = dict(zip(COLUMNS, fields))
+    if not row["line"].isdigit():
+        fail(f"{TABLE.name}:{number}: line column is not a number")
+    if row["waived"] and not re.match(r"(waived|equivalent): \S", row["waived"]):
+        fail(f"{TABLE.name}:{number}: waived column must be empty, 'waived: reason' "
+             "or 'equivalent: formal/FILE'")
+    if row["build"] not in BUILDS + ("-", ""):
+        fail(f"{TABLE.name}:{number}: build column must be reduced, full or -")
+    return row
+
+
 def read_table():
     if not TABLE.exists():
         fail(f"{TABLE.relative_to(ROOT)} is missing")
@@ -90,24 +120,21 @@ def read_table():
     for number, text in enumerate(TABLE.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#") or text.startswith("id\t"):
             continue
-        fields = text.split("\t")
-        if len(fields) == 7:
-            fields.append("")
-        if len(fields) != len(COLUMNS):
-            fail(f"{TABLE.name}:{number}: expected {len(COLUMNS)} columns, found {len(fields)}")
-        row = dict(zip(COLUMNS, fields))
-        if not row["line"].isdigit():
-            fail(f"{TABLE.name}:{number}: line column is not a number")
-        if row["waived"] and not row["waived"].startswith("waived:"):
-            fail(f"{TABLE.name}:{number}: column 8 must be empty or 'waived: reason'")
-        rows.append(row)
+        rows.append(parse_row(text, number))
     ids = [row["id"] for row in rows]
     if len(ids) != len(set(ids)):
         fail(f"{TABLE.name}: duplicate ids")
-    waived = [row["id"] for row in rows if row["waived"]]
+    waived = [row["id"] for row in rows if row["waived"].startswith("waived:")]
     if len(waived) > MAX_WAIVED:
         fail(f"{TABLE.name}: {len(waived)} waived rows ({', '.join(waived)}), at most {MAX_WAIVED}")
     return rows
+
+
+def format_row(row):
+    for column in COLUMNS:
+        if "\t" in row[column] or "\n" in row[column]:
+            fail(f"{row['id']}: tab or newline in column {column}")
+    return "\t".join(row[column] for column in COLUMNS)
 
 
 def append_rows(rows):
@@ -116,10 +143,20 @@ def append_rows(rows):
         if new_table:
             handle.write(HEADER)
         for row in rows:
-            for column in COLUMNS:
-                if "\t" in row[column] or "\n" in row[column]:
-                    fail(f"{row['id']}: tab or newline in column {column}")
-            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+            handle.write(format_row(row) + "\n")
+
+
+def rewrite_rows(changes):
+    """Rewrite the rows whose ids are in changes, leaving every other line alone."""
+    lines = TABLE.read_text().splitlines(keepends=True)
+    for index, text in enumerate(lines):
+        if not text.strip() or text.startswith("#") or text.startswith("id\t"):
+            continue
+        row = parse_row(text.rstrip("\n"), index + 1)
+        if row["id"] in changes:
+            row.update(changes[row["id"]])
+            lines[index] = format_row(row) + "\n"
+    TABLE.write_text("".join(lines))
 
 
 def read_ci_units():
@@ -311,6 +348,7 @@ def draw(args):
             "new": new,
             "test": "-",
             "waived": "",
+            "build": "-",
         })
         kind = "control" if key in chosen_control else "data"
         print(f"M{next_id:03d} {relative}:{number} {kind}, {name}")
@@ -321,6 +359,32 @@ def draw(args):
 
 
 # Run
+
+# Sources taken from the repository rather than the copy, by make variable.
+# Verilator writes their absolute paths into the generated C++, so keeping
+# one path lets ccache reuse those objects in every copy.
+SHARED_SOURCES = {"dv/tb": {"TB_DIR": "dv/tb", "MODEL_DIR": "dv/model"}}
+
+FAILING = ("survived", "build error", "timeout", "line not found", "baseline fails",
+           "no result", "no such test", "proof missing")
+
+
+def takes_params(directory):
+    makefile = ROOT / directory / "Makefile"
+    return makefile.exists() and re.search(r"^PARAMS\s*\?=", makefile.read_text(), re.MULTILINE)
+
+
+def listed_tests(directory):
+    path = ROOT / directory / "tests.txt"
+    if not path.exists():
+        return set()
+    names = set()
+    for text in path.read_text().splitlines():
+        fields = text.split("#", 1)[0].split()
+        if fields:
+            names.add(fields[0])
+    return names
+
 
 def make_copy(destination):
     if destination.exists():
@@ -335,24 +399,36 @@ def make_copy(destination):
             shutil.copy2(source, destination / name)
 
 
-def apply_mutant(copy, row):
-    """Returns (status, note); status is None when the fault was applied."""
-    path = copy / row["file"]
+def locate(row, root):
+    """Returns (line number or None, note)."""
+    path = root / row["file"]
     if not path.exists():
-        return "line gone", f"{row['file']} does not exist"
-    lines = path.read_text().splitlines(keepends=True)
+        return None, f"{row['file']} does not exist"
+    lines = path.read_text().splitlines()
     wanted = int(row["line"])
+    if 1 <= wanted <= len(lines) and lines[wanted - 1].strip() == row["old"]:
+        return wanted, ""
     matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
-        return "line gone", f"'{row['old']}' not in {row['file']}"
-    number = min(matches, key=lambda candidate: abs(candidate - wanted))
-    note = "" if number == wanted else f"found at line {number}"
+    if len(matches) == 1:
+        return matches[0], f"moved from line {wanted} to {matches[0]}"
+    if matches:
+        return None, f"not at line {wanted}, {len(matches)} matches elsewhere"
+    return None, f"not at line {wanted} nor elsewhere in {row['file']}"
+
+
+def apply_mutant(copy, row):
+    """Returns (applied, note)."""
+    number, note = locate(row, copy)
+    if number is None:
+        return False, note
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     ending = "\n" if text.endswith("\n") else ""
     lines[number - 1] = indent + row["new"] + ending
     path.write_text("".join(lines))
-    return None, note
+    return True, note
 
 
 def run_step(command, cwd, log, timeout):
@@ -361,7 +437,7 @@ def run_step(command, cwd, log, timeout):
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
         environment.pop(name, None)
     with open(log, "a") as handle:
-        handle.write(f"$ {' '.join(command)}\n")
+        handle.write(f"$ {shlex.join(command)}\n")
         handle.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, env=environment,
@@ -371,62 +447,105 @@ def run_step(command, cwd, log, timeout):
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
+            handle.write(f"mutants: stopped after {timeout} s\n")
             return "timeout"
     return "ok" if code == 0 else "failed"
 
 
-def compile_error(log):
-    text = Path(log).read_text(errors="replace")
-    return bool(re.search(r"%Error: Exiting due to|^\S+:\d+:\d+: error:|Cannot find file",
-                          text, re.MULTILINE))
+def make_variables(directory, build, jobs, args):
+    variables = [f"JOBS={jobs}", f"TIMEOUT={args.timeout + 60}"]
+    if takes_params(directory):
+        # One object per generated file, so a mutant recompiles only what it changed
+        params = ["--output-groups", "0"]
+        if build == "reduced":
+            params = ["-G" + value for value in args.reduced.split()] + params
+        variables.append("PARAMS=" + " ".join(params))
+    elif build == "reduced":
+        fail(f"{directory}/Makefile takes no PARAMS, so it has no reduced build")
+    for name, path in SHARED_SOURCES.get(directory, {}).items():
+        variables.append(f"{name}={ROOT / path}")
+    return variables
 
 
-def run_test(copy, test, args, log):
-    """Returns 'passed', 'failed', 'no-build', 'timeout' or 'no result'."""
-    directory, name = test.split(":", 1)
-    step = run_step(["make", "-C", directory, "build"], copy, log, args.timeout)
+def build_and_test(copy, directory, build, tests, jobs, args, build_timeout):
+    """Returns {test: outcome} with 'passed', 'failed', 'build error', 'timeout'
+    or 'no result', and the log."""
+    log = copy / "mutant.log"
+    variables = make_variables(directory, build, jobs, args)
+    step = run_step(["make", "-C", directory, "build"] + variables, copy, log, build_timeout)
     if step != "ok":
-        return "timeout" if step == "timeout" else "no-build"
-    offset = Path(log).stat().st_size
-    step = run_step(["make", "-C", directory, "test", f"TESTS={name}",
-                     f"TIMEOUT={args.timeout + 60}"], copy, log, args.timeout)
+        outcome = "timeout" if step == "timeout" else "build error"
+        return {test: outcome for test in tests}, log
+    offset = log.stat().st_size
+    step = run_step(["make", "-C", directory, "test", "TESTS=" + " ".join(tests)] + variables,
+                    copy, log, build_timeout if len(tests) > 1 else args.timeout)
     if step == "timeout":
-        return "timeout"
+        return {test: "timeout" for test in tests}, log
     with open(log, errors="replace") as handle:
         handle.seek(offset)
         output = handle.read()
-    totals = re.findall(r"^(\d+) passed, (\d+) failed$", output, re.MULTILINE)
-    if not totals:
-        return "no-build" if compile_error(log) else "no result"
-    passed, failed = (int(value) for value in totals[-1])
-    if failed > 0:
-        return "failed"
-    return "passed" if passed == 1 else "no result"
+    closed = re.search(r"^\d+ passed, \d+ failed$", output, re.MULTILINE)
+    outcomes = {}
+    for test in tests:
+        if not closed:
+            outcomes[test] = "no result"
+        elif re.search(rf"^PASS {re.escape(test)}$", output, re.MULTILINE):
+            outcomes[test] = "passed"
+        elif re.search(rf"^FAIL {re.escape(test)}\b", output, re.MULTILINE):
+            outcomes[test] = "failed"
+        else:
+            outcomes[test] = "no result"
+    return outcomes, log
 
 
-def run_baseline(test, args):
-    name = re.sub(r"[^\w.-]", "_", test)
-    copy = WORK / "base" / name
+def clean(copy, args):
+    if not args.keep:
+        shutil.rmtree(copy / "build", ignore_errors=True)
+
+
+def run_baseline(group, tests, jobs, args):
+    directory, build = group
+    copy = WORK / "base" / f"{directory.replace('/', '_')}-{build}"
     make_copy(copy)
-    log = copy / "mutant.log"
-    return test, run_test(copy, test, args, log)
+    outcomes, _ = build_and_test(copy, directory, build, tests, jobs, args, args.build_timeout)
+    return outcomes
 
 
-def run_mutant(row, args):
+def run_mutant(row, build, args):
     copy = WORK / row["id"]
     start = time.monotonic()
     make_copy(copy)
-    status, note = apply_mutant(copy, row)
-    if status is None:
-        outcome = run_test(copy, row["test"], args, copy / "mutant.log")
-        status = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
-    if status == "survived" and row["waived"]:
-        status = "survived (waived)"
-    return row, status, note, time.monotonic() - start
+    applied, note = apply_mutant(copy, row)
+    if not applied:
+        return "line not found", note, time.monotonic() - start
+    directory, name = row["test"].split(":", 1)
+    outcomes, _ = build_and_test(copy, directory, build, [name], 1, args, args.timeout)
+    clean(copy, args)
+    status = {"failed": "killed", "passed": "survived"}[outcomes[name]] \
+        if outcomes[name] in ("failed", "passed") else outcomes[name]
+    if status == "survived" and row["waived"].startswith("waived:"):
+        status = "survived, waived"
+    return status, note, time.monotonic() - start
+
+
+def use_ccache():
+    if os.environ.get("OBJCACHE"):
+        return
+    if shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+    else:
+        print("mutants: ccache not found, so every mutant compiles its testbench in full")
+
+
+def check_tests(rows):
+    for row in rows:
+        if row["test"] != "-" and not re.fullmatch(r"[\w./-]+:[\w.+-]+", row["test"]):
+            fail(f"{row['id']}: test '{row['test']}' is not DIR:TEST")
 
 
 def run(args):
     rows = read_table()
+    check_tests(rows)
     ci_units = read_ci_units() if CI_UNITS.exists() else None
     if args.ci:
         if ci_units is None:
@@ -438,6 +557,8 @@ def run(args):
     else:
         units = args.unit or sorted({row["unit"] for row in rows})
     selected = [row for row in rows if row["unit"] in units]
+    if args.id:
+        selected = [row for row in selected if row["id"] in args.id]
     ci_set = set(ci_units or [])
     problems = []
     for unit in units:
@@ -449,53 +570,143 @@ def run(args):
     if not selected:
         print("mutants: no rows selected")
         return 1 if problems else 0
+    use_ccache()
 
+    # Rows that need no simulation
+    results = {}
+    groups = {}
     for row in selected:
-        if row["test"] != "-" and not re.fullmatch(r"[\w./-]+:[\w.+-]+", row["test"]):
-            fail(f"{row['id']}: test '{row['test']}' is not DIR:TEST")
+        number, note = locate(row, ROOT)
+        build = row["build"] if row["build"] in BUILDS else "full"
+        row["run_build"] = build if row["test"] != "-" else "-"
+        if number is None:
+            results[row["id"]] = ("line not found", note, 0.0)
+        elif row["test"] == "-":
+            results[row["id"]] = ("no test yet", note, 0.0)
+        elif row["waived"].startswith("equivalent:"):
+            proof = row["waived"].split(":", 1)[1].strip()
+            if proof.startswith("formal/") and (ROOT / proof).is_file():
+                results[row["id"]] = ("proved equivalent", proof, 0.0)
+            else:
+                results[row["id"]] = ("proof missing", f"{proof} not found under formal/", 0.0)
+        elif row["test"].split(":", 1)[1] not in listed_tests(row["test"].split(":", 1)[0]):
+            results[row["id"]] = ("no such test", f"not in {row['test'].split(':')[0]}/tests.txt",
+                                  0.0)
+        else:
+            if row["build"] not in BUILDS:
+                note = "no build chosen, run at full size"
+            row["run_note"] = note
+            groups.setdefault((row["test"].split(":", 1)[0], build), []).append(row)
 
-    ready = [row for row in selected if row["test"] != "-"]
-    results = []
-    for row in selected:
-        if row["test"] == "-":
-            results.append((row, "no test yet", "", 0.0))
-
-    # Each test must pass unchanged before its mutants mean anything
+    # Each test must pass unchanged on its build before its mutants mean anything
+    start = time.monotonic()
+    share = max(1, args.jobs // max(1, len(groups)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baselines = {}
-        tests = sorted({row["test"] for row in ready})
-        for test, outcome in pool.map(lambda test: run_baseline(test, args), tests):
-            baselines[test] = outcome
-            print(f"baseline {test}: {outcome}", flush=True)
-        runnable = [row for row in ready if baselines[row["test"]] == "passed"]
-        for row in ready:
-            if baselines[row["test"]] != "passed":
-                results.append((row, "baseline fails", baselines[row["test"]], 0.0))
-        futures = [pool.submit(run_mutant, row, args) for row in runnable]
-        for future in concurrent.futures.as_completed(futures):
-            row, status, note, seconds = future.result()
-            print(f"{row['id']}: {status} [{seconds:.0f} s]", flush=True)
-            results.append((row, status, note, seconds))
+        pending = {}
+        for group, members in groups.items():
+            tests = sorted({row["test"].split(":", 1)[1] for row in members})
+            pending[pool.submit(run_baseline, group, tests, share, args)] = group
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                item = pending.pop(future)
+                if isinstance(item, tuple):
+                    directory, build = item
+                    outcomes = future.result()
+                    for test, outcome in sorted(outcomes.items()):
+                        print(f"baseline {directory}:{test} ({build}): {outcome}", flush=True)
+                    for row in groups[item]:
+                        outcome = outcomes[row["test"].split(":", 1)[1]]
+                        if outcome == "passed":
+                            pending[pool.submit(run_mutant, row, build, args)] = row
+                        else:
+                            results[row["id"]] = ("baseline fails", f"test {outcome} unmutated",
+                                                  0.0)
+                else:
+                    status, note, seconds = future.result()
+                    note = ", ".join(dict.fromkeys(text for text in (item["run_note"], note) if text))
+                    results[item["id"]] = (status, note, seconds)
+                    print(f"{item['id']}: {status} [{seconds:.0f} s]", flush=True)
 
-    results.sort(key=lambda item: item[0]["id"])
+    # Table and score
+    print()
+    widths = [5, 12, 28, 8, 18, 6]
+    heading = ["id", "unit", "test", "build", "result", "time"]
+    print("  ".join(text.ljust(width) for text, width in zip(heading, widths)) + "  note")
     counts = {}
-    for row, status, note, seconds in results:
+    for row in selected:
+        status, note, seconds = results[row["id"]]
         counts[status] = counts.get(status, 0) + 1
-        where = f"{row['file']}:{row['line']}"
-        extra = f" ({note})" if note else ""
-        print(f"{row['id']} {row['unit']} {where} {row['test']}: {status}{extra}")
-        if status in ("survived", "no-build", "timeout", "no result", "line gone",
-                      "baseline fails"):
-            problems.append(f"{row['id']} {status}")
+        cells = [row["id"], row["unit"], row["test"], row["run_build"], status,
+                 f"{seconds:.0f} s" if seconds else "-"]
+        print("  ".join(text.ljust(width) for text, width in zip(cells, widths)) + "  " + note)
+        if status in FAILING:
+            problems.append(f"{row['id']} {status}" + (f" ({note})" if note else ""))
         elif status == "no test yet" and row["unit"] in ci_set:
             problems.append(f"{row['id']} no test yet, unit {row['unit']} is in CI")
-
-    order = ["killed", "survived", "survived (waived)", "no-build", "timeout", "no result",
-             "line gone", "baseline fails", "no test yet"]
-    print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name}" for name in order))
+    print()
+    print(f"mutants: {len(selected)} rows in {time.monotonic() - start:.0f} s, "
+          + ", ".join(f"{counts[name]} {name}" for name in sorted(counts)))
+    print(f"mutants: score {counts.get('killed', 0)} killed, "
+          f"{counts.get('proved equivalent', 0)} proved equivalent, "
+          f"{counts.get('survived, waived', 0)} waived, of {len(selected)}")
     for problem in problems:
         print(f"mutants: FAIL {problem}")
     return 1 if problems else 0
+
+
+def choose_builds(args):
+    """Marks each row reduced where its test passes unmutated on the reduced build."""
+    rows = read_table()
+    check_tests(rows)
+    use_ccache()
+    by_directory = {}
+    for row in rows:
+        if row["test"] != "-":
+            directory, name = row["test"].split(":", 1)
+            if takes_params(directory):
+                by_directory.setdefault(directory, set()).add(name)
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(by_directory))) as pool:
+        futures = {pool.submit(run_baseline, (directory, "reduced"), sorted(names),
+                               max(1, args.jobs // max(1, len(by_directory))), args): directory
+                   for directory, names in by_directory.items()}
+        for future in concurrent.futures.as_completed(futures):
+            directory = futures[future]
+            for name, outcome in sorted(future.result().items()):
+                outcomes[f"{directory}:{name}"] = outcome
+                print(f"{directory}:{name} on the reduced build: {outcome}")
+    changes = {}
+    for row in rows:
+        if row["test"] == "-":
+            build = "-"
+        else:
+            build = "reduced" if outcomes.get(row["test"]) == "passed" else "full"
+        if build != row["build"]:
+            changes[row["id"]] = {"build": build}
+            print(f"{row['id']} {row['test']}: {row['build'] or 'none'} to {build}")
+    rewrite_rows(changes)
+    print(f"mutants: {len(changes)} build entries changed in {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def relocate(args):
+    """Moves the line column of rows whose text is found once elsewhere in its file."""
+    rows = read_table()
+    changes = {}
+    missing = 0
+    for row in rows:
+        number, note = locate(row, ROOT)
+        if number is None:
+            missing += 1
+            print(f"{row['id']}: line not found, {note}")
+        elif note:
+            changes[row["id"]] = {"line": str(number)}
+            print(f"{row['id']}: {note}")
+    rewrite_rows(changes)
+    print(f"mutants: {len(changes)} rows relocated, {missing} not found")
+    return 1 if missing else 0
 
 
 def main():
@@ -509,17 +720,32 @@ def main():
 
     run_parser = commands.add_parser("run", help="run the mutants on copies")
     run_parser.add_argument("--unit", action="append")
+    run_parser.add_argument("--id", action="append", help="only these rows, for example M003")
     run_parser.add_argument("--ci", action="store_true",
                             help="only the units listed in dv/mutants_ci.txt")
-    run_parser.add_argument("--jobs", type=int, default=1)
-    run_parser.add_argument("--timeout", type=int, default=900,
-                            help="wall-clock limit of each make step, in seconds")
+    builds_parser = commands.add_parser(
+        "builds", help="set each row's build from its test on the unmutated reduced build")
+    for sub in (run_parser, builds_parser):
+        sub.add_argument("--jobs", type=int, default=1)
+        sub.add_argument("--timeout", type=int, default=900,
+                         help="wall-clock limit of a mutant's build and of its test, in seconds")
+        sub.add_argument("--build-timeout", type=int, default=3600,
+                         help="wall-clock limit of each unmutated build and its tests, in seconds")
+        sub.add_argument("--reduced", default=DEFAULT_REDUCED,
+                         help="parameters of the reduced build, as NAME=VALUE words")
+        sub.add_argument("--keep", action="store_true", help="keep each copy's build directory")
+
+    commands.add_parser("relocate", help="update the line column of rows whose text moved")
 
     args = parser.parse_args()
     if args.command == "draw":
         if args.count < 1:
             fail("count must be at least 1")
         return draw(args)
+    if args.command == "builds":
+        return choose_builds(args)
+    if args.command == "relocate":
+        return relocate(args)
     return run(args)
 
 
