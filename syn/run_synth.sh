@@ -38,15 +38,12 @@ for lib in "${CELL_LIBS[@]}" "$MACRO_LIB"; do
   [[ -s $lib ]] || { echo "synth: missing Liberty file $lib" >&2; exit 1; }
 done
 
-# One tool run, timed, with its log and exit status kept
+# One tool run, with its log, wall time and peak memory kept
 run_step() {
   local dir=$1 label=$2
   shift 2
   mkdir -p "$dir"
-  local status=0
-  /usr/bin/time -f '%e %M' -o "$dir/$label.time" "$@" > "$dir/$label.log" 2>&1 || status=$?
-  echo "$status" > "$dir/$label.status"
-  return "$status"
+  /usr/bin/time -f '%e %M' -o "$dir/$label.time" "$@" > "$dir/$label.log" 2>&1
 }
 
 synth() {
@@ -86,23 +83,24 @@ port_list() {
 
 # A unit, its blocks first mapped and modelled on their own
 run_unit() {
-  local unit=$1
-  local module=ndb_$unit
-  local dir=$BUILD/$unit
+  local name=$1 module=$2 blackboxes=$3
+  local dir=$BUILD/$name
   rm -rf "$dir"
   mkdir -p "$dir"
 
-  echo "synth: $unit"
-  synth "$dir" "$module" "" "${BLOCKS[*]}" || return 1
+  echo "synth: $name"
+  synth "$dir" "$module" "" "$blackboxes" || return 1
 
   local models=()
   local block params
   while read -r block params; do
     local block_dir=$dir/$block
-    echo "synth: $unit, block $block"
+    echo "synth: $name, block $block"
     synth "$block_dir" "$block" "$params" "" || return 1
-    if ! diff <(port_list "$dir/ports_$block.txt") <(port_list "$block_dir/ports.txt") \
-      > "$block_dir/port_diff.txt"; then
+    port_list "$dir/ports_$block.txt" > "$block_dir/ports_instance.txt"
+    port_list "$block_dir/ports.txt" > "$block_dir/ports_mapped.txt"
+    if [[ ! -s $block_dir/ports_instance.txt ]] ||
+      ! cmp -s "$block_dir/ports_instance.txt" "$block_dir/ports_mapped.txt"; then
       echo "synth: $block ports differ from its instances in $module" >&2
       return 1
     fi
@@ -110,7 +108,7 @@ run_unit() {
     models+=("$block_dir/model.lib")
   done < "$dir/blackboxes.txt"
 
-  echo "sta: $unit"
+  echo "sta: $name"
   sta "$dir" "$module" "${models[*]}" "" || return 1
 }
 
@@ -122,7 +120,17 @@ for unit in "${UNITS[@]}"; do
     rm -rf "${BUILD:?}/$unit"
     continue
   fi
-  run_unit "$unit" || failed+=("$unit")
+  run_unit "$unit" "ndb_$unit" "${BLOCKS[*]}" || failed+=("$unit")
+done
+
+# Composition check
+# One equalizer FIR is mapped both whole and composed from its blocks, so
+# the composed figures of the large units can be compared with a measured
+# whole.
+for name in fir_whole fir_composed; do
+  blackboxes=""
+  [[ $name == fir_composed ]] && blackboxes="${BLOCKS[*]}"
+  run_unit "$name" ndb_eq_fir "$blackboxes" || failed+=("$name")
 done
 
 # Report
@@ -131,6 +139,7 @@ python3 - "$BUILD" "$REPORT" "${UNITS[*]}" "${skipped[*]}" "${failed[*]}" \
 import json
 import os
 import sys
+import textwrap
 
 build, report, units, skipped, failed, revision = sys.argv[1:7]
 units = units.split()
@@ -138,13 +147,17 @@ skipped = skipped.split()
 failed = failed.split()
 path_count = 10
 
+# Composed figures may differ from the whole by this much
+cell_tolerance = 0.02
+slack_tolerance_ps = 20.0
+
 
 def read_lines(path):
     with open(path) as handle:
         return [line.rstrip("\n") for line in handle]
 
 
-def step_cost(directory):
+def run_cost(directory):
     seconds = 0.0
     peak_kb = 0
     for root, _, files in os.walk(directory):
@@ -156,27 +169,28 @@ def step_cost(directory):
     return seconds, peak_kb
 
 
-def cell_count(stat_file, blocks):
-    design = json.load(open(stat_file))["design"]
-    by_type = design["num_cells_by_type"]
+def cell_count(directory, blocks):
+    stat = json.load(open(os.path.join(directory, "stat.json")))
+    modules = {name.lstrip("\\") for name in stat["modules"]}
+    design = stat["design"]
     cells = 0
     flops = 0
     macros = 0
     area = design["area"]
-    for cell_type, count in by_type.items():
+    instances = {}
+    for cell_type, count in design["num_cells_by_type"].items():
         name = cell_type.lstrip("\\")
         if name in blocks:
-            block_cells, block_flops, _, block_area = blocks[name]
+            block_cells, block_flops, block_area = blocks[name]
             cells += count * block_cells
             flops += count * block_flops
             area += count * block_area
-        else:
+            instances[name] = count
+        elif name not in modules:
             cells += count
-            if name.startswith("DFF"):
-                flops += count
-            if name.startswith("fakeram"):
-                macros += count
-    return cells, flops, macros, area
+            flops += count if name.startswith("DFF") else 0
+            macros += count if name.startswith("fakeram") else 0
+    return cells, flops, macros, area, instances
 
 
 def summary(path):
@@ -191,49 +205,44 @@ def summary(path):
     return figures, paths
 
 
-rows = []
-details = []
-problems = []
-for unit in units:
-    if unit in skipped:
-        continue
-    directory = os.path.join(build, unit)
-    seconds, peak_kb = step_cost(directory)
-    if unit in failed:
-        rows.append((unit, None, seconds, peak_kb))
-        continue
+def measure(name):
+    directory = os.path.join(build, name)
     blocks = {}
-    block_notes = []
     paths = []
     for line in read_lines(os.path.join(directory, "blackboxes.txt")):
-        name = line.split()[0]
-        block_dir = os.path.join(directory, name)
-        cells, flops, _, area = cell_count(os.path.join(block_dir, "stat.json"), {})
-        blocks[name] = (cells, flops, 0, area)
+        block = line.split()[0]
+        block_dir = os.path.join(directory, block)
+        cells, flops, _, area, _ = cell_count(block_dir, {})
+        blocks[block] = (cells, flops, area)
         _, block_paths = summary(os.path.join(block_dir, "sta", "summary.txt"))
-        for slack, start, end in block_paths:
-            paths.append((slack, f"{name}: {start}", f"{name}: {end}"))
-    stat_file = os.path.join(directory, "stat.json")
-    by_type = json.load(open(stat_file))["design"]["num_cells_by_type"]
-    for name, (cells, _, _, _) in blocks.items():
-        count = by_type.get(name, by_type.get("\\" + name, 0))
-        block_notes.append(f"{count} × {name} ({cells:,} cells)")
-    cells, flops, macros, area = cell_count(stat_file, blocks)
-    figures, unit_paths = summary(os.path.join(directory, "sta", "summary.txt"))
-    paths += unit_paths
-    paths.sort(key=lambda path: path[0])
-    worst = min(path[0] for path in paths)
-    failing = [path for path in paths if path[0] < 0]
-    if failing:
-        problems.append(unit)
-    rows.append((unit, (cells, flops, macros, area, worst, block_notes), seconds, peak_kb))
-    details.append((unit, paths[:path_count]))
+        paths += [(slack, f"{block}: {start}", f"{block}: {end}")
+                  for slack, start, end in block_paths]
+    cells, flops, macros, area, instances = cell_count(directory, blocks)
+    _, unit_paths = summary(os.path.join(directory, "sta", "summary.txt"))
+    paths = sorted(paths + unit_paths, key=lambda path: path[0])
+    notes = [f"{instances[block]} × {block} ({blocks[block][0]:,} cells)"
+             for block in blocks if block in instances]
+    return {"cells": cells, "flops": flops, "macros": macros, "area": area,
+            "worst": paths[0][0], "paths": paths[:path_count], "notes": notes}
 
-total_seconds = sum(row[2] for row in rows)
-peak_kb = max([row[3] for row in rows] or [0])
-measured = [row for row in rows if row[1] is not None]
-total_cells = sum(row[1][0] for row in measured)
-total_area = sum(row[1][3] for row in measured)
+
+results = {}
+for name in units + ["fir_whole", "fir_composed"]:
+    if name not in skipped and name not in failed:
+        results[name] = measure(name)
+
+costs = {name: run_cost(os.path.join(build, name))
+         for name in units + ["fir_whole", "fir_composed"] if name not in skipped}
+measured = [unit for unit in units if unit in results]
+total_cells = sum(results[unit]["cells"] for unit in measured)
+total_area = sum(results[unit]["area"] for unit in measured)
+total_seconds = sum(cost[0] for cost in costs.values())
+peak_kb = max([cost[1] for cost in costs.values()] or [0])
+late = [unit for unit in measured if results[unit]["worst"] < 0]
+
+
+def paragraph(text):
+    return textwrap.fill(text, 76).split("\n") + [""]
 
 
 def table(header, body, widths):
@@ -244,87 +253,108 @@ def table(header, body, widths):
     return lines + [""]
 
 
-out = []
-out += ["Synthesis results", "=================", ""]
+out = ["Synthesis results", "=================", ""]
 out += [
     "This file is written by ``make synth`` (syn/run_synth.sh) and is not edited",
-    "by hand. It was produced from revision ``" + revision + "``.",
+    f"by hand. It was produced from revision ``{revision}``.",
     "",
     "Every unit of Narmada-DBF is synthesized on its own at full size (16",
-    "elements, 4 beams) with Yosys for the ASAP7 RVT cells and timed with OpenSTA",
-    "at the slow corner (SS Liberty) against the 2.713 ns clock of syn/ndb.sdc.",
-    "The whole block is not synthesized in one run, because the front end gives",
-    "every instance its own module and the whole, at the size below, does not",
-    "fit the build machine's memory. The units are listed under their instance",
-    "names, and the figures leave out the top level's own glue (reset",
-    "synchronizer and beam drain logic).",
+    "elements, 4 beams) with Yosys for the ASAP7 RVT cells, and timed with",
+    "OpenSTA on the slow-corner (SS) Liberty against the 2.713 ns clock of",
+    "syn/ndb.sdc. We do not synthesize the whole block in one run. Yosys gives",
+    "every instance a module of its own, so the whole would be mapped as one",
+    "netlist of several million cells, which does not fit the build machine.",
     "",
-    "Within a unit, the complex multiplier (ndb_cmac) and the adder tree",
-    "(ndb_adder_tree) are mapped once, at the unit's full widths, and their",
-    "instances are timed as models extracted from that netlist. So a unit's cell",
-    "count is composed: the unit's own cells plus the number of instances times",
-    "the block's cells. The block's internal register paths come from its own",
-    "timing run and count for the unit's worst slack like any other path.",
+    "Inside a unit, the complex multiplier (ndb_cmac) and the adder tree",
+    "(ndb_adder_tree) are mapped once, at the widths the unit uses. Their",
+    "instances are then timed as timing models extracted from that netlist, and",
+    "their register-to-register paths are taken from the block's own timing run.",
+    "A unit's cell count is therefore composed. It is the unit's own cells plus,",
+    "for each block, the number of instances times the block's cells.",
     "",
-    "Unit ports carry the port budgets of syn/ndb.sdc (30% of the cycle each",
-    "side), so paths between units are checked as budgets. Reset nets are not",
-    "timed, because they are unbuffered before placement.",
+    "Unit ports get the port budgets of syn/ndb.sdc (30% of the cycle on each",
+    "side), so a path between two units is checked as two budgets. Reset nets",
+    "are not timed, because they stay unbuffered until placement. Clocks are",
+    "ideal and there is no wire load.",
     "",
     "Results",
     "-------",
     "",
 ]
 body = []
-for unit, figures, seconds, unit_peak in rows:
-    if figures is None:
-        body.append([unit, "failed", "", "", "", "", f"{seconds / 60:.1f}", f"{unit_peak / 1e6:.1f}"])
+for unit in units:
+    if unit in skipped:
         continue
-    cells, flops, macros, area, worst, _ = figures
-    body.append([unit, f"{cells:,}", f"{flops:,}", str(macros), f"{area:,.0f}",
-                 f"{worst:.0f}", f"{seconds / 60:.1f}", f"{unit_peak / 1e6:.1f}"])
+    seconds, unit_peak = costs[unit]
+    time_cells = [f"{seconds / 60:.1f}", f"{unit_peak / 1e6:.1f}"]
+    if unit not in results:
+        body.append([unit, "failed", "", "", "", ""] + time_cells)
+        continue
+    result = results[unit]
+    body.append([unit, f"{result['cells']:,}", f"{result['flops']:,}",
+                 str(result["macros"]), f"{result['area']:,.0f}",
+                 f"{result['worst']:.0f}"] + time_cells)
 out += table(["Unit", "Cells", "Flops", "RAM macros", "Area (µm²)",
               "Worst setup slack (ps)", "Wall time (min)", "Peak memory (GB)"],
              body, "16 14 12 10 12 14 11 11")
-out += [
-    f"The measured units add up to {total_cells:,} cells and {total_area:,.0f} µm².",
-    f"The whole run took {total_seconds / 60:.0f} minutes, one tool at a time, and",
-    f"no step needed more than {peak_kb / 1e6:.1f} GB.",
-    "",
-]
-composed = [(row[0], row[1][5]) for row in measured if row[1][5]]
+out += paragraph(
+    f"The units add up to {total_cells:,} cells and {total_area:,.0f} µm². The "
+    "top level's own logic (reset synchronizer, beam drain) is not included. "
+    f"The run took {total_seconds / 60:.0f} minutes with one tool running at a "
+    f"time, and no step needed more than {peak_kb / 1e6:.1f} GB.")
+composed = [unit for unit in measured if results[unit]["notes"]]
 if composed:
     out += ["The composed units contain these blocks:", ""]
-    out += [f"* {unit}: {', '.join(notes)}" for unit, notes in composed]
+    out += [f"* {unit}: {', '.join(results[unit]['notes'])}" for unit in composed]
     out += [""]
+
+out += ["Composition check", "-----------------", ""]
+check_failed = False
+if "fir_whole" in results and "fir_composed" in results:
+    whole = results["fir_whole"]
+    parts = results["fir_composed"]
+    cell_error = abs(parts["cells"] - whole["cells"]) / whole["cells"]
+    check_failed = (cell_error > cell_tolerance
+                    or parts["worst"] > whole["worst"] + slack_tolerance_ps)
+    out += paragraph(
+        "One equalizer FIR (ndb_eq_fir, 16 multipliers and 4 adder trees) is "
+        "mapped both whole and composed from its blocks. The composed figures "
+        f"must lie within {cell_tolerance:.0%} of the whole's cells and must not "
+        f"be more than {slack_tolerance_ps:.0f} ps more optimistic in slack.")
+    out += table(["Mapping", "Cells", "Area (µm²)", "Worst setup slack (ps)"],
+                 [["whole", f"{whole['cells']:,}", f"{whole['area']:,.0f}", f"{whole['worst']:.1f}"],
+                  ["composed", f"{parts['cells']:,}", f"{parts['area']:,.0f}", f"{parts['worst']:.1f}"]],
+                 "25 25 25 25")
+    out += ["The check " + ("failed." if check_failed else "passed."), ""]
+else:
+    check_failed = True
+    out += ["The check did not run.", ""]
 
 out += ["Worst paths", "-----------", ""]
 out += [
-    "The ten worst setup paths of each unit. A path inside a block is named",
-    "after the block and holds for every instance of it.",
+    "These are the ten worst setup paths of each unit. A path inside a block is",
+    "named after the block and holds for every instance of it.",
     "",
 ]
-for unit, paths in details:
+for unit in measured:
     out += [unit, "~" * len(unit), ""]
     out += table(["Slack (ps)", "Start", "End"],
-                 [[f"{slack:.0f}", f"``{start}``", f"``{end}``"] for slack, start, end in paths],
+                 [[f"{slack:.0f}", f"``{start}``", f"``{end}``"]
+                  for slack, start, end in results[unit]["paths"]],
                  "12 44 44")
 
 out += ["Not run", "-------", ""]
-not_run = []
-for unit in skipped:
-    not_run.append(f"* {unit}: not in rtl/ndb.f.")
-for unit in failed:
-    not_run.append(f"* {unit}: a tool step failed, see {build}/{unit}.")
-if not not_run:
-    not_run.append("Every unit ran.")
-out += not_run + [""]
-out += [
-    "Hold is not part of this report. It is checked after clock tree synthesis",
-    "in the layout flow.",
-    "",
+not_run = [f"* {unit} is not in rtl/ndb.f." for unit in skipped]
+not_run += [f"* {unit} failed in a tool step (see its logs under build/synth)."
+            for unit in failed]
+not_run += [
+    "* The whole block in one run, for the reason given above.",
+    "* Hold and the fast corner. They are checked after clock tree synthesis in",
+    "  the layout flow.",
 ]
-if problems:
-    out += ["Timing is not met in: " + ", ".join(problems) + ".", ""]
+out += not_run + [""]
+if late:
+    out += ["Timing is not met in " + ", ".join(late) + ".", ""]
 
 with open(report, "w") as handle:
     handle.write("\n".join(out).rstrip("\n") + "\n")
@@ -333,8 +363,11 @@ status = 0
 if failed or skipped:
     print("synth: not every unit ran: " + " ".join(failed + skipped), file=sys.stderr)
     status = 1
-if problems:
-    print("synth: timing not met in " + " ".join(problems), file=sys.stderr)
+if check_failed:
+    print("synth: the composition check failed", file=sys.stderr)
+    status = 1
+if late:
+    print("synth: timing not met in " + " ".join(late), file=sys.stderr)
     status = 1
 sys.exit(status)
 PYTHON

@@ -75,7 +75,10 @@ yosys hierarchy -check -top $top
 yosys tee -q -o [file join $outdir ports.txt] dump =$top/x:*
 
 # Black-boxed modules are mapped on their own, once, so every instance must
-# share one parameter set
+# share one parameter set. The front end also lists the localparams of
+# generate blocks on each instance. They go back in with -G as well, where
+# slang ignores the names the module does not declare, and run_synth.sh
+# compares the ports of both mappings to catch a mismatch.
 set blackbox_params {}
 set channel [open [file join $outdir blackboxes.txt] w]
 foreach module $blackboxes {
@@ -117,8 +120,8 @@ puts $channel "set_load 3.898"
 close $channel
 
 # Yosys's own ABC script with the delay target. On the multipliers it gives
-# nearly 40% fewer cells than the layout flow's speed script at nearly the same
-# slack, in half the time.
+# about 40% fewer cells than the layout flow's speed script, with nearly the
+# same slack, in half the time.
 yosys abc {*}$lib_args {*}$dont_use -constr $constr -D $period
 
 yosys splitnets
