@@ -9,7 +9,14 @@ cd "$(dirname "$0")/.."
 
 BUILD=${SYNTH_BUILD:-build/synth}
 FILELIST=rtl/ndb.f
-REPORT=syn/results.rst
+REPORT=${SYNTH_REPORT:-syn/results.rst}
+
+# Top parameters, empty for the full size
+TOP_PARAMS=${SYNTH_TOP_PARAMS:-}
+
+# With SYNTH_TOP_ONLY=1 the top level is mapped and timed again on the units
+# of an earlier run in the same build directory
+TOP_ONLY=${SYNTH_TOP_ONLY:-0}
 PLATFORM=$FLOW_HOME/platforms/asap7
 NLDM=$PLATFORM/lib/NLDM
 PERIOD_PS=2713
@@ -47,9 +54,10 @@ run_step() {
 }
 
 synth() {
-  local dir=$1 top=$2 params=$3 blackboxes=$4
+  local dir=$1 top=$2 params=$3 blackboxes=$4 input=${5:-}
   run_step "$dir" synth env \
     SYNTH_TOP="$top" \
+    SYNTH_INPUT="$input" \
     SYNTH_FILELIST="$FILELIST" \
     SYNTH_PARAMS="$params" \
     SYNTH_OUT="$dir" \
@@ -63,7 +71,7 @@ synth() {
 }
 
 sta() {
-  local dir=$1 top=$2 models=$3 model=$4
+  local dir=$1 top=$2 models=$3 model=$4 unit_model=${5:-}
   mkdir -p "$dir/sta"
   run_step "$dir" sta env \
     STA_TOP="$top" \
@@ -71,6 +79,7 @@ sta() {
     STA_LIBS="${CELL_LIBS[*]} $MACRO_LIB" \
     STA_MODELS="$models" \
     STA_MODEL="$model" \
+    STA_UNIT_MODEL="$unit_model" \
     STA_SDC=syn/ndb.sdc \
     STA_OUT="$dir/sta" \
     sta -no_init -no_splash -exit syn/sta.tcl
@@ -83,13 +92,13 @@ port_list() {
 
 # A unit, its blocks first mapped and modelled on their own
 run_unit() {
-  local name=$1 module=$2 blackboxes=$3
+  local name=$1 module=$2 blackboxes=$3 input=${4:-} unit_model=${5:-}
   local dir=$BUILD/$name
   rm -rf "$dir"
   mkdir -p "$dir"
 
   echo "synth: $name"
-  synth "$dir" "$module" "" "$blackboxes" || return 1
+  synth "$dir" "$module" "" "$blackboxes" "$input" || return 1
 
   local models=()
   local block params
@@ -109,8 +118,28 @@ run_unit() {
   done < "$dir/blackboxes.txt"
 
   echo "sta: $name"
-  sta "$dir" "$module" "${models[*]}" "" || return 1
+  sta "$dir" "$module" "${models[*]}" "" "$unit_model" || return 1
 }
+
+# Units as the top elaborates them, and the top with units as black boxes
+SPLIT=$BUILD/split
+if [[ $TOP_ONLY == 1 ]]; then
+  [[ -s $SPLIT/top.il ]] || { echo "synth: no earlier run in $BUILD" >&2; exit 1; }
+else
+  rm -rf "$SPLIT"
+fi
+echo "split: ndb_top ${TOP_PARAMS}"
+if [[ $TOP_ONLY != 1 ]] && ! run_step "$SPLIT" split env \
+  SPLIT_FILELIST="$FILELIST" \
+  SPLIT_PARAMS="$TOP_PARAMS" \
+  SPLIT_OUT="$SPLIT" \
+  SPLIT_MACRO_LIBS="$MACRO_LIB" \
+  SPLIT_UNITS="${UNITS[*]}" \
+  SPLIT_BLOCKS="${BLOCKS[*]}" \
+  yosys -q -l "$SPLIT/yosys.log" -c syn/split.tcl; then
+  echo "synth: splitting ndb_top failed, see $SPLIT/split.log" >&2
+  exit 1
+fi
 
 failed=()
 skipped=()
@@ -120,8 +149,32 @@ for unit in "${UNITS[@]}"; do
     rm -rf "${BUILD:?}/$unit"
     continue
   fi
-  run_unit "$unit" "ndb_$unit" "${BLOCKS[*]}" || failed+=("$unit")
+  if [[ $TOP_ONLY == 1 ]]; then
+    [[ -s $BUILD/$unit/unit_model.lib && -s $BUILD/$unit/sta/summary.txt ]] ||
+      failed+=("$unit")
+    continue
+  fi
+  run_unit "$unit" "ndb_$unit" "${BLOCKS[*]}" "$SPLIT/$unit.il" \
+    "$BUILD/$unit/unit_model.lib" || failed+=("$unit")
 done
+
+# Top level
+# The top's glue is mapped with every unit as a black box and timed with the
+# units' models, which covers every path between units and through the glue.
+TOP_DIR=$BUILD/top
+rm -rf "$TOP_DIR"
+unit_models=()
+for unit in "${UNITS[@]}"; do
+  unit_models+=("$BUILD/$unit/unit_model.lib")
+done
+echo "synth: top"
+if (( ${#failed[@]} + ${#skipped[@]} > 0 )); then
+  echo "synth: top not timed, because not every unit has a model" >&2
+  failed+=(top)
+elif ! synth "$TOP_DIR" ndb_top "" "" "$SPLIT/top.il" ||
+  ! sta "$TOP_DIR" ndb_top "${unit_models[*]}" ""; then
+  failed+=(top)
+fi
 
 # Composition check
 # One equalizer FIR is mapped both whole and composed from its blocks, so
@@ -130,18 +183,23 @@ done
 for name in fir_whole fir_composed; do
   blackboxes=""
   [[ $name == fir_composed ]] && blackboxes="${BLOCKS[*]}"
+  if [[ $TOP_ONLY == 1 ]]; then
+    [[ -s $BUILD/$name/sta/summary.txt ]] || failed+=("$name")
+    continue
+  fi
   run_unit "$name" ndb_eq_fir "$blackboxes" || failed+=("$name")
 done
 
 # Report
 python3 - "$BUILD" "$REPORT" "${UNITS[*]}" "${skipped[*]}" "${failed[*]}" \
-  "$(git describe --always --dirty 2>/dev/null || echo unknown)" <<'PYTHON'
+  "${SYNTH_REVISION:-$(git describe --always --dirty 2>/dev/null || echo unknown)}" \
+  "$TOP_PARAMS" <<'PYTHON'
 import json
 import os
 import sys
 import textwrap
 
-build, report, units, skipped, failed, revision = sys.argv[1:7]
+build, report, units, skipped, failed, revision, top_params = sys.argv[1:8]
 units = units.split()
 skipped = skipped.split()
 failed = failed.split()
@@ -240,6 +298,37 @@ total_seconds = sum(cost[0] for cost in costs.values())
 peak_kb = max([cost[1] for cost in costs.values()] or [0])
 late = [unit for unit in measured if results[unit]["worst"] < 0]
 
+# Top level, its glue mapped and every path timed through the unit models
+top = None
+if "top" not in failed:
+    top_dir = os.path.join(build, "top")
+    stat = json.load(open(os.path.join(top_dir, "stat.json")))["design"]
+    glue_cells = 0
+    glue_flops = 0
+    unit_instances = 0
+    for cell_type, count in stat["num_cells_by_type"].items():
+        name = cell_type.lstrip("\\")
+        if name.startswith("ndb_"):
+            unit_instances += count
+        else:
+            glue_cells += count
+            glue_flops += count if name.startswith("DFF") else 0
+    figures, top_paths = summary(os.path.join(top_dir, "sta", "summary.txt"))
+    top = {"cells": glue_cells, "flops": glue_flops, "area": stat["area"],
+           "units": unit_instances, "worst": figures["worst_slack"],
+           "tns": figures["tns"], "paths": top_paths[:path_count]}
+    if top["units"] != len(measured):
+        failed.append("top")
+        print(f"synth: the top has {top['units']} unit instances, expected "
+              f"{len(measured)}", file=sys.stderr)
+        top = None
+    elif top["worst"] < 0:
+        late.append("top")
+costs["split"] = run_cost(os.path.join(build, "split"))
+costs["top"] = run_cost(os.path.join(build, "top"))
+total_seconds = sum(cost[0] for cost in costs.values())
+peak_kb = max([cost[1] for cost in costs.values()] or [0])
+
 
 def paragraph(text):
     return textwrap.fill(text, 76).split("\n") + [""]
@@ -258,12 +347,25 @@ out += [
     "This file is written by ``make synth`` (syn/run_synth.sh) and is not edited",
     f"by hand. It was produced from revision ``{revision}``.",
     "",
+]
+if top_params:
+    out += paragraph(f"This run used the top parameters {top_params} instead "
+                     "of the full size stated below.")
+out += [
     "Every unit of Narmada-DBF is synthesized on its own at full size (16",
     "elements, 4 beams) with Yosys for the ASAP7 RVT cells, and timed with",
     "OpenSTA on the slow-corner (SS) Liberty against the 2.713 ns clock of",
     "syn/ndb.sdc. We do not synthesize the whole block in one run. Yosys gives",
     "every instance a module of its own, so the whole would be mapped as one",
     "netlist of several million cells, which does not fit the build machine.",
+    "",
+    "The units are taken from one elaboration of ndb_top (syn/split.tcl), so",
+    "each is built with exactly the parameters and port widths of its instance.",
+    "Each unit's timing run also writes a timing model of the unit. The top",
+    "level's own glue (reset synchronizer, beam drain, capture soft-reset hold,",
+    "AXI4 handshake gating) is then mapped with every unit as a black box and",
+    "timed with the units' models. This times every path that leaves a unit,",
+    "whether it ends in another unit, in the glue or at a port of the block.",
     "",
     "Inside a unit, the complex multiplier (ndb_cmac) and the adder tree",
     "(ndb_adder_tree) are mapped once, at the widths the unit uses. Their",
@@ -272,10 +374,11 @@ out += [
     "A unit's cell count is therefore composed. It is the unit's own cells plus,",
     "for each block, the number of instances times the block's cells.",
     "",
-    "Unit ports get the port budgets of syn/ndb.sdc (30% of the cycle on each",
-    "side), so a path between two units is checked as two budgets. Reset nets",
-    "are not timed, because they stay unbuffered until placement. Clocks are",
-    "ideal and there is no wire load.",
+    "In the unit tables, unit ports get the port budgets of syn/ndb.sdc (30% of",
+    "the cycle on each side). The top-level table replaces these budgets with",
+    "the real paths between units, and keeps them only at the ports of the",
+    "block. Reset nets are not timed, because they stay unbuffered until",
+    "placement. Clocks are ideal and there is no wire load.",
     "",
     "Results",
     "-------",
@@ -299,7 +402,7 @@ out += table(["Unit", "Cells", "Flops", "RAM macros", "Area (µm²)",
              body, "16 14 12 10 12 14 11 11")
 out += paragraph(
     f"The units add up to {total_cells:,} cells and {total_area:,.0f} µm². The "
-    "top level's own logic (reset synchronizer, beam drain) is not included. "
+    "top level's own glue is given below. "
     f"The run took {total_seconds / 60:.0f} minutes with one tool running at a "
     f"time, and no step needed more than {peak_kb / 1e6:.1f} GB.")
 composed = [unit for unit in measured if results[unit]["notes"]]
@@ -307,6 +410,23 @@ if composed:
     out += ["The composed units contain these blocks:", ""]
     out += [f"* {unit}: {', '.join(results[unit]['notes'])}" for unit in composed]
     out += [""]
+
+out += ["Top level", "---------", ""]
+if top is None:
+    out += ["The top level was not timed (see Not run below).", ""]
+else:
+    out += paragraph(
+        f"The glue of ndb_top maps to {top['cells']:,} cells ({top['flops']:,} "
+        f"flops, {top['area']:,.0f} µm²) around {top['units']} unit models. "
+        f"Its worst setup slack is {top['worst']:.0f} ps, and the total "
+        f"negative slack is {top['tns']:.0f} ps. These are the ten worst "
+        "setup paths of the top-level timing. A pin of a unit is named after "
+        "its instance, and a path through a unit is the unit's port-to-port "
+        "arc from its model.")
+    out += table(["Slack (ps)", "Start", "End"],
+                 [[f"{slack:.0f}", f"``{start}``", f"``{end}``"]
+                  for slack, start, end in top["paths"]],
+                 "12 44 44")
 
 out += ["Composition check", "-----------------", ""]
 check_failed = False
@@ -346,9 +466,12 @@ for unit in measured:
 out += ["Not run", "-------", ""]
 not_run = [f"* {unit} is not in rtl/ndb.f." for unit in skipped]
 not_run += [f"* {unit} failed in a tool step (see its logs under build/synth)."
-            for unit in failed]
+            for unit in failed if unit != "top"]
+if "top" in failed:
+    not_run.append("* The top level, because a unit or a tool step failed.")
 not_run += [
-    "* The whole block in one run, for the reason given above.",
+    "* The whole block mapped as one netlist, for the reason given above. The",
+    "  top level is timed through the unit models instead.",
     "* Hold and the fast corner. They are checked after clock tree synthesis in",
     "  the layout flow.",
 ]
@@ -361,7 +484,7 @@ with open(report, "w") as handle:
 
 status = 0
 if failed or skipped:
-    print("synth: not every unit ran: " + " ".join(failed + skipped), file=sys.stderr)
+    print("synth: not every step ran: " + " ".join(failed + skipped), file=sys.stderr)
     status = 1
 if check_failed:
     print("synth: the composition check failed", file=sys.stderr)

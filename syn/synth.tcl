@@ -10,6 +10,7 @@ set macro_libs $::env(SYNTH_MACRO_LIBS)
 set period $::env(SYNTH_PERIOD_PS)
 set extra_map $::env(SYNTH_EXTRA_MAP)
 set blackboxes $::env(SYNTH_BLACKBOXES)
+set input $::env(SYNTH_INPUT)
 
 # Same cells as the layout flow leaves out on this platform
 set dont_use {}
@@ -61,15 +62,23 @@ proc instance_params {module dump_file} {
   return $sets
 }
 
+# A unit split out of the top by syn/split.tcl comes as RTLIL. The Liberty
+# views are read after it, to replace the macro black boxes it carries.
+if {$input ne ""} {
+  yosys read_rtlil $input
+}
+
 # Cells and macros as black boxes
 foreach lib [concat $cell_libs $macro_libs] {
   yosys read_liberty -overwrite -setattr liberty_cell -lib $lib
 }
 
-# Units keep their interface ports when one is synthesized on its own
-yosys read_slang -f $filelist --top $top {*}$gargs \
-  -D SYNTHESIS --ignore-assertions --keep-hierarchy \
-  --allow-toplevel-iface-ports
+# A block synthesized on its own keeps its interface ports
+if {$input eq ""} {
+  yosys read_slang -f $filelist --top $top {*}$gargs \
+    -D SYNTHESIS --ignore-assertions --keep-hierarchy \
+    --allow-toplevel-iface-ports
+}
 yosys setattr -unset init
 yosys hierarchy -check -top $top
 yosys tee -q -o [file join $outdir ports.txt] dump =$top/x:*
