@@ -97,6 +97,15 @@ class ndb_tests;
     longint pulse;
     longint index;
     longint u_end;
+    int phase_clocks[3] = '{7000, 6000, 5000};
+    longint minimum_beats = 20000;
+    int short_clocks;
+    // +UC2_CLOCKS=n shortens each phase to n clocks, for gate-level runs
+    if ($value$plusargs("UC2_CLOCKS=%d", short_clocks)) begin
+      phase_clocks = '{short_clocks, short_clocks, short_clocks};
+      minimum_beats = 20000 * 3 * longint'(short_clocks) / 18000;
+      ndb_log::info($sformatf("phases shortened to %0d clocks", short_clocks));
+    end
     env.max_cycles = 40000;
     start();
     ndb_dpi_stim_amplitude(2048);
@@ -110,24 +119,24 @@ class ndb_tests;
     ndb_log::info($sformatf("equalizer swap at index %0d", index));
     env.swap_banks(env.all_beams(), index);
     ndb_log::info($sformatf("bank swap at index %0d", index));
-    env.clocks(7000);
+    env.clocks(phase_clocks[0]);
 
     // new banks on half the beams, new equalizer
     env.load_random_weights(env.all_beams() & 4'b1010);
     env.swap_banks(env.all_beams() & 4'b1010, index);
     env.load_random_coefs(env.all_lanes());
     env.swap_eq(index);
-    env.clocks(6000);
+    env.clocks(phase_clocks[1]);
     env.load_random_weights(env.all_beams() & 4'b0101);
     env.swap_banks(env.all_beams() & 4'b0101, index);
-    env.clocks(5000);
+    env.clocks(phase_clocks[2]);
 
     env.quiesce(u_end);
     env.check_datapath_counters();
     env.check_active_weights(env.all_beams());
     env.check_eq_banks(1);
     env.check_no_loss();
-    check_stream_progress(20000);
+    check_stream_progress(minimum_beats);
 
     env.report_latency();
     if (env.sb.latencies.size() != 1) ndb_log::error("expected exactly one alignment");
