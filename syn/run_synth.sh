@@ -159,7 +159,11 @@ failed=()
 skipped=()
 background_pids=()
 background_names=()
+order=("${BACKGROUND_UNITS[@]}")
 for unit in "${UNITS[@]}"; do
+  [[ " ${BACKGROUND_UNITS[*]} " == *" $unit "* ]] || order+=("$unit")
+done
+for unit in "${order[@]}"; do
   if ! grep -q "/ndb_$unit\.sv$" "$FILELIST"; then
     skipped+=("$unit")
     rm -rf "${BUILD:?}/$unit"
