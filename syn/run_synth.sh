@@ -27,8 +27,9 @@ PERIOD_PS=2713
 UNITS=(beam_out schedule regs ingest weight_bank snapshot capture covariance engine equalizer combiner)
 
 # The engine needs about 5 GB and most of the run's time, so it runs in the
-# background beside the other units, which run one after another
-BACKGROUND_UNITS=(engine)
+# background beside the other units, which run one after another. A reduced
+# build may put more units there (SYNTH_BACKGROUND_UNITS).
+read -r -a BACKGROUND_UNITS <<< "${SYNTH_BACKGROUND_UNITS:-engine}"
 
 # Repeated blocks, mapped once per unit and timed there as models
 BLOCKS=(ndb_cmac ndb_adder_tree)
