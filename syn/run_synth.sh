@@ -9,13 +9,27 @@ cd "$(dirname "$0")/.."
 
 BUILD=${SYNTH_BUILD:-build/synth}
 FILELIST=rtl/ndb.f
-REPORT=syn/results.rst
+REPORT=${SYNTH_REPORT:-syn/results.rst}
+
+# Top parameters, empty for the full size
+TOP_PARAMS=${SYNTH_TOP_PARAMS:-}
+
+# With SYNTH_TOP_ONLY=1 the top level is mapped and timed again on the units
+# of an earlier run in the same build directory. With SYNTH_RESUME=1 the
+# split and every unit that finished in an earlier run are kept.
+TOP_ONLY=${SYNTH_TOP_ONLY:-0}
+RESUME=${SYNTH_RESUME:-0}
 PLATFORM=$FLOW_HOME/platforms/asap7
 NLDM=$PLATFORM/lib/NLDM
 PERIOD_PS=2713
 
 # Smallest first, so a broken flow shows up early
 UNITS=(beam_out schedule regs ingest weight_bank snapshot capture covariance engine equalizer combiner)
+
+# The engine needs about 5 GB and most of the run's time, so it runs in the
+# background beside the other units, which run one after another. A reduced
+# build may put more units there (SYNTH_BACKGROUND_UNITS).
+read -r -a BACKGROUND_UNITS <<< "${SYNTH_BACKGROUND_UNITS:-engine}"
 
 # Repeated blocks, mapped once per unit and timed there as models
 BLOCKS=(ndb_cmac ndb_adder_tree)
@@ -38,21 +52,19 @@ for lib in "${CELL_LIBS[@]}" "$MACRO_LIB"; do
   [[ -s $lib ]] || { echo "synth: missing Liberty file $lib" >&2; exit 1; }
 done
 
-# One tool run, timed, with its log and exit status kept
+# One tool run, with its log, wall time and peak memory kept
 run_step() {
   local dir=$1 label=$2
   shift 2
   mkdir -p "$dir"
-  local status=0
-  /usr/bin/time -f '%e %M' -o "$dir/$label.time" "$@" > "$dir/$label.log" 2>&1 || status=$?
-  echo "$status" > "$dir/$label.status"
-  return "$status"
+  /usr/bin/time -f '%e %M' -o "$dir/$label.time" "$@" > "$dir/$label.log" 2>&1
 }
 
 synth() {
-  local dir=$1 top=$2 params=$3 blackboxes=$4
+  local dir=$1 top=$2 params=$3 blackboxes=$4 input=${5:-}
   run_step "$dir" synth env \
     SYNTH_TOP="$top" \
+    SYNTH_INPUT="$input" \
     SYNTH_FILELIST="$FILELIST" \
     SYNTH_PARAMS="$params" \
     SYNTH_OUT="$dir" \
@@ -66,7 +78,7 @@ synth() {
 }
 
 sta() {
-  local dir=$1 top=$2 models=$3 model=$4
+  local dir=$1 top=$2 models=$3 model=$4 unit_model=${5:-}
   mkdir -p "$dir/sta"
   run_step "$dir" sta env \
     STA_TOP="$top" \
@@ -74,6 +86,7 @@ sta() {
     STA_LIBS="${CELL_LIBS[*]} $MACRO_LIB" \
     STA_MODELS="$models" \
     STA_MODEL="$model" \
+    STA_UNIT_MODEL="$unit_model" \
     STA_SDC=syn/ndb.sdc \
     STA_OUT="$dir/sta" \
     sta -no_init -no_splash -exit syn/sta.tcl
@@ -86,23 +99,24 @@ port_list() {
 
 # A unit, its blocks first mapped and modelled on their own
 run_unit() {
-  local unit=$1
-  local module=ndb_$unit
-  local dir=$BUILD/$unit
+  local name=$1 module=$2 blackboxes=$3 input=${4:-} unit_model=${5:-}
+  local dir=$BUILD/$name
   rm -rf "$dir"
   mkdir -p "$dir"
 
-  echo "synth: $unit"
-  synth "$dir" "$module" "" "${BLOCKS[*]}" || return 1
+  echo "synth: $name"
+  synth "$dir" "$module" "" "$blackboxes" "$input" || return 1
 
   local models=()
   local block params
   while read -r block params; do
     local block_dir=$dir/$block
-    echo "synth: $unit, block $block"
+    echo "synth: $name, block $block"
     synth "$block_dir" "$block" "$params" "" || return 1
-    if ! diff <(port_list "$dir/ports_$block.txt") <(port_list "$block_dir/ports.txt") \
-      > "$block_dir/port_diff.txt"; then
+    port_list "$dir/ports_$block.txt" > "$block_dir/ports_instance.txt"
+    port_list "$block_dir/ports.txt" > "$block_dir/ports_mapped.txt"
+    if [[ ! -s $block_dir/ports_instance.txt ]] ||
+      ! cmp -s "$block_dir/ports_instance.txt" "$block_dir/ports_mapped.txt"; then
       echo "synth: $block ports differ from its instances in $module" >&2
       return 1
     fi
@@ -110,231 +124,111 @@ run_unit() {
     models+=("$block_dir/model.lib")
   done < "$dir/blackboxes.txt"
 
-  echo "sta: $unit"
-  sta "$dir" "$module" "${models[*]}" "" || return 1
+  echo "sta: $name"
+  sta "$dir" "$module" "${models[*]}" "" "$unit_model" || return 1
+}
+
+# Units as the top elaborates them, and the top with units as black boxes
+SPLIT=$BUILD/split
+keep_split=0
+if [[ $TOP_ONLY == 1 ]]; then
+  [[ -s $SPLIT/top.il ]] || { echo "synth: no earlier run in $BUILD" >&2; exit 1; }
+  keep_split=1
+elif [[ $RESUME == 1 && -s $SPLIT/top.il ]]; then
+  keep_split=1
+else
+  rm -rf "$SPLIT"
+fi
+echo "split: ndb_top ${TOP_PARAMS}"
+if [[ $keep_split != 1 ]] && ! run_step "$SPLIT" split env \
+  SPLIT_FILELIST="$FILELIST" \
+  SPLIT_PARAMS="$TOP_PARAMS" \
+  SPLIT_OUT="$SPLIT" \
+  SPLIT_MACRO_LIBS="$MACRO_LIB" \
+  SPLIT_UNITS="${UNITS[*]}" \
+  SPLIT_BLOCKS="${BLOCKS[*]}" \
+  yosys -q -l "$SPLIT/yosys.log" -c syn/split.tcl; then
+  echo "synth: splitting ndb_top failed, see $SPLIT/split.log" >&2
+  exit 1
+fi
+
+unit_done() {
+  [[ -s $BUILD/$1/unit_model.lib && -s $BUILD/$1/sta/summary.txt ]]
 }
 
 failed=()
 skipped=()
+background_pids=()
+background_names=()
+order=("${BACKGROUND_UNITS[@]}")
 for unit in "${UNITS[@]}"; do
+  [[ " ${BACKGROUND_UNITS[*]} " == *" $unit "* ]] || order+=("$unit")
+done
+for unit in "${order[@]}"; do
   if ! grep -q "/ndb_$unit\.sv$" "$FILELIST"; then
     skipped+=("$unit")
     rm -rf "${BUILD:?}/$unit"
     continue
   fi
-  run_unit "$unit" || failed+=("$unit")
+  if [[ $TOP_ONLY == 1 || $RESUME == 1 ]] && unit_done "$unit"; then
+    echo "synth: $unit kept from an earlier run"
+    continue
+  fi
+  if [[ $TOP_ONLY == 1 ]]; then
+    failed+=("$unit")
+    continue
+  fi
+  if [[ " ${BACKGROUND_UNITS[*]} " == *" $unit "* ]]; then
+    run_unit "$unit" "ndb_$unit" "${BLOCKS[*]}" "$SPLIT/$unit.il" \
+      "$BUILD/$unit/unit_model.lib" &
+    background_pids+=($!)
+    background_names+=("$unit")
+    continue
+  fi
+  run_unit "$unit" "ndb_$unit" "${BLOCKS[*]}" "$SPLIT/$unit.il" \
+    "$BUILD/$unit/unit_model.lib" || failed+=("$unit")
+done
+for index in "${!background_pids[@]}"; do
+  wait "${background_pids[$index]}" || failed+=("${background_names[$index]}")
+done
+
+# Top level
+# The top's glue is mapped with every unit as a black box and timed with the
+# units' models, which covers every path between units and through the glue.
+TOP_DIR=$BUILD/top
+rm -rf "$TOP_DIR"
+unit_models=()
+for unit in "${UNITS[@]}"; do
+  unit_models+=("$BUILD/$unit/unit_model.lib")
+done
+echo "synth: top"
+if (( ${#failed[@]} + ${#skipped[@]} > 0 )); then
+  echo "synth: top not timed, because not every unit has a model" >&2
+  failed+=(top)
+elif ! synth "$TOP_DIR" ndb_top "" "" "$SPLIT/top.il" ||
+  ! sta "$TOP_DIR" ndb_top "${unit_models[*]}" ""; then
+  failed+=(top)
+fi
+
+# Composition check
+# One equalizer FIR is mapped both whole and composed from its blocks, so
+# the composed figures of the large units can be compared with a measured
+# whole.
+for name in fir_whole fir_composed; do
+  blackboxes=""
+  [[ $name == fir_composed ]] && blackboxes="${BLOCKS[*]}"
+  if [[ $TOP_ONLY == 1 || $RESUME == 1 ]] && [[ -s $BUILD/$name/sta/summary.txt ]]; then
+    echo "synth: $name kept from an earlier run"
+    continue
+  fi
+  if [[ $TOP_ONLY == 1 ]]; then
+    failed+=("$name")
+    continue
+  fi
+  run_unit "$name" ndb_eq_fir "$blackboxes" || failed+=("$name")
 done
 
 # Report
-python3 - "$BUILD" "$REPORT" "${UNITS[*]}" "${skipped[*]}" "${failed[*]}" \
-  "$(git describe --always --dirty 2>/dev/null || echo unknown)" <<'PYTHON'
-import json
-import os
-import sys
-
-build, report, units, skipped, failed, revision = sys.argv[1:7]
-units = units.split()
-skipped = skipped.split()
-failed = failed.split()
-path_count = 10
-
-
-def read_lines(path):
-    with open(path) as handle:
-        return [line.rstrip("\n") for line in handle]
-
-
-def step_cost(directory):
-    seconds = 0.0
-    peak_kb = 0
-    for root, _, files in os.walk(directory):
-        for name in files:
-            if name.endswith(".time"):
-                fields = read_lines(os.path.join(root, name))[-1].split()
-                seconds += float(fields[0])
-                peak_kb = max(peak_kb, int(fields[1]))
-    return seconds, peak_kb
-
-
-def cell_count(stat_file, blocks):
-    design = json.load(open(stat_file))["design"]
-    by_type = design["num_cells_by_type"]
-    cells = 0
-    flops = 0
-    macros = 0
-    area = design["area"]
-    for cell_type, count in by_type.items():
-        name = cell_type.lstrip("\\")
-        if name in blocks:
-            block_cells, block_flops, _, block_area = blocks[name]
-            cells += count * block_cells
-            flops += count * block_flops
-            area += count * block_area
-        else:
-            cells += count
-            if name.startswith("DFF"):
-                flops += count
-            if name.startswith("fakeram"):
-                macros += count
-    return cells, flops, macros, area
-
-
-def summary(path):
-    figures = {}
-    paths = []
-    for line in read_lines(path):
-        fields = line.split()
-        if fields[0] == "path":
-            paths.append((float(fields[1]), fields[2], fields[3]))
-        else:
-            figures[fields[0]] = float(fields[1])
-    return figures, paths
-
-
-rows = []
-details = []
-problems = []
-for unit in units:
-    if unit in skipped:
-        continue
-    directory = os.path.join(build, unit)
-    seconds, peak_kb = step_cost(directory)
-    if unit in failed:
-        rows.append((unit, None, seconds, peak_kb))
-        continue
-    blocks = {}
-    block_notes = []
-    paths = []
-    for line in read_lines(os.path.join(directory, "blackboxes.txt")):
-        name = line.split()[0]
-        block_dir = os.path.join(directory, name)
-        cells, flops, _, area = cell_count(os.path.join(block_dir, "stat.json"), {})
-        blocks[name] = (cells, flops, 0, area)
-        _, block_paths = summary(os.path.join(block_dir, "sta", "summary.txt"))
-        for slack, start, end in block_paths:
-            paths.append((slack, f"{name}: {start}", f"{name}: {end}"))
-    stat_file = os.path.join(directory, "stat.json")
-    by_type = json.load(open(stat_file))["design"]["num_cells_by_type"]
-    for name, (cells, _, _, _) in blocks.items():
-        count = by_type.get(name, by_type.get("\\" + name, 0))
-        block_notes.append(f"{count} × {name} ({cells:,} cells)")
-    cells, flops, macros, area = cell_count(stat_file, blocks)
-    figures, unit_paths = summary(os.path.join(directory, "sta", "summary.txt"))
-    paths += unit_paths
-    paths.sort(key=lambda path: path[0])
-    worst = min(path[0] for path in paths)
-    failing = [path for path in paths if path[0] < 0]
-    if failing:
-        problems.append(unit)
-    rows.append((unit, (cells, flops, macros, area, worst, block_notes), seconds, peak_kb))
-    details.append((unit, paths[:path_count]))
-
-total_seconds = sum(row[2] for row in rows)
-peak_kb = max([row[3] for row in rows] or [0])
-measured = [row for row in rows if row[1] is not None]
-total_cells = sum(row[1][0] for row in measured)
-total_area = sum(row[1][3] for row in measured)
-
-
-def table(header, body, widths):
-    lines = [".. list-table::", "   :header-rows: 1", f"   :widths: {widths}", ""]
-    for row in [header] + body:
-        lines.append(f"   * - {row[0]}")
-        lines.extend(f"     - {cell}" for cell in row[1:])
-    return lines + [""]
-
-
-out = []
-out += ["Synthesis results", "=================", ""]
-out += [
-    "This file is written by ``make synth`` (syn/run_synth.sh) and is not edited",
-    "by hand. It was produced from revision ``" + revision + "``.",
-    "",
-    "Every unit of Narmada-DBF is synthesized on its own at full size (16",
-    "elements, 4 beams) with Yosys for the ASAP7 RVT cells and timed with OpenSTA",
-    "at the slow corner (SS Liberty) against the 2.713 ns clock of syn/ndb.sdc.",
-    "The whole block is not synthesized in one run, because the front end gives",
-    "every instance its own module and the whole, at the size below, does not",
-    "fit the build machine's memory. The units are listed under their instance",
-    "names, and the figures leave out the top level's own glue (reset",
-    "synchronizer and beam drain logic).",
-    "",
-    "Within a unit, the complex multiplier (ndb_cmac) and the adder tree",
-    "(ndb_adder_tree) are mapped once, at the unit's full widths, and their",
-    "instances are timed as models extracted from that netlist. So a unit's cell",
-    "count is composed: the unit's own cells plus the number of instances times",
-    "the block's cells. The block's internal register paths come from its own",
-    "timing run and count for the unit's worst slack like any other path.",
-    "",
-    "Unit ports carry the port budgets of syn/ndb.sdc (30% of the cycle each",
-    "side), so paths between units are checked as budgets. Reset nets are not",
-    "timed, because they are unbuffered before placement.",
-    "",
-    "Results",
-    "-------",
-    "",
-]
-body = []
-for unit, figures, seconds, unit_peak in rows:
-    if figures is None:
-        body.append([unit, "failed", "", "", "", "", f"{seconds / 60:.1f}", f"{unit_peak / 1e6:.1f}"])
-        continue
-    cells, flops, macros, area, worst, _ = figures
-    body.append([unit, f"{cells:,}", f"{flops:,}", str(macros), f"{area:,.0f}",
-                 f"{worst:.0f}", f"{seconds / 60:.1f}", f"{unit_peak / 1e6:.1f}"])
-out += table(["Unit", "Cells", "Flops", "RAM macros", "Area (µm²)",
-              "Worst setup slack (ps)", "Wall time (min)", "Peak memory (GB)"],
-             body, "16 14 12 10 12 14 11 11")
-out += [
-    f"The measured units add up to {total_cells:,} cells and {total_area:,.0f} µm².",
-    f"The whole run took {total_seconds / 60:.0f} minutes, one tool at a time, and",
-    f"no step needed more than {peak_kb / 1e6:.1f} GB.",
-    "",
-]
-composed = [(row[0], row[1][5]) for row in measured if row[1][5]]
-if composed:
-    out += ["The composed units contain these blocks:", ""]
-    out += [f"* {unit}: {', '.join(notes)}" for unit, notes in composed]
-    out += [""]
-
-out += ["Worst paths", "-----------", ""]
-out += [
-    "The ten worst setup paths of each unit. A path inside a block is named",
-    "after the block and holds for every instance of it.",
-    "",
-]
-for unit, paths in details:
-    out += [unit, "~" * len(unit), ""]
-    out += table(["Slack (ps)", "Start", "End"],
-                 [[f"{slack:.0f}", f"``{start}``", f"``{end}``"] for slack, start, end in paths],
-                 "12 44 44")
-
-out += ["Not run", "-------", ""]
-not_run = []
-for unit in skipped:
-    not_run.append(f"* {unit}: not in rtl/ndb.f.")
-for unit in failed:
-    not_run.append(f"* {unit}: a tool step failed, see {build}/{unit}.")
-if not not_run:
-    not_run.append("Every unit ran.")
-out += not_run + [""]
-out += [
-    "Hold is not part of this report. It is checked after clock tree synthesis",
-    "in the layout flow.",
-    "",
-]
-if problems:
-    out += ["Timing is not met in: " + ", ".join(problems) + ".", ""]
-
-with open(report, "w") as handle:
-    handle.write("\n".join(out).rstrip("\n") + "\n")
-
-status = 0
-if failed or skipped:
-    print("synth: not every unit ran: " + " ".join(failed + skipped), file=sys.stderr)
-    status = 1
-if problems:
-    print("synth: timing not met in " + " ".join(problems), file=sys.stderr)
-    status = 1
-sys.exit(status)
-PYTHON
+python3 syn/synth_report.py "$BUILD" "$REPORT" "${UNITS[*]}" "${skipped[*]}" "${failed[*]}" \
+  "${SYNTH_REVISION:-$(git describe --always --dirty 2>/dev/null || echo unknown)}" \
+  "$TOP_PARAMS" "${SYNTH_GATES_BUILD:-build/gates}"

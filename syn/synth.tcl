@@ -10,6 +10,7 @@ set macro_libs $::env(SYNTH_MACRO_LIBS)
 set period $::env(SYNTH_PERIOD_PS)
 set extra_map $::env(SYNTH_EXTRA_MAP)
 set blackboxes $::env(SYNTH_BLACKBOXES)
+set input $::env(SYNTH_INPUT)
 
 # Same cells as the layout flow leaves out on this platform
 set dont_use {}
@@ -61,21 +62,32 @@ proc instance_params {module dump_file} {
   return $sets
 }
 
+# A unit split out of the top by syn/split.tcl comes as RTLIL. The Liberty
+# views are read after it, to replace the macro black boxes it carries.
+if {$input ne ""} {
+  yosys read_rtlil $input
+}
+
 # Cells and macros as black boxes
 foreach lib [concat $cell_libs $macro_libs] {
   yosys read_liberty -overwrite -setattr liberty_cell -lib $lib
 }
 
-# Units keep their interface ports when one is synthesized on its own
-yosys read_slang -f $filelist --top $top {*}$gargs \
-  -D SYNTHESIS --ignore-assertions --keep-hierarchy \
-  --allow-toplevel-iface-ports
+# A block synthesized on its own keeps its interface ports
+if {$input eq ""} {
+  yosys read_slang -f $filelist --top $top {*}$gargs \
+    -D SYNTHESIS --ignore-assertions --keep-hierarchy \
+    --allow-toplevel-iface-ports
+}
 yosys setattr -unset init
 yosys hierarchy -check -top $top
 yosys tee -q -o [file join $outdir ports.txt] dump =$top/x:*
 
 # Black-boxed modules are mapped on their own, once, so every instance must
-# share one parameter set
+# share one parameter set. The front end also lists the localparams of
+# generate blocks on each instance. They go back in with -G as well, where
+# slang ignores the names the module does not declare, and run_synth.sh
+# compares the ports of both mappings to catch a mismatch.
 set blackbox_params {}
 set channel [open [file join $outdir blackboxes.txt] w]
 foreach module $blackboxes {
@@ -117,8 +129,8 @@ puts $channel "set_load 3.898"
 close $channel
 
 # Yosys's own ABC script with the delay target. On the multipliers it gives
-# nearly 40% fewer cells than the layout flow's speed script at nearly the same
-# slack, in half the time.
+# about 40% fewer cells than the layout flow's speed script, with nearly the
+# same slack, in half the time.
 yosys abc {*}$lib_args {*}$dont_use -constr $constr -D $period
 
 yosys splitnets
