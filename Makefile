@@ -60,6 +60,7 @@ TEST_DIRS := model tb engine_tb
 TESTS := $(addprefix test-,$(TEST_DIRS))
 
 .PHONY: all lint elab test formal synth mutants mutants-ci clean
+.PHONY: pnr
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(TESTS)
 
 all: lint elab test
@@ -97,6 +98,11 @@ $(TESTS): test-%:
 # Full-size synthesis and slow-corner timing, writes syn/results.rst
 synth:
 	SYNTH_BUILD=$(BUILD)/synth bash syn/run_synth.sh
+
+# Layout of the units at reduced sizes, writes syn/pnr_results.rst
+# (UNITS="schedule regs" for a subset, PNR_MAX_CORES caps the cores per run)
+pnr:
+	PNR_BUILD=$(BUILD)/pnr bash syn/run_pnr.sh
 
 # Formal proofs, small builds of single units
 formal:

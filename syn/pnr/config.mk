@@ -1,0 +1,51 @@
+# Narmada-DBF layout, one unit per run (ASAP7)
+#
+# Set on the make command line:
+#   NDB_UNIT    unit name, the top module is ndb_$(NDB_UNIT)
+#   NDB_PARAMS  reduced parameters as name value pairs, "NumElem 2 NumBeam 1"
+
+NDB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(NDB_UNIT)
+export DESIGN_NAME = ndb_$(NDB_UNIT)
+
+# Sources
+export VERILOG_FILES = $(addprefix $(NDB_ROOT)/,$(filter rtl/%,$(shell cat $(NDB_ROOT)/rtl/ndb.f)))
+export VERILOG_TOP_PARAMS = $(NDB_PARAMS)
+export SDC_FILE = $(NDB_ROOT)/syn/pnr/ndb_pnr.sdc
+
+# Front end
+# A unit keeps its interface ports when it is the top, and slang turns them
+# into plain ports named after the interface signals.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export SYNTH_ARGS = -noabc
+
+# Adders left to Yosys
+export ADDER_MAP_FILE =
+
+# Corners
+# Setup and hold are both checked at the slow and the fast corner. Repair runs
+# against the slow corner.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+# RAMs above 4,096 bits are tiled from this macro by ndb_ram_sp. It has no
+# layout view, only an abstract, so the final GDS merge must let it be empty.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Slack per corner and unrouted nets for the results
+export POST_FINAL_REPORT_TCL = $(NDB_ROOT)/syn/pnr/extra_reports.tcl

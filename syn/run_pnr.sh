@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# Layout of the units at reduced sizes (make pnr, or UNITS="schedule regs")
+set -euo pipefail
+
+export TMPDIR=/tmp
+cd "$(dirname "$0")/.."
+
+: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
+
+BUILD=${PNR_BUILD:-build/pnr}
+MAX_CORES=${PNR_MAX_CORES:-2}
+
+# Reduced parameters, smallest run first
+ORDER=(beam_out schedule regs snapshot ingest weight_bank covariance capture combiner equalizer engine)
+declare -A PARAMS=(
+  [beam_out]="NumBeam 4"
+  [schedule]="NumElem 16 NumBeam 4"
+  [regs]="NumElem 16 NumBeam 4"
+  [snapshot]="NumElem 16 NumBeam 4"
+  [ingest]="NumElem 8 NumBeam 4"
+  [weight_bank]="NumElem 4 NumBeam 2"
+  [covariance]="NumElem 4"
+  [capture]="NumElem 4 NumBeam 1"
+  [combiner]="NumElem 2 NumBeam 1"
+  [equalizer]="NumElem 1 NumBeam 1"
+  [engine]="NumElem 2 NumBeam 1"
+)
+
+read -r -a units <<< "${UNITS:-${ORDER[*]}}"
+for unit in "${units[@]}"; do
+  [[ -n ${PARAMS[$unit]+set} ]] || { echo "pnr: unknown unit $unit" >&2; exit 1; }
+done
+
+cores=$(nproc)
+(( cores > MAX_CORES )) && cores=$MAX_CORES
+
+mkdir -p "$BUILD"
+BUILD=$(realpath "$BUILD")
+
+failed=()
+for unit in "${units[@]}"; do
+  dir=$BUILD/$unit
+  rm -rf "$dir"
+  mkdir -p "$dir/src/syn"
+
+  # The flow reads a copy, so RTL edits never reach a running layout
+  cp -r rtl "$dir/src/rtl"
+  cp -r syn/pnr "$dir/src/syn/pnr"
+  echo "${PARAMS[$unit]}" > "$dir/params.txt"
+
+  echo "pnr: $unit (${PARAMS[$unit]}), $cores cores"
+  start=$(date +%s)
+  status=0
+  make -C "$FLOW_HOME" finish \
+    DESIGN_CONFIG="$dir/src/syn/pnr/config.mk" \
+    WORK_HOME="$dir/flow" \
+    NDB_UNIT="$unit" \
+    NDB_PARAMS="${PARAMS[$unit]}" \
+    NUM_CORES="$cores" \
+    > "$dir/flow.log" 2>&1 || status=$?
+  echo $(( $(date +%s) - start )) > "$dir/wall_seconds"
+  echo "$status" > "$dir/status"
+  if (( status != 0 )); then
+    echo "pnr: $unit failed, see $dir/flow.log" >&2
+    failed+=("$unit")
+  fi
+done
+
+python3 syn/pnr_report.py "$BUILD" syn/pnr_results.rst "${units[@]}"
+
+if (( ${#failed[@]} > 0 )); then
+  echo "pnr: flow failed for ${failed[*]}" >&2
+  exit 1
+fi
