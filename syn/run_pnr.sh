@@ -14,16 +14,16 @@ MAX_CORES=${PNR_MAX_CORES:-2}
 ORDER=(beam_out schedule regs snapshot ingest weight_bank covariance capture combiner equalizer engine)
 declare -A PARAMS=(
   [beam_out]="NumBeam 4"
-  [schedule]="NumElem 16 NumBeam 4"
-  [regs]="NumElem 16 NumBeam 4"
-  [snapshot]="NumElem 16 NumBeam 4"
-  [ingest]="NumElem 8 NumBeam 4"
+  [schedule]="NumElem 8 NumBeam 2"
+  [regs]="NumElem 8 NumBeam 2"
+  [snapshot]="NumElem 16 NumBeam 2"
+  [ingest]="NumElem 4 NumBeam 1"
   [weight_bank]="NumElem 4 NumBeam 2"
   [covariance]="NumElem 4"
   [capture]="NumElem 4 NumBeam 1"
-  [combiner]="NumElem 2 NumBeam 1"
+  [combiner]="NumElem 1 NumBeam 1"
   [equalizer]="NumElem 1 NumBeam 1"
-  [engine]="NumElem 2 NumBeam 1"
+  [engine]="NumElem 1 NumBeam 1"
 )
 
 read -r -a units <<< "${UNITS:-${ORDER[*]}}"
@@ -33,6 +33,8 @@ done
 
 cores=$(nproc)
 (( cores > MAX_CORES )) && cores=$MAX_CORES
+
+revision=$(git describe --always --dirty 2>/dev/null || echo unknown)
 
 mkdir -p "$BUILD"
 BUILD=$(realpath "$BUILD")
@@ -47,6 +49,7 @@ for unit in "${units[@]}"; do
   cp -r rtl "$dir/src/rtl"
   cp -r syn/pnr "$dir/src/syn/pnr"
   echo "${PARAMS[$unit]}" > "$dir/params.txt"
+  echo "$revision" > "$dir/revision"
 
   echo "pnr: $unit (${PARAMS[$unit]}), $cores cores"
   start=$(date +%s)
