@@ -180,9 +180,18 @@ def main():
         "12 9 10 7 9 9 9 9 7 9 10",
     )
     out += [
-        "Cells are the standard cells of the final database, tap and fill cells",
-        "included. Slack is the worst over every endpoint, and DRC is the",
-        "detailed router's count of violations.",
+        "Cells are the standard cells of the final database, with tap cells and",
+        "the flow's buffers but without fill cells. Area includes the RAM macros.",
+        "Slack is the worst over every endpoint, DRC is the detailed router's",
+        "count of violations, and a net is unrouted when it has two or more pins",
+        "and no wire. The target for every unit is no negative slack at either",
+        "corner, no DRC violation and no unrouted net.",
+        "",
+        "The fast library of the platform describes the XOR, XNOR and half adder",
+        "arcs as non-unate, the slow one as unate, and OpenSTA warns that it",
+        "cannot match them (STA-1111). Some BC delays through these cells may then",
+        "come from the slow library, so BC hold slack on such paths can be",
+        "optimistic.",
         "",
     ]
 
@@ -218,7 +227,7 @@ def main():
     out += [""]
 
     with open(report, "w") as handle:
-        handle.write("\n".join(out))
+        handle.write("\n".join(out).rstrip("\n") + "\n")
 
     status = 0
     if unfinished:
