@@ -11,19 +11,19 @@ BUILD=${PNR_BUILD:-build/pnr}
 MAX_CORES=${PNR_MAX_CORES:-2}
 
 # Reduced parameters, smallest run first
-ORDER=(beam_out schedule regs snapshot ingest weight_bank covariance capture combiner equalizer engine)
+ORDER=(beam_out schedule regs snapshot ingest covariance weight_bank engine capture equalizer combiner)
 declare -A PARAMS=(
   [beam_out]="NumBeam 4"
   [schedule]="NumElem 8 NumBeam 2"
-  [regs]="NumElem 8 NumBeam 2"
-  [snapshot]="NumElem 16 NumBeam 2"
+  [regs]="NumElem 4 NumBeam 1"
+  [snapshot]="NumElem 8 NumBeam 1"
   [ingest]="NumElem 4 NumBeam 1"
+  [covariance]="NumElem 2"
   [weight_bank]="NumElem 4 NumBeam 2"
-  [covariance]="NumElem 4"
-  [capture]="NumElem 4 NumBeam 1"
-  [combiner]="NumElem 1 NumBeam 1"
-  [equalizer]="NumElem 1 NumBeam 1"
   [engine]="NumElem 1 NumBeam 1"
+  [capture]="NumElem 4 NumBeam 1"
+  [equalizer]="NumElem 1 NumBeam 1"
+  [combiner]="NumElem 1 NumBeam 1"
 )
 
 read -r -a units <<< "${UNITS:-${ORDER[*]}}"
