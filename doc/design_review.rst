@@ -130,3 +130,21 @@ specification, and the test that covers it. A test named here runs in
        moved into ``ndb_regs_config``, ``ndb_regs_status`` and
        ``ndb_regs_window``, with no change in behaviour.
      - ``regs``, ``uc2_bitexact``
+   * - RF-2
+     - A bank swap already past the ingest when a soft reset started still
+       swapped, although the soft reset had cleared the schedule, so firmware
+       could not tell which of its events had acted.
+     - high
+     - A soft reset cancels every event that has not acted by the clock
+       before it starts, in all of its targets. The specification gives per
+       event kind the clock in which it acts, and the equalizer and combiner
+       drop the events in flight.
+     - ``reset_soft``
+   * - RF-4
+     - The equalizer and combiner checkers each carried their own copy of the
+       sideband checks, and neither allowed for events dropped by a soft
+       reset.
+     - low
+     - One checker, ``ndb_sideband_chk``, holds the sideband checks for both
+       and checks that a soft reset drops exactly the events in flight.
+     - RTL assertions in every top-level test

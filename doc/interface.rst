@@ -679,6 +679,53 @@ immediate events are rejected. A beat held in a beam output stays
 valid until it is accepted. No new beat is taken until the soft reset ends, and
 the first beat after it is the first valid beat of the next alignment.
 
+Timed events at a soft reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A soft reset starts in clock ``S``, the clock in which the ``CTRL`` write that
+sets ``SOFT_RESET`` completes (PREADY high). Every timed event acts in one
+clock for all of its targets, so a bank swap changes all beams of its mask
+together and an event on sample 1 acts in the same clock as one on sample 0.
+A soft reset cancels every event that has not acted by clock ``S − 1``. A
+cancelled event has no effect on any of its targets, also after the soft reset
+ends, and an event that acted keeps its effect.
+
+The clock in which an event acts is counted from clock ``c``, the clock in
+which its tagged sample (index ``n``, ``c = floor(n / 2)``) is at the ingest
+output. With ``I = 2S``, the index at the ingest output in clock ``S``, this
+gives the following outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Acts in clock
+     - Completes for ``n`` below
+   * - Mask set
+     - ``c − 1``, on the tagged beat as it leaves the ingest
+     - ``I + 2``
+   * - Equalizer swap
+     - ``c + 1``, at the equalizer input
+     - ``I − 2``
+   * - Bank swap
+     - ``c + 6``, at the combiner input
+     - ``I − 12``
+   * - Capture start
+     - ``c`` for the raw and trajectory sources, ``c + 6`` for the
+       calibrated source, ``c + 15`` for the beams
+     - ``I``, ``I − 12``, ``I − 30``
+   * - Engine control
+     - When the engine applies it, ``c + 7`` at the earliest
+     - At most ``I − 14``, firmware reads ``AD_STATUS``
+
+A capture start that acted still leaves the capture idle, because the soft
+reset returns the capture state machine to idle without setting ``DONE``.
+``EVENT_CNT`` counts an event when it leaves its slot, in clock ``c − 1``, so it
+also counts cancelled events whose ``n`` is below ``I + 2``. Firmware that
+needs an event to complete should therefore let ``INDEX`` pass its index by
+at least 64 before it sets ``SOFT_RESET``, and then read ``AD_STATUS`` for
+engine control.
+
 When requests meet
 ------------------
 

@@ -153,8 +153,18 @@ Tests
        Immediate events and pushes are rejected, a frame pulse is ignored,
        configuration, banks and counters are kept, the index runs on, an
        access in the first clock after the soft reset works, a frame pulse
-       9 clocks after it is ignored, and the next alignment is bit-exact
-     - Reset rules, DR-5, index continuity
+       9 clocks after it is ignored, and the next alignment is bit-exact.
+       Then 85 soft resets follow without a stream, each with one scheduled
+       event of one kind (bank swap of every beam, equalizer swap, mask set,
+       capture start, engine control) on the beat that leaves the ingest
+       8 clocks before to 8 clocks after the soft reset starts, on sample 0
+       or 1 in turn. Active banks and ``ELEM_MASK`` must match the model,
+       which applies the per-kind rule of the specification, and
+       ``EVENT_CNT`` must move as the model's count does. An engine-control
+       event must leave ``AD_STATUS`` entirely old or entirely new, and old
+       when it met the soft reset. A final alignment is bit-exact against
+       the model with the banks the sweep left
+     - Reset rules, DR-5, RF-2, index continuity
    * - ``skew_realign``
      - ``CMD.REALIGN``, then lanes skewed from 0 to 8 clocks. With
        ``RELEASE_DELAY = 7`` the late lane gets one marker error and nothing

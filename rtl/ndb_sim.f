@@ -6,6 +6,7 @@ rtl/assert/ndb_weight_bank_chk.sv
 rtl/assert/ndb_beam_out_chk.sv
 rtl/assert/ndb_regs_chk.sv
 rtl/assert/ndb_top_chk.sv
+rtl/assert/ndb_sideband_chk.sv
 rtl/assert/ndb_equalizer_chk.sv
 rtl/assert/ndb_combiner_chk.sv
 rtl/assert/ndb_ingest_lane_chk.sv

@@ -136,6 +136,8 @@ int ndb_dpi_coef(int elem, int tap, int active) {
 
 int ndb_dpi_event(int64_t index, int op) { return ndb_model_event(model, (uint64_t)index, (uint32_t)op); }
 
+void ndb_dpi_soft_reset(int64_t start_index) { ndb_model_soft_reset(model, (uint64_t)start_index); }
+
 /* Stimulus */
 
 void ndb_dpi_stim_amplitude(int amplitude) {

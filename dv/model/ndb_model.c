@@ -270,6 +270,49 @@ static void fire_due(ndb_model *m, uint64_t sample) {
   }
 }
 
+/*
+ * Clock in which an event acts, counted from the clock in which its tagged
+ * sample is at the ingest output. The engine applies engine control later,
+ * and capture start acts at the selected source, so neither is placed here.
+ */
+static int act_clock(uint32_t opcode) {
+  switch (opcode) {
+    case NDB_MODEL_OP_MASK_SET:
+      return -1;
+    case NDB_MODEL_OP_EQ_SWAP:
+      return 1;
+    case NDB_MODEL_OP_BANK_SWAP:
+      return NDB_MODEL_EQ_LATENCY;
+    default:
+      return 0;
+  }
+}
+
+static int targets(const ndb_model *m, uint32_t op) {
+  if ((op & 0xFu) != NDB_MODEL_OP_BANK_SWAP) return 1;
+  int count = 0;
+  for (uint32_t beams = swap_beams(m, op); beams; beams &= beams - 1u) count++;
+  return count;
+}
+
+void ndb_model_soft_reset(ndb_model *m, uint64_t start_index) {
+  uint64_t start_clock = start_index >> 1;
+  for (int i = 0; i < m->num_events; i++) {
+    const event_t *ev = &m->events[i];
+    uint32_t opcode = ev->op & 0xFu;
+    int64_t clock = (int64_t)(ev->index >> 1);
+    int placed = opcode == NDB_MODEL_OP_BANK_SWAP || opcode == NDB_MODEL_OP_EQ_SWAP ||
+                 opcode == NDB_MODEL_OP_MASK_SET;
+    if (placed && clock + act_clock(opcode) < (int64_t)start_clock) {
+      fire(m, ev);
+    } else if (clock <= (int64_t)start_clock) {
+      /* fired at the ingest, then cancelled */
+      m->event_cnt += (uint64_t)targets(m, ev->op);
+    }
+  }
+  m->num_events = 0;
+}
+
 /* One sample through ingest masking, equalizer and combiner */
 static void step_sample(ndb_model *m, uint64_t sample, int valid, const ndb_beat_in *in, int s,
                         ndb_beat_out *out, int *eq_saturated) {

@@ -17,6 +17,7 @@ extern "C" {
 #define NDB_MODEL_EQ_UNITY 16384
 #define NDB_MODEL_SHIFT_DEFAULT 15
 #define NDB_MODEL_MAX_EVENTS 256
+#define NDB_MODEL_EQ_LATENCY 6
 
 /* Schedule opcodes */
 enum {
@@ -90,6 +91,13 @@ ndb_cint ndb_model_coef(const ndb_model *m, int elem, int tap, int active);
  * Returns 0, or -1 for an invalid command or an index already processed.
  */
 int ndb_model_event(ndb_model *m, uint64_t index, uint32_t op);
+
+/*
+ * Soft reset starting in the clock in which start_index is at the ingest
+ * output. Events that acted before it take effect, and the others are
+ * cancelled. Engine control and capture start are only counted.
+ */
+void ndb_model_soft_reset(ndb_model *m, uint64_t start_index);
 
 /*
  * Element-stream beat at index (sample 0). Beats come in rising index

@@ -5,6 +5,7 @@ class ndb_apb_master;
   int accesses;
   int max_waits_seen;
   int last_waits;
+  longint last_done;  // clock in which the last access completed
 
   function new(virtual ndb_apb_tb_if vif);
     this.vif = vif;
@@ -52,6 +53,7 @@ class ndb_apb_master;
     end
     rdata = vif.prdata;
     err   = vif.pslverr;
+    last_done = ndb_log::cycle;
     accesses++;
     last_waits = waits;
     if (waits > max_waits_seen) max_waits_seen = waits;

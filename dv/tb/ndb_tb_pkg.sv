@@ -68,6 +68,7 @@ package ndb_tb_pkg;
     longint index,
     int op
   );
+  import "DPI-C" function void ndb_dpi_soft_reset(longint start_index);
   import "DPI-C" function void ndb_dpi_feed(
     longint index,
     longint u

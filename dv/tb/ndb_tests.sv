@@ -503,6 +503,12 @@ class ndb_tests;
     expect_reg(AddrAlignCnt, 2, "ALIGN_CNT after soft reset");
     if (env.sb.alignments != 2) ndb_log::error("expected two alignments");
     check_stream_progress(2000);
+
+    begin : events
+      ndb_tests_extra extra_tests;
+      extra_tests = new(env);
+      extra_tests.soft_reset_events();
+    end
   endtask
 
   // Realignment at the largest skew, marker and valid errors, auto realign

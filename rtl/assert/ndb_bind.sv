@@ -29,6 +29,7 @@ bind ndb_equalizer ndb_equalizer_chk #(
 ) u_equalizer_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .soft_rst(soft_rst),
     .in_valid(in.valid),
     .in_index(in.index),
     .in_flags({
@@ -73,6 +74,7 @@ bind ndb_combiner ndb_combiner_chk #(
 ) u_combiner_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .soft_rst      (soft_rst),
     .in_valid      (in.valid),
     .in_index      (in.index),
     .in_overrange  (in.overrange),
@@ -115,6 +117,7 @@ bind ndb_ingest ndb_ingest_chk #(
     .out_data       (out_data_q),
     .out_overrange  (out_overrange_q),
     .out_event      (out_event_q),
+    .out_event_seen (|{out.ev_bank, out.ev_engine, out.ev_eq, out.ev_mask, out.ev_capture}),
     .slot_armed     (slot_armed),
     .slot_index     (slot_index),
     .fire           (fire)

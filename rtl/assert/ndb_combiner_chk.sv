@@ -1,4 +1,4 @@
-// Checks on ndb_combiner: sideband delay, shift and saturation stages
+// Checks on ndb_combiner: sideband, shift and saturation stages
 module ndb_combiner_chk
   import ndb_pkg::*;
 #(
@@ -9,6 +9,7 @@ module ndb_combiner_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic soft_rst,
     input logic in_valid,
     input index_t in_index,
     input logic [SamplesPerClk-1:0][NumElem-1:0] in_overrange,
@@ -26,20 +27,6 @@ module ndb_combiner_chk
 
   localparam logic signed [SumWidth-1:0] BeamMax = SumWidth'(2 ** (BeamWidth - 1) - 1);
   localparam logic signed [SumWidth-1:0] BeamMin = -SumWidth'(2 ** (BeamWidth - 1));
-
-  // Clocks since reset, up to the latency
-  int unsigned settle;
-  logic        settled;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settle <= 0;
-    end else if (settle < Latency) begin
-      settle <= settle + 1;
-    end
-  end
-
-  assign settled = settle == Latency;
 
   // Input flags in output order
   logic [SamplesPerClk-1:0]                    in_overrange_any;
@@ -77,48 +64,26 @@ module ndb_combiner_chk
     end
   end
 
-  // Sideband
-  a_reset_invalid :
-  assert property (@(posedge clk) !rst_n |=> !out_valid)
-  else $error("ndb_combiner_chk: valid beat right after reset");
+  // Sideband, with the capture events in the middle
+  localparam int unsigned FlagWidth = SamplesPerClk * (NumBeam + 2);
 
-  a_valid_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_valid == $past(
-      in_valid, Latency
-  ))
-  else $error("ndb_combiner_chk: valid not delayed by %0d clocks", Latency);
-
-  a_index_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_index == $past(
-      in_index, Latency
-  ))
-  else $error("ndb_combiner_chk: index %0h not delayed by %0d clocks", out_index, Latency);
-
-  a_index_step :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
-      settled
-  ) && out_valid |-> out_index == $past(
-      out_index
-  ) + 64'd2)
-  else $error("ndb_combiner_chk: index %0h does not follow %0h", out_index, $past(out_index));
-
-  a_overrange_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_overrange == $past(
-      in_overrange_any, Latency
-  ))
-  else $error("ndb_combiner_chk: overrange not delayed with the data");
-
-  a_capture_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_ev_capture == $past(
-      in_ev_capture, Latency
-  ))
-  else $error("ndb_combiner_chk: capture event not delayed with the data");
-
-  a_new_bank_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_new_bank == $past(
-      in_new_bank_by_beam, Latency
-  ))
-  else $error("ndb_combiner_chk: new-bank flag not delayed with the data");
+  ndb_sideband_chk #(
+      .Unit       ("ndb_combiner_chk"),
+      .Latency    (Latency),
+      .FlagWidth  (FlagWidth),
+      .EventBits  (FlagWidth'({SamplesPerClk{1'b1}}) << (NumBeam * SamplesPerClk)),
+      .StepOnValid(1'b1)
+  ) u_sideband_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .in_valid (in_valid),
+      .in_index (in_index),
+      .in_flags ({in_overrange_any, in_ev_capture, in_new_bank_by_beam}),
+      .out_valid(out_valid),
+      .out_index(out_index),
+      .out_flags({out_overrange, out_ev_capture, out_new_bank})
+  );
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(

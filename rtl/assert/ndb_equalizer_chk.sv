@@ -1,4 +1,4 @@
-// Checks on ndb_equalizer: sideband delay, saturation, window access, banks
+// Checks on ndb_equalizer: sideband, saturation, window access, banks
 module ndb_equalizer_chk
   import ndb_pkg::*;
 #(
@@ -13,6 +13,7 @@ module ndb_equalizer_chk
 ) (
     input logic                                                                       clk,
     input logic                                                                       rst_n,
+    input logic                                                                       soft_rst,
     input logic                                                                       in_valid,
     input index_t                                                                     in_index,
     input logic    [    FlagWidth-1:0]                                                in_flags,
@@ -34,20 +35,6 @@ module ndb_equalizer_chk
   localparam int unsigned WaitLimit = 4;
   localparam logic signed [RoundedWidth-1:0] CalMax = RoundedWidth'(2 ** (CalWidth - 1) - 1);
   localparam logic signed [RoundedWidth-1:0] CalMin = -RoundedWidth'(2 ** (CalWidth - 1));
-
-  // Clocks since reset, up to the latency
-  int unsigned settle;
-  logic        settled;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settle <= 0;
-    end else if (settle < Latency) begin
-      settle <= settle + 1;
-    end
-  end
-
-  assign settled = settle == Latency;
 
   // Expected saturation of the stage before the output
   logic [SamplesPerClk-1:0][NumElem-1:0][2*CalWidth-1:0] expect_data;
@@ -71,36 +58,25 @@ module ndb_equalizer_chk
     end
   end
 
-  // Sideband
-  a_reset_invalid :
-  assert property (@(posedge clk) !rst_n |=> !out_valid)
-  else $error("ndb_equalizer_chk: valid beat right after reset");
+  // Sideband. Everything after the overrange flags is an event.
+  localparam int unsigned EventWidth = SamplesPerClk * (2 * NumBeam + 3) + NumBeam * $bits(ectl_t);
 
-  a_valid_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_valid == $past(
-      in_valid, Latency
-  ))
-  else $error("ndb_equalizer_chk: valid not delayed by %0d clocks", Latency);
-
-  a_index_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_index == $past(
-      in_index, Latency
-  ))
-  else $error("ndb_equalizer_chk: index %0h not delayed by %0d clocks", out_index, Latency);
-
-  a_index_step :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
-      settled
-  ) |-> out_index == $past(
-      out_index
-  ) + 64'd2)
-  else $error("ndb_equalizer_chk: index %0h does not follow %0h", out_index, $past(out_index));
-
-  a_flags_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_flags == $past(
-      in_flags, Latency
-  ))
-  else $error("ndb_equalizer_chk: sideband not delayed with the data");
+  ndb_sideband_chk #(
+      .Unit     ("ndb_equalizer_chk"),
+      .Latency  (Latency),
+      .FlagWidth(FlagWidth),
+      .EventBits(FlagWidth'((FlagWidth + 1)'(1) << EventWidth) - FlagWidth'(1))
+  ) u_sideband_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .in_valid (in_valid),
+      .in_index (in_index),
+      .in_flags (in_flags),
+      .out_valid(out_valid),
+      .out_index(out_index),
+      .out_flags(out_flags)
+  );
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
@@ -160,6 +136,11 @@ module ndb_equalizer_chk
       swap
   ))
   else $error("ndb_equalizer_chk: active bank changed without a swap");
+
+  // No swap acts once a soft reset has started
+  a_no_swap_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_rst |-> !swap)
+  else $error("ndb_equalizer_chk: swap in a soft-reset clock");
 
   c_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) saturated);

@@ -16,6 +16,7 @@ module ndb_ingest_chk #(
     input logic            [  Samples-1:0][  NumElem-1:0][SampleWidth-1:0] out_data,
     input logic            [  Samples-1:0][  NumElem-1:0]                  out_overrange,
     input logic            [  Samples-1:0][NumTarget-1:0]                  out_event,
+    input logic                                                            out_event_seen,
     input logic            [NumTarget-1:0]                                 slot_armed,
     input ndb_pkg::index_t [NumTarget-1:0]                                 slot_index,
     input logic            [NumTarget-1:0]                                 fire
@@ -101,5 +102,14 @@ module ndb_ingest_chk #(
 
   c_valid :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && out_frame);
+
+  // The stream carries no event once a soft reset has started
+  a_no_event_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_rst |-> !out_event_seen)
+  else $error("ndb_ingest_chk: event on the stream in a soft-reset clock");
+
+  a_event_on_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) !soft_rst |-> out_event_seen == |out_event)
+  else $error("ndb_ingest_chk: placed event missing from the stream");
 
 endmodule

@@ -3,7 +3,8 @@
 // weights for each sample arrive with the beat, so a bank swap on sample 1
 // changes only that sample. Products are registered and summed in three-term
 // adder trees, and the programmable shift, the rounding and the saturation
-// to 16 bits follow in their own stages.
+// to 16 bits follow in their own stages. A soft reset cancels the capture
+// events in the sideband, like the equalizer does with every event.
 module ndb_combiner
   import ndb_pkg::*;
 #(
@@ -12,6 +13,7 @@ module ndb_combiner
 ) (
     input logic                                                    clk,
     input logic                                                    rst_n,
+    input logic                                                    soft_rst,
           ndb_elem_if.sink                                         in,
           ndb_weight_if.combiner                                   weights,
     input logic                  [NumBeam-1:0][BeamShiftWidth-1:0] shift,
@@ -64,6 +66,11 @@ module ndb_combiner
       sideband_q[0] <= sideband_in;
       for (int k = 1; k < Latency; k++) begin
         sideband_q[k] <= sideband_q[k-1];
+      end
+      if (soft_rst) begin
+        for (int k = 0; k < Latency; k++) begin
+          sideband_q[k].ev_capture <= '0;
+        end
       end
     end
   end
@@ -195,6 +202,6 @@ module ndb_combiner
   assign out.index = sideband_q[Latency-1].index;
   assign out.new_bank = sideband_q[Latency-1].new_bank;
   assign out.overrange = sideband_q[Latency-1].overrange;
-  assign out.ev_capture = sideband_q[Latency-1].ev_capture;
+  assign out.ev_capture = soft_rst ? '0 : sideband_q[Latency-1].ev_capture;
 
 endmodule

@@ -3,6 +3,7 @@
 // Firmware writes the shadow through the memory window, and an equalizer swap
 // event copies every shadow into its active bank from the tagged sample on.
 // The sideband travels with the samples, so the output beat keeps its index.
+// A soft reset cancels the events in the sideband, and none acts in its clocks.
 module ndb_equalizer
   import ndb_pkg::*;
   import ndb_regmap_pkg::*;
@@ -12,6 +13,7 @@ module ndb_equalizer
 ) (
     input  logic              clk,
     input  logic              rst_n,
+    input  logic              soft_rst,
            ndb_elem_if.sink   in,
            ndb_elem_if.source out,
            ndb_mem_if.unit    mem,
@@ -67,18 +69,37 @@ module ndb_equalizer
           engine_op: in.engine_op
       };
 
+  function automatic sideband_t without_events(input sideband_t value);
+    sideband_t result;
+    result            = value;
+    result.ev_bank    = '0;
+    result.ev_engine  = '0;
+    result.ev_eq      = '0;
+    result.ev_mask    = '0;
+    result.ev_capture = '0;
+    result.engine_op  = '0;
+    return result;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < Latency; k++) begin
         sideband_q[k] <= '0;
       end
     end else begin
-      sideband_q[0] <= sideband_in;
+      sideband_q[0] <= soft_rst ? without_events(sideband_in) : sideband_in;
       for (int k = 1; k < Latency; k++) begin
-        sideband_q[k] <= sideband_q[k-1];
+        sideband_q[k] <= soft_rst ? without_events(sideband_q[k-1]) : sideband_q[k-1];
       end
     end
   end
+
+  // Stages read in this clock
+  logic      [SamplesPerClk-1:0] eq_event;
+  sideband_t                     sideband_last;
+
+  assign eq_event = soft_rst ? '0 : sideband_q[0].ev_eq;
+  assign sideband_last = soft_rst ? without_events(sideband_q[Latency-1]) : sideband_q[Latency-1];
 
   // Window access
   logic [  AddrWidth-1:0] shadow_offset;
@@ -116,7 +137,7 @@ module ndb_equalizer
   cplx16_t [NumElem-1:0][EqTaps-1:0] active;
   logic                              swap;
 
-  assign swap = |sideband_q[0].ev_eq;
+  assign swap = |eq_event;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,7 +195,7 @@ module ndb_equalizer
 
   always_comb begin
     for (int e = 0; e < NumElem; e++) begin
-      coef[e][0] = sideband_q[0].ev_eq[0] ? shadow[e] : active[e];
+      coef[e][0] = eq_event[0] ? shadow[e] : active[e];
       coef[e][1] = swap ? shadow[e] : active[e];
     end
   end
@@ -229,16 +250,16 @@ module ndb_equalizer
   end
 
   // Output
-  assign out.valid = sideband_q[Latency-1].valid;
-  assign out.index = sideband_q[Latency-1].index;
-  assign out.frame = sideband_q[Latency-1].frame;
-  assign out.overrange = sideband_q[Latency-1].overrange;
-  assign out.ev_bank = sideband_q[Latency-1].ev_bank;
-  assign out.ev_engine = sideband_q[Latency-1].ev_engine;
-  assign out.ev_eq = sideband_q[Latency-1].ev_eq;
-  assign out.ev_mask = sideband_q[Latency-1].ev_mask;
-  assign out.ev_capture = sideband_q[Latency-1].ev_capture;
-  assign out.engine_op = sideband_q[Latency-1].engine_op;
+  assign out.valid = sideband_last.valid;
+  assign out.index = sideband_last.index;
+  assign out.frame = sideband_last.frame;
+  assign out.overrange = sideband_last.overrange;
+  assign out.ev_bank = sideband_last.ev_bank;
+  assign out.ev_engine = sideband_last.ev_engine;
+  assign out.ev_eq = sideband_last.ev_eq;
+  assign out.ev_mask = sideband_last.ev_mask;
+  assign out.ev_capture = sideband_last.ev_capture;
+  assign out.engine_op = sideband_last.engine_op;
 
   for (genvar s = 0; s < SamplesPerClk; s++) begin : g_out_sample
     for (genvar e = 0; e < NumElem; e++) begin : g_out_elem

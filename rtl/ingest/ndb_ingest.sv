@@ -440,12 +440,18 @@ module ndb_ingest #(
   assign out.overrange = out_overrange_q;
   assign out.engine_op = out_engine_op_q;
 
+  // Events of the first soft-reset clock are already on the output, and they
+  // are dropped here so that no unit acts on an event once the soft reset
+  // has started
   for (genvar s = 0; s < SamplesPerClk; s++) begin : g_out_event
-    assign out.ev_bank[s]    = out_event_q[s][NumBeam-1:0];
-    assign out.ev_engine[s]  = out_event_q[s][TargetEngine+:NumBeam];
-    assign out.ev_eq[s]      = out_event_q[s][TargetEq];
-    assign out.ev_mask[s]    = out_event_q[s][TargetMask];
-    assign out.ev_capture[s] = out_event_q[s][TargetCapture];
+    logic [NumTarget-1:0] out_event;
+
+    assign out_event         = soft_rst ? '0 : out_event_q[s];
+    assign out.ev_bank[s]    = out_event[NumBeam-1:0];
+    assign out.ev_engine[s]  = out_event[TargetEngine+:NumBeam];
+    assign out.ev_eq[s]      = out_event[TargetEq];
+    assign out.ev_mask[s]    = out_event[TargetMask];
+    assign out.ev_capture[s] = out_event[TargetCapture];
   end
 
   // Status

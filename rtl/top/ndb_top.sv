@@ -214,6 +214,7 @@ module ndb_top
   ) u_equalizer (
       .clk      (clk),
       .rst_n    (rst_sync_n),
+      .soft_rst (soft_rst),
       .in       (raw_stream),
       .out      (cal_stream),
       .mem      (mem_eq),
@@ -236,18 +237,19 @@ module ndb_top
       .NumElem(NumElem),
       .NumBeam(NumBeam)
   ) u_combiner (
-      .clk    (clk),
-      .rst_n  (rst_sync_n),
-      .in     (cal_stream),
-      .weights(weights),
-      .shift  (beam_cfg.shift[NumBeam-1:0]),
-      .out    (beams)
+      .clk     (clk),
+      .rst_n   (rst_sync_n),
+      .soft_rst(soft_rst),
+      .in      (cal_stream),
+      .weights (weights),
+      .shift   (beam_cfg.shift[NumBeam-1:0]),
+      .out     (beams)
   );
 
-  // The equalizer and combiner have no soft reset, so beats that were in
-  // flight when it started still leave the combiner after it ends. The beam
-  // outputs stay closed until the beat that was at the ingest output in the
-  // last soft-reset clock has passed them.
+  // The equalizer and combiner drop only the events in flight on a soft
+  // reset, so beats that were in flight still leave the combiner after it
+  // ends. The beam outputs stay closed until the beat that was at the ingest
+  // output in the last soft-reset clock has passed them.
   index_t drain_index_q;
   logic   draining_q;
   logic   beam_soft_rst;
