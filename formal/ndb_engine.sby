@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 32
 cover: mode cover
-cover: depth 24
+cover: depth 22
 
 [engines]
 bmc: abc bmc3

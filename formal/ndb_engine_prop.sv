@@ -13,25 +13,25 @@ module ndb_engine_prop
     localparam int unsigned Entries     = NumElem * StTaps,
     localparam int unsigned SampleWidth = 2 * CalWidth
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             soft_rst,
-    input adapt_cfg_t                                       cfg,
-    input logic                                             snap_valid,
-    input logic                                             snap_has_data,
-    input logic                                             snap_buffer,
-    input index_t                                           snap_index,
-    input logic       [NumBeam-1:0]                         snap_event_valid,
-    input ectl_t      [NumBeam-1:0]                         snap_event_op,
-    input logic       [      1:0][Entries-1:0][SampleWidth-1:0] snap_x,
-    input logic       [NumBeam-1:0]                         pending_valid,
-    input logic       [NumBeam-1:0]                         pending_page,
-    input logic                                             mem_req,
-    input logic                                             mem_write,
-    input logic       [AddrWidth-1:0]                       mem_addr,
-    input logic       [     31:0]                           mem_wdata,
-    input logic       [      3:0]                           mem_strb,
-    input logic                                             pick
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     soft_rst,
+    input adapt_cfg_t                                               cfg,
+    input logic                                                     snap_valid,
+    input logic                                                     snap_has_data,
+    input logic                                                     snap_buffer,
+    input index_t                                                   snap_index,
+    input logic       [  NumBeam-1:0]                               snap_event_valid,
+    input ectl_t      [  NumBeam-1:0]                               snap_event_op,
+    input logic       [          1:0][Entries-1:0][SampleWidth-1:0] snap_x,
+    input logic       [  NumBeam-1:0]                               pending_valid,
+    input logic       [  NumBeam-1:0]                               pending_page,
+    input logic                                                     mem_req,
+    input logic                                                     mem_write,
+    input logic       [AddrWidth-1:0]                               mem_addr,
+    input logic       [         31:0]                               mem_wdata,
+    input logic       [          3:0]                               mem_strb,
+    input logic                                                     pick
 );
 
   localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
@@ -55,10 +55,10 @@ module ndb_engine_prop
   ) traj ();
   ndb_mem_if mem ();
 
-  adapt_stat_t                                     stat;
-  logic                                            update_valid;
-  logic        [        1:0]                       update_beam;
-  logic        [Entries-1:0][2*WaWidth-1:0]        update_wa;
+  adapt_stat_t                              stat;
+  logic                                     update_valid;
+  logic        [        1:0]                update_beam;
+  logic        [Entries-1:0][2*WaWidth-1:0] update_wa;
 
   // Free stimulus
   assign snap.valid       = snap_valid;
@@ -149,15 +149,15 @@ module ndb_engine_prop
   // Every issued word carries the age of its pass: old when the pass started
   // before the tracked event was applied, or when it is the guard pass of a
   // trip in an old pass
-  logic [NumBeam-1:0]      guard_old;
-  logic [NumBeam-1:0]      owed_old;
-  logic [NumBeam-1:0][1:0] owed;
-  logic                    pass_old_q;
-  logic                    iss_old;
-  logic [  WriteDelay:0]   pipe_valid;
-  logic [  WriteDelay:0]   pipe_old;
-  logic                    streamed;
-  logic                    commit_old;
+  logic [ NumBeam-1:0]      guard_old;
+  logic [ NumBeam-1:0]      owed_old;
+  logic [ NumBeam-1:0][1:0] owed;
+  logic                     pass_old_q;
+  logic                     iss_old;
+  logic [WriteDelay:0]      pipe_valid;
+  logic [WriteDelay:0]      pipe_old;
+  logic                     streamed;
+  logic                     commit_old;
 
   assign iss_old = iss_first ? (!checking || (iss_guard && guard_old[BeamIndexWidth'(iss_beam)]))
                              : pass_old_q;
@@ -225,13 +225,13 @@ module ndb_engine_prop
   end
 
   // Descriptor held while not taken
-  logic       started = 1'b0;
-  logic       hold_q;
-  logic [1:0] desc_q;
-  logic       desc_same;
-  index_t     index_q;
-  logic [NumBeam-1:0] ev_valid_q;
-  ectl_t [NumBeam-1:0] ev_op_q;
+  logic                 started = 1'b0;
+  logic                 hold_q;
+  logic   [        1:0] desc_q;
+  logic                 desc_same;
+  index_t               index_q;
+  logic   [NumBeam-1:0] ev_valid_q;
+  ectl_t  [NumBeam-1:0] ev_op_q;
 
   assign desc_same = {snap_has_data, snap_buffer} == desc_q && snap_index == index_q
       && snap_event_valid == ev_valid_q && snap_event_op == ev_op_q;
@@ -306,9 +306,7 @@ module ndb_engine_prop
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || soft_rst);
-
-  a_page_tracked_sva :
+  default disable iff (!rst_n || soft_rst); a_page_tracked_sva :
   assert property (pipe_valid[PageDelay] == dut.page_bus.valid)
   else $error("ndb_engine_prop: page bus word not where the harness expects it");
 

@@ -6,30 +6,30 @@ module ndb_engine_sim
 #(
     parameter int unsigned NumElem = 1,
     parameter int unsigned NumBeam = 2,
-    parameter int unsigned Clocks  = 200000
+    parameter int unsigned Clocks  = 1000000
 );
 
   localparam int unsigned Entries = NumElem * StTaps;
   localparam int unsigned SampleWidth = 2 * CalWidth;
 
-  logic                                                   clk = 1'b0;
-  logic                                                   rst_n = 1'b0;
-  logic                                                   soft_rst = 1'b0;
-  adapt_cfg_t                                             cfg = '0;
-  logic                                                   snap_valid = 1'b0;
-  logic                                                   snap_has_data = 1'b0;
-  logic                                                   snap_buffer = 1'b0;
-  index_t                                                 snap_index = '0;
-  logic       [NumBeam-1:0]                               snap_event_valid = '0;
-  ectl_t      [NumBeam-1:0]                               snap_event_op = '0;
-  logic       [      1:0][Entries-1:0][SampleWidth-1:0] snap_x = '0;
-  logic       [NumBeam-1:0]                               pending_valid = '0;
-  logic       [NumBeam-1:0]                               pending_page = '0;
-  logic                                                   pick = 1'b0;
-  logic                                                   mem_req = 1'b0;
-  logic                                                   mem_write = 1'b0;
-  logic       [AddrWidth-1:0]                             mem_addr = '0;
-  logic       [     31:0]                                 mem_wdata = '0;
+  logic                                                     clk = 1'b0;
+  logic                                                     rst_n = 1'b0;
+  logic                                                     soft_rst = 1'b0;
+  adapt_cfg_t                                               cfg = '0;
+  logic                                                     snap_valid = 1'b0;
+  logic                                                     snap_has_data = 1'b0;
+  logic                                                     snap_buffer = 1'b0;
+  index_t                                                   snap_index = '0;
+  logic       [  NumBeam-1:0]                               snap_event_valid = '0;
+  ectl_t      [  NumBeam-1:0]                               snap_event_op = '0;
+  logic       [          1:0][Entries-1:0][SampleWidth-1:0] snap_x = '0;
+  logic       [  NumBeam-1:0]                               pending_valid = '0;
+  logic       [  NumBeam-1:0]                               pending_page = '0;
+  logic                                                     pick = 1'b0;
+  logic                                                     mem_req = 1'b0;
+  logic                                                     mem_write = 1'b0;
+  logic       [AddrWidth-1:0]                               mem_addr = '0;
+  logic       [         31:0]                               mem_wdata = '0;
 
   ndb_engine_prop #(
       .NumElem(NumElem),
@@ -63,9 +63,9 @@ module ndb_engine_sim
 
   always @(negedge clk) begin
     clock_count <= clock_count + 1;
-    rst_n    <= clock_count >= 2 && $urandom_range(4999) != 0;
-    soft_rst <= $urandom_range(2999) == 0;
-    pick     <= $urandom_range(3) == 0;
+    rst_n       <= clock_count >= 2 && $urandom_range(4999) != 0;
+    soft_rst    <= $urandom_range(2999) == 0;
+    pick        <= $urandom_range(3) == 0;
 
     // Descriptors, held until taken
     if (!snap_valid || u_prop.snap.ready || !rst_n || soft_rst) begin
@@ -74,10 +74,10 @@ module ndb_engine_sim
       snap_buffer   <= 1'($urandom);
       snap_index    <= snap_index + index_t'($urandom_range(64));
       for (int b = 0; b < NumBeam; b++) begin
-        snap_event_valid[b]      <= $urandom_range(4) == 0;
-        snap_event_op[b].run     <= run_e'($urandom_range(2));
+        snap_event_valid[b]       <= $urandom_range(4) == 0;
+        snap_event_op[b].run      <= run_e'($urandom_range(2));
         snap_event_op[b].clear_wa <= $urandom_range(3) == 0;
-        snap_event_op[b].page    <= 1'($urandom);
+        snap_event_op[b].page     <= 1'($urandom);
       end
     end
     for (int buffer = 0; buffer < 2; buffer++) begin
@@ -97,12 +97,17 @@ module ndb_engine_sim
         mem_addr  <= WinStagingBase + AddrWidth'(4 * $urandom_range(Entries - 1));
         mem_wdata <= $urandom;
       end else begin
-        mem_addr  <= AddrPageCmd;
-        mem_wdata <= 32'($urandom_range(NumBeam - 1)) << PageCmdBeamLsb
-            | 32'($urandom_range(1)) << PageCmdPageLsb | 32'($urandom_range(Entries));
+        mem_addr <= AddrPageCmd;
+        mem_wdata <= 32'($urandom_range(
+            NumBeam - 1
+        )) << PageCmdBeamLsb | 32'($urandom_range(
+            1
+        )) << PageCmdPageLsb | 32'($urandom_range(
+            Entries
+        ));
       end
     end
-    pending_page  <= NumBeam'($urandom);
+    pending_page <= NumBeam'($urandom);
 
     // Beam settings now and then
     cfg.clear_tripped <= ($urandom_range(99) == 0) ? MaxBeam'($urandom) : '0;
@@ -144,8 +149,9 @@ module ndb_engine_sim
       if (u_prop.done_valid && u_prop.done_trip) trips++;
     end
     if (clock_count == Clocks) begin
-      $display("ndb_engine_sim: %0d clocks, tracked events applied %0d, later commit writes %0d, guard writes %0d, trips %0d, events waiting on a pass %0d",
-               Clocks, applied, new_writes, guard_writes, trips, waits_on_commit);
+      $display(
+          "ndb_engine_sim: %0d clocks, tracked events applied %0d, later commit writes %0d, guard writes %0d, trips %0d, events waiting on a pass %0d",
+          Clocks, applied, new_writes, guard_writes, trips, waits_on_commit);
       if (applied == 0 || new_writes == 0 || guard_writes == 0 || waits_on_commit == 0) begin
         $fatal(1, "ndb_engine_sim: stimulus did not reach every antecedent");
       end

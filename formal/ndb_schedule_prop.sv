@@ -76,21 +76,21 @@ module ndb_schedule_prop
   assign slot_index[2*NumBeam+2] = events.capture_index;
 
   // History
-  logic       [ 1:0] age = 2'd0;
-  logic              started;
-  logic              clear;
-  logic              request_q;
-  logic              rst_n_q;
-  logic       [ 1:0] run_age;
-  logic              request_q2;
-  index_t            index_q;
-  sched_cfg_t        cfg_q;
-  logic       [15:0] lookahead_eff;
-  index_t            arm_limit;
-  index_t            late_limit;
+  logic       [ 1:0]       age = 2'd0;
+  logic                    started;
+  logic                    clear;
+  logic                    request_q;
+  logic                    rst_n_q;
+  logic       [ 1:0]       run_age;
+  logic                    request_q2;
+  index_t                  index_q;
+  sched_cfg_t              cfg_q;
+  logic       [15:0]       lookahead_eff;
+  index_t                  arm_limit;
+  index_t                  late_limit;
 
   // The arm threshold sees SCHED_LOOKAHEAD four clocks late
-  logic [3:0][15:0] lookahead_hist;
+  logic       [ 3:0][15:0] lookahead_hist;
 
   assign started       = age == 2'd3;
   assign clear         = !rst_n || soft_rst || cfg.flush;
@@ -109,9 +109,9 @@ module ndb_schedule_prop
     end else if (run_age != 2'd3) begin
       run_age <= run_age + 1'b1;
     end
-    request_q2 <= request_q;
-    index_q    <= now_index;
-    cfg_q      <= cfg;
+    request_q2     <= request_q;
+    index_q        <= now_index;
+    cfg_q          <= cfg;
     lookahead_hist <= {lookahead_hist[2:0], lookahead_eff};
   end
 
@@ -303,7 +303,8 @@ module ndb_schedule_prop
       // and an armed command never outlives the beat that holds its index
       a_head_late_discards : assert (!late_head || dut.discard);
       a_token_late_counted : assert (!token_discard_q || stat.late);
-      a_token_armed_in_time : assert (token_state != TOKEN_ARMED || clear
+      a_token_armed_in_time :
+      assert (token_state != TOKEN_ARMED || clear
           || token_index >= now_index + index_t'(SamplesPerClk));
     end
   end
@@ -322,9 +323,11 @@ module ndb_schedule_prop
       c_token_fired : cover (token_state == TOKEN_ARMED && (token_wait & fired) != '0);
       c_token_late : cover (token_head && dut.discard);
       c_two_queued : cover (dut.level_q == LevelWidth'(2));
-      c_head_waits : cover (started && dut.level_q != '0 && !dut.discard && !dut.arm
+      c_head_waits :
+      cover (started && dut.level_q != '0 && !dut.discard && !dut.arm
           && dut.head.index <= arm_limit && dut.head.index >= late_limit);
-      c_token_overdue_slot : cover (token_state == TOKEN_ARMED
+      c_token_overdue_slot :
+      cover (token_state == TOKEN_ARMED
           && (dut.head.action.targets & token_wait) != '0 && dut.level_q != '0
           && dut.head.index <= arm_limit);
     end

@@ -4,18 +4,18 @@ module ndb_schedule_sim
 #(
     parameter int unsigned NumElem = 1,
     parameter int unsigned NumBeam = 2,
-    parameter int unsigned Clocks  = 400000
+    parameter int unsigned Clocks  = 2000000
 );
 
   localparam int unsigned NumTarget = 2 * NumBeam + 3;
 
-  logic                   clk = 1'b0;
-  logic                   rst_n = 1'b0;
-  logic                   soft_rst = 1'b0;
-  sched_cfg_t             cfg = '0;
-  index_t                 now_index = '0;
-  logic   [NumTarget-1:0] fired;
-  logic                   pick = 1'b0;
+  logic                       clk = 1'b0;
+  logic                       rst_n = 1'b0;
+  logic                       soft_rst = 1'b0;
+  sched_cfg_t                 cfg = '0;
+  index_t                     now_index = '0;
+  logic       [NumTarget-1:0] fired;
+  logic                       pick = 1'b0;
 
   ndb_schedule_prop #(
       .NumElem(NumElem),
@@ -59,20 +59,20 @@ module ndb_schedule_sim
     clock_count <= clock_count + 1;
 
     // Index from zero after rst_n, two samples a clock
-    now_index <= rst_n ? now_index + index_t'(SamplesPerClk) : '0;
+    now_index   <= rst_n ? now_index + index_t'(SamplesPerClk) : '0;
     new_rst_n = clock_count >= 3 && $urandom_range(1499) != 0;
     rst_n    <= new_rst_n;
     soft_rst <= $urandom_range(4999) == 0;
     pick     <= $urandom_range(3) == 0;
 
     // One request at most every three clocks, CMD_INDEX held the clock before a push
-    request = u_prop.run_age == 2'd3 && !u_prop.request_q && !u_prop.request_q2
-        && $urandom_range(2) == 0;
+    request = u_prop.run_age == 2'd3 && !u_prop.request_q && !u_prop.request_q2 &&
+        $urandom_range(2) == 0;
     cfg.push  <= 1'b0;
     cfg.imm   <= 1'b0;
     cfg.flush <= 1'b0;
     if (request && !index_changed && $urandom_range(4) != 0) begin
-      cfg.push   <= 1'b1;
+      cfg.push <= 1'b1;
       cfg.cmd_op <= random_op();
       index_changed <= 1'b0;
     end else begin
@@ -83,7 +83,9 @@ module ndb_schedule_sim
         cfg.flush <= $urandom_range(999) == 0;
       end
       if ($urandom_range(1) == 0) begin
-        unique case ($urandom_range(3))
+        unique case ($urandom_range(
+            3
+        ))
           0: cfg.cmd_index <= now_index + index_t'($urandom_range(60));
           1: cfg.cmd_index <= u_prop.dut.last_q + index_t'($urandom_range(80));
           2: cfg.cmd_index <= now_index + index_t'(cfg.lookahead) + index_t'($urandom_range(24));
@@ -97,8 +99,8 @@ module ndb_schedule_sim
 
     // SCHED_LOOKAHEAD changes now and then
     if ($urandom_range(199) == 0) begin
-      cfg.lookahead <= ($urandom_range(3) == 0) ? 16'($urandom_range(15))
-                                                 : 16'($urandom_range(300, 16));
+      cfg.lookahead <= ($urandom_range(3) == 0) ? 16'($urandom_range(15)) :
+          16'($urandom_range(300, 16));
     end
   end
 
@@ -123,8 +125,9 @@ module ndb_schedule_sim
       if (u_prop.dut.level_q >= 4) queued_deep++;
     end
     if (clock_count == Clocks) begin
-      $display("ndb_schedule_sim: %0d clocks, tracked command armed %0d, fired %0d, late %0d, head waiting on a slot %0d, four or more queued %0d",
-               Clocks, token_armed, token_fired, token_late, head_waits, queued_deep);
+      $display(
+          "ndb_schedule_sim: %0d clocks, tracked command armed %0d, fired %0d, late %0d, head waiting on a slot %0d, four or more queued %0d",
+          Clocks, token_armed, token_fired, token_late, head_waits, queued_deep);
       if (token_armed == 0 || token_fired == 0 || token_late == 0 || head_waits == 0) begin
         $fatal(1, "ndb_schedule_sim: stimulus did not reach every antecedent");
       end

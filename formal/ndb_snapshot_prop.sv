@@ -236,9 +236,7 @@ module ndb_snapshot_prop
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || soft_rst);
-
-  a_desc_stable_sva :
+  default disable iff (!rst_n || soft_rst); a_desc_stable_sva :
   assert property (snap.valid && !ready |=> snap.valid && $stable(desc))
   else $error("ndb_snapshot_prop: descriptor changed while waiting");
 

@@ -4,7 +4,7 @@ module ndb_snapshot_sim
 #(
     parameter int unsigned NumElem = 1,
     parameter int unsigned NumBeam = 2,
-    parameter int unsigned Clocks  = 400000
+    parameter int unsigned Clocks  = 2000000
 );
 
   localparam int unsigned SampleWidth = 2 * CalWidth;
@@ -15,7 +15,7 @@ module ndb_snapshot_sim
   logic                                                         in_valid = 1'b0;
   index_t                                                       in_index = '0;
   logic       [SamplesPerClk-1:0][NumElem-1:0][SampleWidth-1:0] in_data = '0;
-  logic       [SamplesPerClk-1:0][      NumBeam-1:0]            ev_engine = '0;
+  logic       [SamplesPerClk-1:0][NumBeam-1:0]                  ev_engine = '0;
   ectl_t      [      NumBeam-1:0]                               engine_op = '0;
   adapt_cfg_t                                                   cfg = '0;
   logic                                                         ready = 1'b0;
@@ -101,8 +101,9 @@ module ndb_snapshot_sim
       if (u_prop.owned == 2'b11) both_owned++;
     end
     if (clock_count == Clocks) begin
-      $display("ndb_snapshot_sim: %0d clocks, tracked event with a snapshot %0d, alone %0d, descriptor held %0d, both buffers owned %0d",
-               Clocks, attached, lone, held_waits, both_owned);
+      $display(
+          "ndb_snapshot_sim: %0d clocks, tracked event with a snapshot %0d, alone %0d, descriptor held %0d, both buffers owned %0d",
+          Clocks, attached, lone, held_waits, both_owned);
       if (attached == 0 || lone == 0 || held_waits == 0 || both_owned == 0) begin
         $fatal(1, "ndb_snapshot_sim: stimulus did not reach every antecedent");
       end

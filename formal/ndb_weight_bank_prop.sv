@@ -110,18 +110,18 @@ module ndb_weight_bank_prop
   logic                rst_n_q2;
 
   always_ff @(posedge clk) begin
-    started         <= 1'b1;
-    rst_n_q         <= rst_n;
-    swap_q          <= swap;
-    commit_hit_q    <= commit_hit;
-    active_q        <= dut.active_q;
-    shadow_q        <= dut.shadow_q;
-    commit_weight_q <= commit_weight;
+    started          <= 1'b1;
+    rst_n_q          <= rst_n;
+    swap_q           <= swap;
+    commit_hit_q     <= commit_hit;
+    active_q         <= dut.active_q;
+    shadow_q         <= dut.shadow_q;
+    commit_weight_q  <= commit_weight;
     commit_weight_q2 <= commit_weight_q;
-    commit_swap_q2 <= commit_swap_q;
-    ev_bank_q <= ev_bank[0] | ev_bank[1];
-    owned_q <= commit_owned;
-    rst_n_q2 <= rst_n_q;
+    commit_swap_q2   <= commit_swap_q;
+    ev_bank_q        <= ev_bank[0] | ev_bank[1];
+    owned_q          <= commit_owned;
+    rst_n_q2         <= rst_n_q;
     for (int unsigned b = 0; b < NumBeam; b++) begin
       commit_swap_q[b] <= commit_hit[b] && commit_swap;
       presented_q[b]   <= weights.weight[SamplesPerClk-1][b];
@@ -198,7 +198,10 @@ module ndb_weight_bank_prop
     assert property (disable iff (!rst_n) swap[b] |=> dut.active_q[b] == $past(
         weights.weight[SamplesPerClk-1][b]
     ))
-    else $error("ndb_weight_bank_prop: beam %0d combiner saw another bank than the swap made active", b);
+    else
+      $error(
+          "ndb_weight_bank_prop: beam %0d combiner saw another bank than the swap made active", b
+      );
 
     a_owned_shadow_commit_only_sva :
     assert property (disable iff (!rst_n) commit_owned[b] && !commit_hit[b] |=> $stable(

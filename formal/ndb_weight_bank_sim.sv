@@ -5,7 +5,7 @@ module ndb_weight_bank_sim
 #(
     parameter int unsigned NumElem = 1,
     parameter int unsigned NumBeam = 2,
-    parameter int unsigned Clocks  = 200000
+    parameter int unsigned Clocks  = 1000000
 );
 
   localparam int unsigned Entries = NumElem * StTaps;
@@ -66,16 +66,21 @@ module ndb_weight_bank_sim
       end
     end
     commit_valid <= $urandom_range(2) == 0;
-    commit_beam <= 2'($urandom_range(NumBeam));
-    commit_swap <= $urandom_range(1) == 0;
+    commit_beam  <= 2'($urandom_range(NumBeam));
+    commit_swap  <= $urandom_range(1) == 0;
     for (int e = 0; e < Entries; e++) begin
       commit_weight[e] <= WordWidth'($urandom);
     end
     commit_owned <= NumBeam'($urandom);
     mem_req <= $urandom_range(1) == 0;
     mem_write <= $urandom_range(3) != 0;
-    mem_addr <= ($urandom_range(1) == 0 ? WinWeightShadowBase : WinWeightActiveBase)
-        + AddrWidth'(256 * $urandom_range(NumBeam) + 4 * $urandom_range(Entries));
+    mem_addr <= ($urandom_range(
+        1
+    ) == 0 ? WinWeightShadowBase : WinWeightActiveBase) + AddrWidth'(256 * $urandom_range(
+        NumBeam
+    ) + 4 * $urandom_range(
+        Entries
+    ));
     mem_wdata <= $urandom;
     mem_strb <= ($urandom_range(7) == 0) ? 4'($urandom) : 4'hF;
   end
@@ -89,8 +94,9 @@ module ndb_weight_bank_sim
       if (u_prop.dut.shadow_write) window_writes++;
     end
     if (clock_count == Clocks) begin
-      $display("ndb_weight_bank_sim: %0d clocks, %0d swaps with a commit, %0d commits with swap, %0d window writes",
-               Clocks, swaps_with_commit, commit_swaps, window_writes);
+      $display(
+          "ndb_weight_bank_sim: %0d clocks, %0d swaps with a commit, %0d commits with swap, %0d window writes",
+          Clocks, swaps_with_commit, commit_swaps, window_writes);
       if (swaps_with_commit == 0 || commit_swaps == 0 || window_writes == 0) begin
         $fatal(1, "ndb_weight_bank_sim: stimulus did not reach every antecedent");
       end
