@@ -245,6 +245,37 @@ module ndb_engine_prop
     ev_op_q    <= snap_event_op;
   end
 
+  // Snapshots in the order they were taken from the former. Each accepted
+  // descriptor with data leaves a note of its buffer and the low bits of its
+  // index, and the sequencer must take them back in the same order. The low
+  // bits suffice, since the solver can give every descriptor its own.
+  localparam int unsigned NoteCount = 4;
+  localparam int unsigned NoteBits = 4;
+
+  logic [          2:0]               accepted_count;
+  logic [          2:0]               taken_count;
+  logic [NoteCount-1:0][NoteBits-1:0] note_index;
+  logic [NoteCount-1:0]               note_buffer;
+  logic                               accept_data;
+  logic                               take_item;
+
+  assign accept_data = live && snap_valid && snap.ready && snap_has_data;
+  assign take_item   = live && dut.u_adapt.take_item;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      accepted_count <= '0;
+      taken_count    <= '0;
+    end else begin
+      accepted_count <= accepted_count + 3'(accept_data);
+      taken_count    <= taken_count + 3'(take_item);
+    end
+    if (accept_data) begin
+      note_index[accepted_count[1:0]]  <= snap_index[NoteBits-1:0];
+      note_buffer[accepted_count[1:0]] <= snap_buffer;
+    end
+  end
+
 `ifdef FORMAL
   // Environment
   always_comb begin
@@ -280,6 +311,15 @@ module ndb_engine_prop
 
       // No commit write of an earlier pass in the clock of the event or after it
       a_event_after_commits : assert (!(checking && commit.valid && commit_old));
+
+      // Snapshots are taken in order, and a snapshot's passes start only
+      // once the events that came with it are applied
+      a_snapshots_in_order :
+      assert (!take_item || (taken_count != accepted_count
+          && dut.u_adapt.items[0].index[NoteBits-1:0] == note_index[taken_count[1:0]]
+          && dut.u_adapt.items[0].buffer == note_buffer[taken_count[1:0]]));
+      a_queue_bound : assert (!live || 3'(accepted_count - taken_count) <= 3'd2);
+      a_passes_after_events : assert (!(dut.u_adapt.start_pass && dut.u_adapt.cur_ev_valid != '0));
 
     end
   end
@@ -317,6 +357,20 @@ module ndb_engine_prop
   a_event_after_commits_sva :
   assert property (checking && commit.valid |-> !commit_old)
   else $error("ndb_engine_prop: commit write of an earlier pass after the event");
+
+  a_snapshots_in_order_sva :
+  assert property (take_item |-> taken_count != accepted_count
+      && dut.u_adapt.items[0].index[NoteBits-1:0] == note_index[taken_count[1:0]]
+      && dut.u_adapt.items[0].buffer == note_buffer[taken_count[1:0]])
+  else $error("ndb_engine_prop: snapshot taken out of order");
+
+  a_queue_bound_sva :
+  assert property (3'(accepted_count - taken_count) <= 3'd2)
+  else $error("ndb_engine_prop: more than two snapshots queued");
+
+  a_passes_after_events_sva :
+  assert property (dut.u_adapt.start_pass |-> dut.u_adapt.cur_ev_valid == '0)
+  else $error("ndb_engine_prop: pass started before the snapshot's events were applied");
 
   for (genvar b = 0; b < NumBeam; b++) begin : g_tail
     a_one_pass_per_beam_sva :
