@@ -9,16 +9,15 @@ BUILD ?= ../build/formal
 SBY_JOBS ?= 2
 
 PROOFS := $(basename $(wildcard *.sby))
-SIMS := $(addprefix sim-,$(PROOFS))
+STIMULI := $(addsuffix _sim.sv,$(PROOFS))
 
-# Sources of a harness, as its .sby file lists them
-sby_files = $(shell awk '/^\[files\]/ { keep = 1; next } /^\[/ { keep = 0 } keep && NF' $(1).sby)
+# Sources of every harness, as the .sby files list them, packages first
+SIM_SOURCES := $(shell awk '/^\[files\]/ { keep = 1; next } /^\[/ { keep = 0 } keep && NF && !seen[$$0]++' \
+                 $(addsuffix .sby,$(PROOFS)))
 
-.PHONY: all sim $(PROOFS) $(SIMS)
+.PHONY: all sim $(PROOFS)
 
-all: $(PROOFS) $(SIMS)
-
-sim: $(SIMS)
+all: $(PROOFS) sim
 
 # Every task must finish with PASS. sby exits non-zero on FAIL, ERROR and UNKNOWN.
 $(PROOFS):
@@ -28,13 +27,14 @@ $(PROOFS):
 	  grep -E 'summary: (engine|successful|failed|counterexample|  failed|  reached)|DONE'
 
 # The SVA copies of the properties, run in Verilator on random stimulus that
-# keeps the proof's environment rules. The run fails on any assertion and when
-# the stimulus misses an antecedent.
-$(SIMS): sim-%:
+# keeps each proof's environment rules, all harnesses in one build. The run
+# fails on any assertion and when a stimulus misses an antecedent.
+sim:
 	@mkdir -p $(BUILD)/sim
-	@echo "verilator $*_sim, log in $(BUILD)/sim/$*.build.log"
+	@echo "verilator ndb_formal_sim, log in $(BUILD)/sim/build.log"
 	@$(VERILATOR) --binary --timing --assert -O2 --build-jobs $(SBY_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module $*_sim -Mdir $(BUILD)/sim/$* -o $*_sim $(call sby_files,$*) $*_sim.sv \
-	  > $(BUILD)/sim/$*.build.log 2>&1 || { grep -E '%Error' $(BUILD)/sim/$*.build.log | head -20; exit 1; }
-	$(BUILD)/sim/$*/$*_sim 2>&1 | tee $(BUILD)/sim/$*.log | grep -E '_sim:|%Error|%Warning|Assertion'
-	@grep -q '_sim: PASS$$' $(BUILD)/sim/$*.log
+	  --top-module ndb_formal_sim -Mdir $(BUILD)/sim/obj -o ndb_formal_sim \
+	  $(SIM_SOURCES) $(STIMULI) ndb_formal_sim.sv \
+	  > $(BUILD)/sim/build.log 2>&1 || { grep -E '%Error' $(BUILD)/sim/build.log | head -20; exit 1; }
+	$(BUILD)/sim/obj/ndb_formal_sim 2>&1 | tee $(BUILD)/sim/run.log | grep -E '_sim:|%Error|%Warning|Assertion'
+	@test $$(grep -c '_sim: PASS$$' $(BUILD)/sim/run.log) -eq $$(( $(words $(PROOFS)) + 1 ))

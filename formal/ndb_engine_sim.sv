@@ -7,7 +7,11 @@ module ndb_engine_sim
     parameter int unsigned NumElem = 1,
     parameter int unsigned NumBeam = 2,
     parameter int unsigned Clocks  = 1000000
+) (
+    output logic done
 );
+
+  initial done = 1'b0;
 
   localparam int unsigned Entries = NumElem * StTaps;
   localparam int unsigned SampleWidth = 2 * CalWidth;
@@ -156,7 +160,7 @@ module ndb_engine_sim
         $fatal(1, "ndb_engine_sim: stimulus did not reach every antecedent");
       end
       $display("ndb_engine_sim: PASS");
-      $finish;
+      done <= 1'b1;
     end
   end
 

@@ -5,7 +5,11 @@ module ndb_schedule_sim
     parameter int unsigned NumElem = 1,
     parameter int unsigned NumBeam = 2,
     parameter int unsigned Clocks  = 2000000
+) (
+    output logic done
 );
+
+  initial done = 1'b0;
 
   localparam int unsigned NumTarget = 2 * NumBeam + 3;
 
@@ -132,7 +136,7 @@ module ndb_schedule_sim
         $fatal(1, "ndb_schedule_sim: stimulus did not reach every antecedent");
       end
       $display("ndb_schedule_sim: PASS");
-      $finish;
+      done <= 1'b1;
     end
   end
 

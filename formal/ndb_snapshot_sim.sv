@@ -5,7 +5,11 @@ module ndb_snapshot_sim
     parameter int unsigned NumElem = 1,
     parameter int unsigned NumBeam = 2,
     parameter int unsigned Clocks  = 2000000
+) (
+    output logic done
 );
+
+  initial done = 1'b0;
 
   localparam int unsigned SampleWidth = 2 * CalWidth;
 
@@ -108,7 +112,7 @@ module ndb_snapshot_sim
         $fatal(1, "ndb_snapshot_sim: stimulus did not reach every antecedent");
       end
       $display("ndb_snapshot_sim: PASS");
-      $finish;
+      done <= 1'b1;
     end
   end
 

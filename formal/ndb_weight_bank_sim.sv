@@ -6,7 +6,11 @@ module ndb_weight_bank_sim
     parameter int unsigned NumElem = 1,
     parameter int unsigned NumBeam = 2,
     parameter int unsigned Clocks  = 1000000
+) (
+    output logic done
 );
+
+  initial done = 1'b0;
 
   localparam int unsigned Entries = NumElem * StTaps;
   localparam int unsigned WordWidth = 2 * WeightWidth;
@@ -101,7 +105,7 @@ module ndb_weight_bank_sim
         $fatal(1, "ndb_weight_bank_sim: stimulus did not reach every antecedent");
       end
       $display("ndb_weight_bank_sim: PASS");
-      $finish;
+      done <= 1'b1;
     end
   end
 
