@@ -13,25 +13,25 @@ module ndb_engine_prop
     localparam int unsigned Entries     = NumElem * StTaps,
     localparam int unsigned SampleWidth = 2 * CalWidth
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             soft_rst,
-    input adapt_cfg_t                                       cfg,
-    input logic                                             snap_valid,
-    input logic                                             snap_has_data,
-    input logic                                             snap_buffer,
-    input index_t                                           snap_index,
-    input logic       [NumBeam-1:0]                         snap_event_valid,
-    input ectl_t      [NumBeam-1:0]                         snap_event_op,
-    input logic       [      1:0][Entries-1:0][SampleWidth-1:0] snap_x,
-    input logic       [NumBeam-1:0]                         pending_valid,
-    input logic       [NumBeam-1:0]                         pending_page,
-    input logic                                             mem_req,
-    input logic                                             mem_write,
-    input logic       [AddrWidth-1:0]                       mem_addr,
-    input logic       [     31:0]                           mem_wdata,
-    input logic       [      3:0]                           mem_strb,
-    input logic                                             pick
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     soft_rst,
+    input adapt_cfg_t                                               cfg,
+    input logic                                                     snap_valid,
+    input logic                                                     snap_has_data,
+    input logic                                                     snap_buffer,
+    input index_t                                                   snap_index,
+    input logic       [  NumBeam-1:0]                               snap_event_valid,
+    input ectl_t      [  NumBeam-1:0]                               snap_event_op,
+    input logic       [          1:0][Entries-1:0][SampleWidth-1:0] snap_x,
+    input logic       [  NumBeam-1:0]                               pending_valid,
+    input logic       [  NumBeam-1:0]                               pending_page,
+    input logic                                                     mem_req,
+    input logic                                                     mem_write,
+    input logic       [AddrWidth-1:0]                               mem_addr,
+    input logic       [         31:0]                               mem_wdata,
+    input logic       [          3:0]                               mem_strb,
+    input logic                                                     pick
 );
 
   localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
@@ -55,10 +55,10 @@ module ndb_engine_prop
   ) traj ();
   ndb_mem_if mem ();
 
-  adapt_stat_t                                     stat;
-  logic                                            update_valid;
-  logic        [        1:0]                       update_beam;
-  logic        [Entries-1:0][2*WaWidth-1:0]        update_wa;
+  adapt_stat_t                              stat;
+  logic                                     update_valid;
+  logic        [        1:0]                update_beam;
+  logic        [Entries-1:0][2*WaWidth-1:0] update_wa;
 
   // Free stimulus
   assign snap.valid       = snap_valid;
@@ -149,15 +149,15 @@ module ndb_engine_prop
   // Every issued word carries the age of its pass: old when the pass started
   // before the tracked event was applied, or when it is the guard pass of a
   // trip in an old pass
-  logic [NumBeam-1:0]      guard_old;
-  logic [NumBeam-1:0]      owed_old;
-  logic [NumBeam-1:0][1:0] owed;
-  logic                    pass_old_q;
-  logic                    iss_old;
-  logic [  WriteDelay:0]   pipe_valid;
-  logic [  WriteDelay:0]   pipe_old;
-  logic                    streamed;
-  logic                    commit_old;
+  logic [ NumBeam-1:0]      guard_old;
+  logic [ NumBeam-1:0]      owed_old;
+  logic [ NumBeam-1:0][1:0] owed;
+  logic                     pass_old_q;
+  logic                     iss_old;
+  logic [WriteDelay:0]      pipe_valid;
+  logic [WriteDelay:0]      pipe_old;
+  logic                     streamed;
+  logic                     commit_old;
 
   assign iss_old = iss_first ? (!checking || (iss_guard && guard_old[BeamIndexWidth'(iss_beam)]))
                              : pass_old_q;
@@ -225,13 +225,13 @@ module ndb_engine_prop
   end
 
   // Descriptor held while not taken
-  logic       started = 1'b0;
-  logic       hold_q;
-  logic [1:0] desc_q;
-  logic       desc_same;
-  index_t     index_q;
-  logic [NumBeam-1:0] ev_valid_q;
-  ectl_t [NumBeam-1:0] ev_op_q;
+  logic                 started = 1'b0;
+  logic                 hold_q;
+  logic   [        1:0] desc_q;
+  logic                 desc_same;
+  index_t               index_q;
+  logic   [NumBeam-1:0] ev_valid_q;
+  ectl_t  [NumBeam-1:0] ev_op_q;
 
   assign desc_same = {snap_has_data, snap_buffer} == desc_q && snap_index == index_q
       && snap_event_valid == ev_valid_q && snap_event_op == ev_op_q;
@@ -243,6 +243,37 @@ module ndb_engine_prop
     index_q    <= snap_index;
     ev_valid_q <= snap_event_valid;
     ev_op_q    <= snap_event_op;
+  end
+
+  // Snapshots in the order they were taken from the former. Each accepted
+  // descriptor with data leaves a note of its buffer and the low bits of its
+  // index, and the sequencer must take them back in the same order. The low
+  // bits suffice, since the solver can give every descriptor its own.
+  localparam int unsigned NoteCount = 4;
+  localparam int unsigned NoteBits = 4;
+
+  logic [          2:0]               accepted_count;
+  logic [          2:0]               taken_count;
+  logic [NoteCount-1:0][NoteBits-1:0] note_index;
+  logic [NoteCount-1:0]               note_buffer;
+  logic                               accept_data;
+  logic                               take_item;
+
+  assign accept_data = live && snap_valid && snap.ready && snap_has_data;
+  assign take_item   = live && dut.u_adapt.take_item;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      accepted_count <= '0;
+      taken_count    <= '0;
+    end else begin
+      accepted_count <= accepted_count + 3'(accept_data);
+      taken_count    <= taken_count + 3'(take_item);
+    end
+    if (accept_data) begin
+      note_index[accepted_count[1:0]]  <= snap_index[NoteBits-1:0];
+      note_buffer[accepted_count[1:0]] <= snap_buffer;
+    end
   end
 
 `ifdef FORMAL
@@ -281,6 +312,15 @@ module ndb_engine_prop
       // No commit write of an earlier pass in the clock of the event or after it
       a_event_after_commits : assert (!(checking && commit.valid && commit_old));
 
+      // Snapshots are taken in order, and a snapshot's passes start only
+      // once the events that came with it are applied
+      a_snapshots_in_order :
+      assert (!take_item || (taken_count != accepted_count
+          && dut.u_adapt.items[0].index[NoteBits-1:0] == note_index[taken_count[1:0]]
+          && dut.u_adapt.items[0].buffer == note_buffer[taken_count[1:0]]));
+      a_queue_bound : assert (!live || 3'(accepted_count - taken_count) <= 3'd2);
+      a_passes_after_events : assert (!(dut.u_adapt.start_pass && dut.u_adapt.cur_ev_valid != '0));
+
     end
   end
 
@@ -306,9 +346,7 @@ module ndb_engine_prop
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || soft_rst);
-
-  a_page_tracked_sva :
+  default disable iff (!rst_n || soft_rst); a_page_tracked_sva :
   assert property (pipe_valid[PageDelay] == dut.page_bus.valid)
   else $error("ndb_engine_prop: page bus word not where the harness expects it");
 
@@ -319,6 +357,20 @@ module ndb_engine_prop
   a_event_after_commits_sva :
   assert property (checking && commit.valid |-> !commit_old)
   else $error("ndb_engine_prop: commit write of an earlier pass after the event");
+
+  a_snapshots_in_order_sva :
+  assert property (take_item |-> taken_count != accepted_count
+      && dut.u_adapt.items[0].index[NoteBits-1:0] == note_index[taken_count[1:0]]
+      && dut.u_adapt.items[0].buffer == note_buffer[taken_count[1:0]])
+  else $error("ndb_engine_prop: snapshot taken out of order");
+
+  a_queue_bound_sva :
+  assert property (3'(accepted_count - taken_count) <= 3'd2)
+  else $error("ndb_engine_prop: more than two snapshots queued");
+
+  a_passes_after_events_sva :
+  assert property (dut.u_adapt.start_pass |-> dut.u_adapt.cur_ev_valid == '0)
+  else $error("ndb_engine_prop: pass started before the snapshot's events were applied");
 
   for (genvar b = 0; b < NumBeam; b++) begin : g_tail
     a_one_pass_per_beam_sva :
