@@ -1063,7 +1063,8 @@ nets of ``ndb_top`` as follows.
    * - ``beat_held_at_stream_end``
      - The alignment ends while a beam holds a beat that is not accepted
    * - ``beat_held_through_soft_reset``
-     - A beam holds a beat in the last clock of a soft reset
+     - A beat held in the first clock of a soft reset is accepted 16 clocks
+       or more later, still unchanged
    * - ``alignment_ended``
      - ``STATUS.ALIGNED`` falls
    * - ``alignment_refused_late_lane``

@@ -164,28 +164,49 @@ def shipped(file_name):
     return not file_name.endswith("_pkg.sv")
 
 
+def find_line(source, fragment, where):
+    """Line of a fragment, 'anchor >> fragment' meaning the first one after the anchor."""
+    lines = source.read_text().splitlines()
+    start = 0
+    if " >> " in fragment:
+        anchor, fragment = fragment.split(" >> ", 1)
+        anchors = [n for n, text in enumerate(lines, 1) if anchor in text]
+        if len(anchors) != 1:
+            raise CoverageError(f"{where}: anchor {anchor!r} is on {len(anchors)} lines, "
+                                f"expected exactly one")
+        start = anchors[0]
+        after = [n for n, text in enumerate(lines[start:], start + 1) if fragment in text]
+        if not after:
+            raise CoverageError(f"{where}: fragment {fragment!r} not found after the anchor")
+        return after[0]
+    hits = [n for n, text in enumerate(lines, 1) if fragment in text]
+    if len(hits) != 1:
+        raise CoverageError(f"{where}: fragment {fragment!r} is on {len(hits)} lines, "
+                            f"expected exactly one")
+    return hits[0]
+
+
 def read_exclusions(path, root):
-    """Entries 'file | kind | fragment | reason', each matched to one source line."""
+    """Entries 'file | kind[:comment] | fragment | reason', each matched to one source line."""
     excluded = []
     if not path.is_file():
         raise CoverageError(f"{path}: exclusion list not found")
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
+        where = f"{path}:{number}"
         parts = [p.strip() for p in line.split(" | ")]
         if len(parts) != 4 or not all(parts):
-            raise CoverageError(f"{path}:{number}: expected 'file | kind | fragment | reason'")
+            raise CoverageError(f"{where}: expected 'file | kind | fragment | reason'")
         file_name, kind, fragment, reason = parts
+        kind, _, comment = kind.partition(":")
         if kind not in KINDS:
-            raise CoverageError(f"{path}:{number}: kind {kind!r} is not line or branch")
+            raise CoverageError(f"{where}: kind {kind!r} is not line or branch")
         source = root / file_name
         if not source.is_file():
-            raise CoverageError(f"{path}:{number}: {file_name} not found")
-        hits = [n for n, text in enumerate(source.read_text().splitlines(), 1) if fragment in text]
-        if len(hits) != 1:
-            raise CoverageError(f"{path}:{number}: fragment {fragment!r} is on {len(hits)} lines "
-                                f"of {file_name}, expected exactly one")
-        excluded.append({"file": file_name, "kind": kind, "line": hits[0], "fragment": fragment,
+            raise CoverageError(f"{where}: {file_name} not found")
+        excluded.append({"file": file_name, "kind": kind, "comment": comment,
+                         "line": find_line(source, fragment, where), "fragment": fragment,
                          "reason": reason, "points": 0, "hit": 0})
     return excluded
 
@@ -213,14 +234,17 @@ def percent(hit, total):
 
 def figures(points, excluded):
     """Per file: line figures over source lines, branch figures over branch points."""
-    by_line = {(e["file"], e["kind"], e["line"]): e for e in excluded}
+    by_line = defaultdict(list)
+    for entry in excluded:
+        by_line[(entry["file"], entry["kind"], entry["line"])].append(entry)
     line_state = defaultdict(dict)
     branches = defaultdict(lambda: [0, 0])
     missed = defaultdict(list)
     for (file_name, line, _, kind, comment, _), (_, lines, count) in sorted(points.items()):
         if kind not in KINDS or not shipped(file_name):
             continue
-        entry = by_line.get((file_name, kind, line))
+        entry = next((e for e in by_line.get((file_name, kind, line), [])
+                      if e["comment"] in ("", comment)), None)
         if entry:
             entry["points"] += 1
             entry["hit"] += count > 0
@@ -304,6 +328,10 @@ def main():
             if entry["points"] == 0:
                 raise CoverageError(f"exclusion {entry['file']} '{entry['fragment']}' matches no "
                                     f"{entry['kind']} point (line {entry['line']})")
+            if entry["hit"] > 0:
+                raise CoverageError(f"exclusion {entry['file']} '{entry['fragment']}' was "
+                                    f"reached ({entry['hit']} of {entry['points']} points), "
+                                    f"so it is not unreachable")
         counts, extra = cover_points(points, names)
         annotate(merged, args.out / "annotate", root, args.verilator_coverage)
 
@@ -316,7 +344,8 @@ def main():
             say(f"{file_name:44} {row[0]:5}/{row[1]:<5} {row[2]:5}/{row[3]:<5}")
         say()
         for entry in excluded:
-            say(f"EXCLUDED {entry['file']}:{entry['line']} {entry['kind']} "
+            say(f"EXCLUDED {entry['file']}:{entry['line']} {entry['kind']}{entry['comment'] and ':'}"
+                f"{entry['comment']} "
                 f"({entry['points']} points, {entry['hit']} hit): {entry['reason']}")
         say()
 

@@ -26,6 +26,8 @@ module ndb_cover
   localparam int unsigned StampWidth = 32;
   localparam int unsigned MaxSkew = 8;
   localparam int unsigned PulseHistory = 4;
+  localparam int unsigned CarryWidth = 8;
+  localparam logic [CarryWidth-1:0] CarryClocks = 16;
   localparam int unsigned EqElemLsb = 5;
   localparam int unsigned EqElemBits = $clog2(MaxElem);
   localparam logic [3:0] OpcodeBankSwap = 4'(OP_BANK_SWAP);
@@ -108,7 +110,8 @@ module ndb_cover
   logic aligned_q;
   logic [PulseHistory-1:0] pulse_history_q;
   logic [NumBeam-1:0] held;
-  logic [NumBeam-1:0] held_q;
+  logic [NumBeam-1:0] carried_q;
+  logic [CarryWidth-1:0] soft_clocks_q;
 
   assign held = m_axis_tvalid & ~m_axis_tready;
 
@@ -117,11 +120,25 @@ module ndb_cover
     if (!rst_sync_n) begin
       soft_rst_q <= 1'b0;
       aligned_q  <= 1'b0;
-      held_q     <= '0;
     end else begin
       soft_rst_q <= soft_rst;
       aligned_q  <= ingest_stat.aligned;
-      held_q     <= held;
+    end
+  end
+
+  // Beats held when a soft reset starts, until they are accepted
+  always_ff @(posedge clk) begin
+    if (!rst_sync_n) begin
+      carried_q     <= '0;
+      soft_clocks_q <= '0;
+    end else if (soft_rst && !soft_rst_q) begin
+      carried_q     <= held;
+      soft_clocks_q <= '0;
+    end else begin
+      carried_q <= carried_q & held;
+      if (soft_clocks_q != '1) begin
+        soft_clocks_q <= soft_clocks_q + 1'b1;
+      end
     end
   end
 
@@ -207,7 +224,8 @@ module ndb_cover
   cover property (@(posedge clk) disable iff (!rst_sync_n)
       aligned_q && !ingest_stat.aligned && |held);
   c_beat_held_through_soft_reset :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) soft_rst_q && !soft_rst && |held_q);
+  cover property (@(posedge clk) disable iff (!rst_sync_n)
+      |(carried_q & accepted) && soft_clocks_q >= CarryClocks);
 
   // Timed events
   c_event_even_index :
