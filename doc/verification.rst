@@ -222,6 +222,13 @@ Tests
        ``WIN_WEIGHT_ACTIVE`` equals the written words and the shadow is
        unchanged
      - Register file, weight banks
+   * - ``late_lane_no_delay``
+     - With ``RELEASE_DELAY = 0`` after ``rst_n`` and the last lane one clock
+       late, the frame pulse aligns nothing. ``MARKER_ERR_CNT`` is 1 on that
+       lane and 0 elsewhere, ``LANE_MARKER_ERR`` names it, ``ALIGN_CNT`` and
+       ``STATUS.ALIGNED`` stay 0. With ``RELEASE_DELAY = 1`` the next pulse
+       aligns all lanes and the stream is bit-exact
+     - Lane alignment, release delay
 
 Cover points
 ------------
@@ -1089,3 +1096,12 @@ nets of ``ndb_top`` as follows.
        previous swap
    * - ``push_rejected``, ``late_command``
      - The schedule rejects a push, or reports a late command
+
+Verilator 5.052 never counts the ``if`` point of an ``if`` whose body is a
+``return``, however often it is taken (a small module with such a function
+shows it). The saturating clamps of the adaptation units (``sat24`` and
+``sat16`` style functions in ``ndb_adapt_mac``, ``ndb_adapt_tail``,
+``ndb_adapt_update`` and ``ndb_commit``), ``clz16`` and the zero clamp of
+``NUM_AUX`` are written that way. Their points stay in the count and read as
+missed, so the branch figure is a lower bound. They are not excluded, because
+whether the tests reach them is not known.
