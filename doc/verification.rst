@@ -232,6 +232,13 @@ Tests
        ``WIN_WEIGHT_ACTIVE`` equals the written words and the shadow is
        unchanged
      - Register file, weight banks
+   * - ``late_lane_no_delay``
+     - With ``RELEASE_DELAY = 0`` after ``rst_n`` and the last lane one clock
+       late, the frame pulse aligns nothing. ``MARKER_ERR_CNT`` is 1 on that
+       lane and 0 elsewhere, ``LANE_MARKER_ERR`` names it, ``ALIGN_CNT`` and
+       ``STATUS.ALIGNED`` stay 0. With ``RELEASE_DELAY = 1`` the next pulse
+       aligns all lanes and the stream is bit-exact
+     - Lane alignment, release delay
 
 Cover points
 ------------
@@ -1073,7 +1080,8 @@ nets of ``ndb_top`` as follows.
    * - ``beat_held_at_stream_end``
      - The alignment ends while a beam holds a beat that is not accepted
    * - ``beat_held_through_soft_reset``
-     - A beam holds a beat in the last clock of a soft reset
+     - A beat held in the first clock of a soft reset is accepted 16 clocks
+       or more later, still unchanged
    * - ``alignment_ended``
      - ``STATUS.ALIGNED`` falls
    * - ``alignment_refused_late_lane``
@@ -1098,3 +1106,12 @@ nets of ``ndb_top`` as follows.
        previous swap
    * - ``push_rejected``, ``late_command``
      - The schedule rejects a push, or reports a late command
+
+Verilator 5.052 never counts the ``if`` point of an ``if`` whose body is a
+``return``, however often it is taken (a small module with such a function
+shows it). The saturating clamps of the adaptation units (``sat24`` and
+``sat16`` style functions in ``ndb_adapt_mac``, ``ndb_adapt_tail``,
+``ndb_adapt_update`` and ``ndb_commit``), ``clz16`` and the zero clamp of
+``NUM_AUX`` are written that way. Their points stay in the count and read as
+missed, so the branch figure is a lower bound. They are not excluded, because
+whether the tests reach them is not known.
