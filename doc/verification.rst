@@ -1007,3 +1007,66 @@ Open points
 * The distortionless bound is a worst case, and the deviations measured stay
   below 0.14 of it. On its own the check would miss an arithmetic error
   smaller than the bound, which the bit-exact tests catch instead.
+
+Mutants
+=======
+
+The mutant table ``dv/mutants.tsv`` holds deliberate test bugs. Each row is a
+one-line fault in an RTL file, drawn at random by ``scripts/mutants.py draw``
+over the lines of a unit's always blocks and assignments, half of them control
+lines. The runner applies a row to a copy of the repository under
+``build/mutants/<id>`` and never to the design itself. Each row names the test
+that should catch it, as ``DIR:TEST``.
+
+A row is killed when its test fails on the mutated copy. This includes the
+testbench's own cycle watchdog and a failed RTL assertion. A copy that does
+not build, or a test that outruns the runner's wall-clock limit (900 s by
+default), is no kill and fails the run. Before any mutant runs, each test must
+pass on its unmutated build, otherwise its rows are reported as ``baseline
+fails``.
+
+Each row also names its build. We run a row on the reduced build
+(``NumElem=4 NumBeam=1``) when its test passes unmutated there and kills the
+mutant there, and at full size otherwise. Many top-level tests assume four
+beams or 16 elements and fail on the reduced build. Some pass there but check
+less, so a mutant can survive the reduced build and still be killed at full
+size (M015 survives ``saturate_lane`` on the reduced build).
+``scripts/mutants.py builds`` runs every catching test of ``dv/tb`` on the
+unmutated reduced build, then each mutant whose test passed, and writes the
+column. The engine testbench has only its own size, so its rows are full.
+Every figure in this document is measured at full size, and mutant runs give
+no figures.
+
+Every copy builds with ccache. The runner gives Verilator ``--output-groups
+0``, so that each generated file is compiled on its own, and takes the
+testbench sources from the repository rather than from the copy, because
+Verilator writes their absolute paths into the generated code. A mutant then
+recompiles only the generated files that its change touched.
+
+A row whose text is no longer at its line is looked for in the same file. If
+it is found exactly once, the row runs there and the table printed at the end
+says where it moved (``scripts/mutants.py relocate`` writes the new line
+numbers). Otherwise the row is reported as ``line not found``, which fails the
+run. Rows leave the table only when they do not build or their line is gone,
+and later draws only add rows.
+
+The last column may waive a surviving row with its reason (at most two rows),
+or name the proof under ``formal/`` that shows the mutant equivalent. An
+equivalent row is not run, and its proof runs in ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Rows run
+   * - ``make mutants``
+     - every row
+   * - ``make mutants-ci``
+     - the rows of the units listed in ``dv/mutants_ci.txt``, which CI runs
+   * - ``python3 scripts/mutants.py run --id M003``
+     - one row
+
+The runner prints one line per row (id, unit, test, build, result, time and a
+note) and the score of killed, proved equivalent and waived rows. It exits
+non-zero on a survivor that is not waived, a build error, a time-out, a line
+not found, a failing baseline, or a row of a CI unit without a test.

@@ -2,14 +2,14 @@
 """Draw one-line RTL mutants into dv/mutants.tsv and run them on copies.
 
 The catching test of a row is written as DIR:TEST, a test named in DIR's
-tests.txt. Each row also names its build. A reduced row runs on the
-NumElem=4 NumBeam=1 build, which only rows whose test passes unmutated at that
-size may use (the builds command finds them), and a full row on the full-size
-build. In the copy we run `make -C DIR build`, where a failure means the mutant
-does not build, and then `make -C DIR test TESTS=TEST`, whose PASS or FAIL line
-for the test decides. The testbench's own cycle limit is the watchdog, and its
-wall-clock limit is raised above ours so that a hang ends as a timeout, which
-is no kill.
+tests.txt. Each row also names its build. A reduced row runs on the NumElem=4
+NumBeam=1 build, which a row may use only if its test passes unmutated at that
+size and kills the mutant there (the builds command finds these rows), and a
+full row runs on the full-size build. In the copy we run `make -C DIR build`,
+where a failure means the mutant does not build, and then `make -C DIR test
+TESTS=TEST`, whose PASS or FAIL line for the test decides. The testbench's own
+cycle limit is the watchdog, and its wall-clock limit is raised above ours so
+that a hang ends as a timeout, which is no kill.
 """
 
 import argparse
@@ -42,8 +42,8 @@ HEADER = (
     "# The waived column is empty, 'waived: reason', or 'equivalent: "
     "formal/FILE' for a mutant proved equivalent by that proof in make formal.\n"
     "# The build column is reduced (NumElem=4 NumBeam=1) where the test passes "
-    "unmutated on the reduced build, as found by scripts/mutants.py builds, and "
-    "full otherwise.\n"
+    "unmutated on the reduced build and the mutant is killed there, as found by "
+    "scripts/mutants.py builds, and full otherwise.\n"
     + "\t".join(COLUMNS)
     + "\n"
 )
@@ -519,7 +519,10 @@ def run_mutant(row, build, args):
     if not applied:
         return "line not found", note, time.monotonic() - start
     directory, name = row["test"].split(":", 1)
-    outcomes, _ = build_and_test(copy, directory, build, [name], 1, args, args.timeout)
+    # Two compile jobs, for the mutants whose change reaches the model's header and so
+    # recompiles most files
+    jobs = min(2, args.jobs)
+    outcomes, _ = build_and_test(copy, directory, build, [name], jobs, args, args.timeout)
     clean(copy, args)
     status = {"failed": "killed", "passed": "survived"}[outcomes[name]] \
         if outcomes[name] in ("failed", "passed") else outcomes[name]
@@ -600,12 +603,12 @@ def run(args):
 
     # Each test must pass unchanged on its build before its mutants mean anything
     start = time.monotonic()
-    share = max(1, args.jobs // max(1, len(groups)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         pending = {}
         for group, members in groups.items():
             tests = sorted({row["test"].split(":", 1)[1] for row in members})
-            pending[pool.submit(run_baseline, group, tests, share, args)] = group
+            # Every unmutated build may use all jobs, as the cold full-size one is the long pole
+            pending[pool.submit(run_baseline, group, tests, args.jobs, args)] = group
         while pending:
             done, _ = concurrent.futures.wait(pending,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
@@ -657,7 +660,8 @@ def run(args):
 
 
 def choose_builds(args):
-    """Marks each row reduced where its test passes unmutated on the reduced build."""
+    """Marks a row reduced where its test passes unmutated on the reduced build
+    and the mutant is killed there, and full otherwise."""
     rows = read_table()
     check_tests(rows)
     use_ccache()
@@ -668,21 +672,33 @@ def choose_builds(args):
             if takes_params(directory):
                 by_directory.setdefault(directory, set()).add(name)
     outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(by_directory))) as pool:
-        futures = {pool.submit(run_baseline, (directory, "reduced"), sorted(names),
-                               max(1, args.jobs // max(1, len(by_directory))), args): directory
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_baseline, (directory, "reduced"), sorted(names), args.jobs,
+                               args): directory
                    for directory, names in by_directory.items()}
         for future in concurrent.futures.as_completed(futures):
             directory = futures[future]
             for name, outcome in sorted(future.result().items()):
                 outcomes[f"{directory}:{name}"] = outcome
-                print(f"{directory}:{name} on the reduced build: {outcome}")
+                print(f"{directory}:{name} unmutated on the reduced build: {outcome}", flush=True)
+
+        # The reduced build exercises less, so a row is kept there only if it is killed there
+        candidates = [row for row in rows if outcomes.get(row["test"]) == "passed"]
+        futures = {pool.submit(run_mutant, row, "reduced", args): row for row in candidates}
+        killed = set()
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            status, note, seconds = future.result()
+            print(f"{row['id']} on the reduced build: {status} [{seconds:.0f} s]", flush=True)
+            if status == "killed":
+                killed.add(row["id"])
+
     changes = {}
     for row in rows:
         if row["test"] == "-":
             build = "-"
         else:
-            build = "reduced" if outcomes.get(row["test"]) == "passed" else "full"
+            build = "reduced" if row["id"] in killed else "full"
         if build != row["build"]:
             changes[row["id"]] = {"build": build}
             print(f"{row['id']} {row['test']}: {row['build'] or 'none'} to {build}")
