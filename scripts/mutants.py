@@ -454,6 +454,10 @@ def run_step(command, cwd, log, timeout):
 
 def make_variables(directory, build, jobs, args):
     variables = [f"JOBS={jobs}", f"TIMEOUT={args.timeout + 60}"]
+    # A mutant's test runs for seconds, so its C++ is compiled without optimization,
+    # which takes under half the compile time of Verilator's -Os. The variable
+    # reaches the make that Verilator starts through MAKEFLAGS.
+    variables.append("OPT_FAST=-O0")
     if takes_params(directory):
         # One object per generated file, so a mutant recompiles only what it changed
         params = ["--output-groups", "0"]
