@@ -78,15 +78,14 @@ synth() {
 }
 
 sta() {
-  local dir=$1 top=$2 models=$3 model=$4 unit_model=${5:-}
+  local dir=$1 top=$2 models=$3 model=$4 netlists=${5:-$1/netlist.v}
   mkdir -p "$dir/sta"
   run_step "$dir" sta env \
     STA_TOP="$top" \
-    STA_NETLIST="$dir/netlist.v" \
+    STA_NETLIST="$netlists" \
     STA_LIBS="${CELL_LIBS[*]} $MACRO_LIB" \
     STA_MODELS="$models" \
     STA_MODEL="$model" \
-    STA_UNIT_MODEL="$unit_model" \
     STA_SDC=syn/ndb.sdc \
     STA_OUT="$dir/sta" \
     sta -no_init -no_splash -exit syn/sta.tcl
@@ -99,7 +98,7 @@ port_list() {
 
 # A unit, its blocks first mapped and modelled on their own
 run_unit() {
-  local name=$1 module=$2 blackboxes=$3 input=${4:-} unit_model=${5:-}
+  local name=$1 module=$2 blackboxes=$3 input=${4:-}
   local dir=$BUILD/$name
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -125,7 +124,27 @@ run_unit() {
   done < "$dir/blackboxes.txt"
 
   echo "sta: $name"
-  sta "$dir" "$module" "${models[*]}" "" "$unit_model" || return 1
+  sta "$dir" "$module" "${models[*]}" "" || return 1
+  top_copies "$name"
+}
+
+# Copies for the top level, where the blocks of different units, mapped at
+# different widths, must not share a cell name
+top_copies() {
+  local name=$1
+  local dir=$BUILD/$name
+  local renames=()
+  local block params
+  while read -r block params; do
+    renames+=(-e "s/\\b$block\\b/${block}_$name/g")
+    sed -e "s/\\b$block\\b/${block}_$name/g" "$dir/$block/model.lib" \
+      > "$dir/$block/top_model.lib"
+  done < "$dir/blackboxes.txt"
+  if (( ${#renames[@]} > 0 )); then
+    sed "${renames[@]}" "$dir/netlist.v" > "$dir/top_netlist.v"
+  else
+    cp "$dir/netlist.v" "$dir/top_netlist.v"
+  fi
 }
 
 # Units as the top elaborates them, and the top with units as black boxes
@@ -153,7 +172,8 @@ if [[ $keep_split != 1 ]] && ! run_step "$SPLIT" split env \
 fi
 
 unit_done() {
-  [[ -s $BUILD/$1/unit_model.lib && -s $BUILD/$1/sta/summary.txt ]]
+  [[ -s $BUILD/$1/netlist.v && -s $BUILD/$1/sta/hold_paths.txt ]] || return 1
+  [[ -s $BUILD/$1/top_netlist.v ]] || top_copies "$1"
 }
 
 failed=()
@@ -179,34 +199,38 @@ for unit in "${order[@]}"; do
     continue
   fi
   if [[ " ${BACKGROUND_UNITS[*]} " == *" $unit "* ]]; then
-    run_unit "$unit" "ndb_$unit" "${BLOCKS[*]}" "$SPLIT/$unit.il" \
-      "$BUILD/$unit/unit_model.lib" &
+    run_unit "$unit" "ndb_$unit" "${BLOCKS[*]}" "$SPLIT/$unit.il" &
     background_pids+=($!)
     background_names+=("$unit")
     continue
   fi
-  run_unit "$unit" "ndb_$unit" "${BLOCKS[*]}" "$SPLIT/$unit.il" \
-    "$BUILD/$unit/unit_model.lib" || failed+=("$unit")
+  run_unit "$unit" "ndb_$unit" "${BLOCKS[*]}" "$SPLIT/$unit.il" || failed+=("$unit")
 done
 for index in "${!background_pids[@]}"; do
   wait "${background_pids[$index]}" || failed+=("${background_names[$index]}")
 done
 
 # Top level
-# The top's glue is mapped with every unit as a black box and timed with the
-# units' models, which covers every path between units and through the glue.
+# The top's glue is mapped with every unit as a black box. It is then timed
+# together with the netlists of every unit, so every path of the block is
+# timed once, whether it stays in a unit, runs between units or goes through
+# the glue. The units' blocks stay timing models, as in the unit runs.
 TOP_DIR=$BUILD/top
 rm -rf "$TOP_DIR"
-unit_models=()
+top_netlists=("$TOP_DIR/netlist.v")
+top_models=()
 for unit in "${UNITS[@]}"; do
-  unit_models+=("$BUILD/$unit/unit_model.lib")
+  top_netlists+=("$BUILD/$unit/top_netlist.v")
+  while read -r block params; do
+    top_models+=("$BUILD/$unit/$block/top_model.lib")
+  done < "$BUILD/$unit/blackboxes.txt"
 done
 echo "synth: top"
 if (( ${#failed[@]} + ${#skipped[@]} > 0 )); then
-  echo "synth: top not timed, because not every unit has a model" >&2
+  echo "synth: top not timed, because not every unit has a netlist" >&2
   failed+=(top)
 elif ! synth "$TOP_DIR" ndb_top "" "" "$SPLIT/top.il" ||
-  ! sta "$TOP_DIR" ndb_top "${unit_models[*]}" ""; then
+  ! sta "$TOP_DIR" ndb_top "${top_models[*]}" "" "${top_netlists[*]}"; then
   failed+=(top)
 fi
 

@@ -2,8 +2,8 @@
 #
 # A unit is timed with its repeated blocks (multipliers, adder trees) as
 # timing models. Each block is first timed on its own (STA_MODEL set), which
-# reports its internal register paths and writes its model. A unit writes a
-# model of its own as well (STA_UNIT_MODEL set), for timing the top level.
+# reports its internal register paths and writes its model. The top level
+# reads the netlists of its glue and of every unit (STA_NETLIST, a list).
 
 set top $::env(STA_TOP)
 set netlist $::env(STA_NETLIST)
@@ -12,14 +12,15 @@ set models $::env(STA_MODELS)
 set sdc $::env(STA_SDC)
 set outdir $::env(STA_OUT)
 set model_file $::env(STA_MODEL)
-set unit_model_file $::env(STA_UNIT_MODEL)
 set path_count 10
 
 # Standard cells first, so the SDC is read in their units (ps)
 foreach lib [concat $libs $models] {
   read_liberty $lib
 }
-read_verilog $netlist
+foreach file $netlist {
+  read_verilog $file
+}
 link_design $top
 
 set ::ndb_pre_placement 1
@@ -89,6 +90,4 @@ if {$model_file eq ""} {
 } else {
   write_timing_model -library_name $top -cell_name $top $model_file
 }
-if {$unit_model_file ne ""} {
-  write_timing_model -library_name $top -cell_name $top $unit_model_file
-}
+

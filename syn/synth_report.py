@@ -105,7 +105,7 @@ total_seconds = sum(cost[0] for cost in costs.values())
 peak_kb = max([cost[1] for cost in costs.values()] or [0])
 late = [unit for unit in measured if results[unit]["worst"] < 0]
 
-# Top level, its glue mapped and every path timed through the unit models
+# Top level, its glue mapped and timed with the netlists of every unit
 top = None
 if "top" not in failed:
     top_dir = os.path.join(build, "top")
@@ -168,11 +168,11 @@ out += [
     "",
     "The units are taken from one elaboration of ndb_top (syn/split.tcl), so",
     "each is built with exactly the parameters and port widths of its instance.",
-    "Each unit's timing run also writes a timing model of the unit. The top",
-    "level's own glue (reset synchronizer, beam drain, capture soft-reset hold,",
-    "AXI4 handshake gating) is then mapped with every unit as a black box and",
-    "timed with the units' models. This times every path that leaves a unit,",
-    "whether it ends in another unit, in the glue or at a port of the block.",
+    "The top level's own glue (reset synchronizer, beam drain, capture",
+    "soft-reset hold, AXI4 handshake gating) is mapped with every unit as a",
+    "black box. It is then timed in one run together with the netlists of all",
+    "units, so every path of the block is timed once, whether it stays inside",
+    "a unit, runs between units or goes through the glue.",
     "",
     "Inside a unit, the complex multiplier (ndb_cmac) and the adder tree",
     "(ndb_adder_tree) are mapped once, at the widths the unit uses. Their",
@@ -225,12 +225,12 @@ if top is None:
 else:
     out += paragraph(
         f"The glue of ndb_top maps to {top['cells']:,} cells ({top['flops']:,} "
-        f"flops, {top['area']:,.0f} µm²) around {top['units']} unit models. "
-        f"Its worst setup slack is {top['worst']:.0f} ps, and the total "
-        f"negative slack is {top['tns']:.0f} ps. These are the ten worst "
-        "setup paths of the top-level timing. A pin of a unit is named after "
-        "its instance, and a path through a unit is the unit's port-to-port "
-        "arc from its model.")
+        f"flops, {top['area']:,.0f} µm²) around {top['units']} units. "
+        f"The worst setup slack of the whole block is {top['worst']:.0f} ps, and "
+        f"the total negative slack is {top['tns']:.0f} ps. These are the ten "
+        "worst setup paths of that run, named by their instance paths in "
+        "ndb_top. The multipliers and adder trees are models here as in the "
+        "unit runs, so their internal paths are only in the unit tables.")
     out += table(["Slack (ps)", "Start", "End"],
                  [[f"{slack:.0f}", f"``{start}``", f"``{end}``"]
                   for slack, start, end in top["paths"]],
