@@ -59,7 +59,7 @@ LINT_SLANG := $(addprefix lint-slang-,$(LINT_BUILDS))
 TEST_DIRS := model tb engine_tb
 TESTS := $(addprefix test-,$(TEST_DIRS))
 
-.PHONY: all lint elab test formal synth mutants mutants-ci clean
+.PHONY: all lint elab test formal synth synth-reduced gates mutants mutants-ci clean
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(TESTS)
 
 all: lint elab test
@@ -97,6 +97,16 @@ $(TESTS): test-%:
 # Full-size synthesis and slow-corner timing, writes syn/results.rst
 synth:
 	SYNTH_BUILD=$(BUILD)/synth bash syn/run_synth.sh
+
+# The same flow on the reduced build, writes syn/results_reduced.rst
+synth-reduced:
+	SYNTH_BUILD=$(BUILD)/synth_reduced SYNTH_REPORT=syn/results_reduced.rst \
+	  SYNTH_TOP_PARAMS="$(REDUCED_PARAMS)" SYNTH_GATES_BUILD=$(BUILD)/gates \
+	  SYNTH_BACKGROUND_UNITS="engine combiner" bash syn/run_synth.sh
+
+# Gate-level checks on a flat netlist of the reduced build, outside CI
+gates:
+	$(MAKE) -C dv/gates gates BUILD=$(abspath $(BUILD))/gates
 
 # Formal proofs, small builds of single units
 formal:

@@ -1,0 +1,157 @@
+# Narmada-DBF gate-level checks on a flat netlist of the reduced build: make gates
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+ROOT ?= $(abspath ../..)
+BUILD ?= $(ROOT)/build/gates
+JOBS ?= 2
+VERILATOR ?= verilator
+YOSYS ?= yosys
+IVERILOG ?= iverilog
+VVP ?= vvp
+CC ?= gcc
+
+NUM_ELEM := 4
+NUM_BEAM := 1
+
+# Test and length of the netlist run against the reference model
+GATE_TEST := uc2_bitexact
+GATE_SEED := 101
+GATE_CLOCKS ?= 600
+GATE_TIMEOUT ?= 3600
+REVISION ?= $(shell git -C $(ROOT) describe --always --dirty 2>/dev/null || echo unknown)
+
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+NLDM := $(PLATFORM_DIR)/lib/NLDM
+CELL_VERILOG_DIR := $(PLATFORM_DIR)/verilog/stdcell
+CELL_GROUPS := AO INVBUF OA SIMPLE
+CELL_LIBS := $(foreach group,$(CELL_GROUPS),$(BUILD)/lib/asap7sc7p5t_$(group)_RVT_SS.lib)
+DFF_LIB := $(NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+MACRO_LIB := $(NLDM)/fakeram7_256x256.lib
+CELL_VERILOG = $(wildcard $(CELL_VERILOG_DIR)/*RVT*.v) $(CELL_VERILOG_DIR)/empty.v
+
+NETLIST := $(BUILD)/netlist/ndb_top_gates.v
+SIM_NETLIST := $(BUILD)/netlist/ndb_top_gates_sim.v
+
+TB_DIR := $(ROOT)/dv/tb
+MODEL_DIR := $(ROOT)/dv/model
+GATES_DIR := $(ROOT)/dv/gates
+PACKAGES := $(ROOT)/rtl/pkg/ndb_pkg.sv $(ROOT)/rtl/pkg/ndb_regmap_pkg.sv
+RAM_MODEL := $(ROOT)/dv/models/fakeram7_256x256.sv
+TB := $(TB_DIR)/ndb_tb_if.sv $(TB_DIR)/ndb_tb_pkg.sv $(TB_DIR)/ndb_tb_protocol.sv \
+      $(TB_DIR)/ndb_tb_top.sv
+CSRC := $(MODEL_DIR)/ndb_model.c $(MODEL_DIR)/ndb_dpi.c $(MODEL_DIR)/ndb_scene.c \
+        $(MODEL_DIR)/ndb_cal_model.c $(MODEL_DIR)/ndb_engine_model.c $(MODEL_DIR)/ndb_dpi_adapt.c
+COBJ := $(patsubst $(MODEL_DIR)/%.c,$(BUILD)/cobj/%.o,$(CSRC))
+CFLAGS_MODEL := -std=c99 -O2 -Wall -I$(MODEL_DIR)
+
+SIZE_DEFINES := -DNDB_GATES_NUM_ELEM=$(NUM_ELEM) -DNDB_GATES_NUM_BEAM=$(NUM_BEAM)
+SIM := $(BUILD)/tb/Vndb_tb_top
+VFLAGS := --binary --timing --assert -O1 -j $(JOBS) --x-assign unique --x-initial unique \
+          --timescale 1ps/1ps --top-module ndb_tb_top -Mdir $(BUILD)/tb/obj -o $(SIM) \
+          -I$(TB_DIR) -Wno-fatal -Wno-lint -Wno-style -LDFLAGS -lm \
+          -GNumElem=$(NUM_ELEM) -GNumBeam=$(NUM_BEAM) $(SIZE_DEFINES)
+
+RESET_SIM := $(BUILD)/reset/ndb_gates_reset_tb.vvp
+
+.PHONY: gates netlist tb-run reset-run clean
+
+# Both checks run side by side, and the target fails if either one did not
+# print PASS
+gates:
+	@mkdir -p $(BUILD)
+	@rm -f $(BUILD)/tb.result $(BUILD)/reset.result
+	@echo "$(REVISION)" > $(BUILD)/revision
+	@$(MAKE) --no-print-directory netlist || true
+	@$(MAKE) --no-print-directory -k -j2 tb-run reset-run || true
+	@status=0; \
+	for check in tb reset; do \
+	  line=$$(grep -E '^(PASS|FAIL) ' $(BUILD)/$$check.result 2>/dev/null | tail -n 1 || true); \
+	  if [ -z "$$line" ]; then line="FAIL gates-$$check (no result, see the log above)"; fi; \
+	  echo "$$line"; \
+	  case "$$line" in PASS*) ;; *) status=1 ;; esac; \
+	done; \
+	exit $$status
+
+netlist: $(NETLIST) $(SIM_NETLIST)
+
+$(BUILD)/lib/%_RVT_SS.lib:
+	@mkdir -p $(@D)
+	@group=$$(echo $* | sed -e 's/asap7sc7p5t_//'); \
+	packed=$$(ls $(NLDM)/asap7sc7p5t_$${group}_RVT_SS_nldm_*.lib.gz | head -n 1); \
+	zcat "$$packed" > $@.tmp && mv $@.tmp $@
+
+$(NETLIST): $(CELL_LIBS) $(ROOT)/syn/gates.tcl $(shell sed -e 's|^|$(ROOT)/|' $(ROOT)/rtl/ndb.f)
+	@mkdir -p $(@D)
+	@for tool in $(YOSYS); do command -v $$tool > /dev/null || { echo "gates: $$tool not found" >&2; exit 1; }; done
+	cd $(ROOT) && TMPDIR=/tmp \
+	  GATES_FILELIST=rtl/ndb.f \
+	  GATES_PARAMS="NumElem=$(NUM_ELEM) NumBeam=$(NUM_BEAM)" \
+	  GATES_OUT=$(@D) \
+	  GATES_CELL_LIBS="$(CELL_LIBS) $(DFF_LIB)" \
+	  GATES_DFF_LIB=$(DFF_LIB) \
+	  GATES_MACRO_LIBS=$(MACRO_LIB) \
+	  GATES_PERIOD_PS=2713 \
+	  GATES_EXTRA_MAP=$(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
+	  /usr/bin/time -f '%e s, %M kB' -o $(@D)/gates.time \
+	  $(YOSYS) -q -l $(@D)/gates.log -c syn/gates.tcl
+
+$(SIM_NETLIST): $(NETLIST) $(ROOT)/syn/gates_sim.tcl
+	cd $(ROOT) && TMPDIR=/tmp \
+	  GATES_NETLIST=$(NETLIST) \
+	  GATES_SIM_NETLIST=$@ \
+	  GATES_CELL_LIBS="$(CELL_LIBS) $(DFF_LIB)" \
+	  GATES_MACRO_LIBS=$(MACRO_LIB) \
+	  $(YOSYS) -q -l $(@D)/gates_sim.log -c syn/gates_sim.tcl
+
+# Top testbench against the netlist, checked by the C reference model
+$(BUILD)/cobj/%.o: $(MODEL_DIR)/%.c
+	@mkdir -p $(@D)
+	$(CC) $(CFLAGS_MODEL) -c $< -o $@
+
+$(SIM): $(SIM_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) $(TB) $(COBJ)
+	@mkdir -p $(@D)
+	@rm -f $@
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(PACKAGES) $(RAM_MODEL) $(SIM_NETLIST) \
+	  $(GATES_DIR)/ndb_top_wrapper.sv $(TB) $(COBJ) > $(BUILD)/tb/build.log 2>&1 || \
+	  { tail -n 30 $(BUILD)/tb/build.log; exit 1; }
+
+tb-run:
+	@mkdir -p $(BUILD)
+	@echo "FAIL gates-tb $(GATE_TEST) (did not finish)" > $(BUILD)/tb.result
+	$(MAKE) --no-print-directory $(SIM)
+	cd $(BUILD)/tb && timeout $(GATE_TIMEOUT) $(SIM) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) \
+	  +UC2_CLOCKS=$(GATE_CLOCKS) +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
+	  > $(BUILD)/tb/$(GATE_TEST).log 2>&1; echo "simulator exit $$?" >> $(BUILD)/tb/$(GATE_TEST).log
+	@if grep -q "^TEST $(GATE_TEST) PASSED$$" $(BUILD)/tb/$(GATE_TEST).log && \
+	  grep -q "^simulator exit 0$$" $(BUILD)/tb/$(GATE_TEST).log; then \
+	  echo "PASS gates-tb $(GATE_TEST) +UC2_CLOCKS=$(GATE_CLOCKS)" > $(BUILD)/tb.result; \
+	else \
+	  echo "FAIL gates-tb $(GATE_TEST) +UC2_CLOCKS=$(GATE_CLOCKS)" > $(BUILD)/tb.result; \
+	  grep -E "ERROR|Error|TEST |simulator exit" $(BUILD)/tb/$(GATE_TEST).log | head -6; \
+	fi
+	@cat $(BUILD)/tb.result
+
+# Netlist with the ASAP7 cell models in Icarus, out of reset from X
+$(RESET_SIM): $(NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(GATES_DIR)/ndb_gates_reset_tb.sv $(RAM_MODEL)
+	@mkdir -p $(@D)
+	@command -v $(IVERILOG) > /dev/null || { echo "gates: $(IVERILOG) not found" >&2; exit 1; }
+	@test -f $(CELL_VERILOG_DIR)/empty.v || { echo "gates: no cell models in $(CELL_VERILOG_DIR)" >&2; exit 1; }
+	$(IVERILOG) -g2012 $(SIZE_DEFINES) -s ndb_gates_reset_tb -o $@ \
+	  $(GATES_DIR)/ndb_gates_reset_tb.sv $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) \
+	  $(NETLIST) $(CELL_VERILOG) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+
+reset-run:
+	@mkdir -p $(BUILD)
+	@echo "FAIL gates-reset (did not finish)" > $(BUILD)/reset.result
+	$(MAKE) --no-print-directory $(RESET_SIM)
+	cd $(BUILD)/reset && $(VVP) -n $(RESET_SIM) > $(BUILD)/reset/reset.log 2>&1 || true
+	@grep -E '^(PASS|FAIL) ' $(BUILD)/reset/reset.log | tail -n 1 > $(BUILD)/reset.result.new || true
+	@if [ -s $(BUILD)/reset.result.new ]; then mv $(BUILD)/reset.result.new $(BUILD)/reset.result; \
+	else rm -f $(BUILD)/reset.result.new; fi
+	@grep -E '^(  |PASS|FAIL)' $(BUILD)/reset/reset.log | head -40 || true
+	@cat $(BUILD)/reset.result
+
+clean:
+	rm -rf $(BUILD)
