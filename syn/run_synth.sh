@@ -19,6 +19,10 @@ TOP_PARAMS=${SYNTH_TOP_PARAMS:-}
 # split and every unit that finished in an earlier run are kept.
 TOP_ONLY=${SYNTH_TOP_ONLY:-0}
 RESUME=${SYNTH_RESUME:-0}
+
+# With SYNTH_ONLY_UNITS set, only those units are run, and every other unit
+# must have finished in an earlier run
+read -r -a ONLY_UNITS <<< "${SYNTH_ONLY_UNITS:-}"
 PLATFORM=$FLOW_HOME/platforms/asap7
 NLDM=$PLATFORM/lib/NLDM
 PERIOD_PS=2713
@@ -171,6 +175,10 @@ if [[ $keep_split != 1 ]] && ! run_step "$SPLIT" split env \
   exit 1
 fi
 
+selected() {
+  (( ${#ONLY_UNITS[@]} == 0 )) || [[ " ${ONLY_UNITS[*]} " == *" $1 "* ]]
+}
+
 unit_done() {
   [[ -s $BUILD/$1/netlist.v && -s $BUILD/$1/sta/hold_paths.txt ]] || return 1
   [[ -s $BUILD/$1/top_netlist.v ]] || top_copies "$1"
@@ -194,7 +202,7 @@ for unit in "${order[@]}"; do
     echo "synth: $unit kept from an earlier run"
     continue
   fi
-  if [[ $TOP_ONLY == 1 ]]; then
+  if [[ $TOP_ONLY == 1 ]] || ! selected "$unit"; then
     failed+=("$unit")
     continue
   fi
@@ -245,7 +253,7 @@ for name in fir_whole fir_composed; do
     echo "synth: $name kept from an earlier run"
     continue
   fi
-  if [[ $TOP_ONLY == 1 ]]; then
+  if [[ $TOP_ONLY == 1 ]] || ! selected "$name"; then
     failed+=("$name")
     continue
   fi

@@ -25,7 +25,15 @@ foreach lib $macro_libs {
 yosys read_slang -f $filelist --top ndb_top {*}$gargs \
   -D SYNTHESIS --ignore-assertions --keep-hierarchy
 yosys setattr -unset init
-yosys hierarchy -check -top ndb_top
+
+# The front end declares one black box per block, at one parameter set, and
+# hierarchy would pad or cut the ports of every instance mapped at another.
+# The declarations go, and each unit run declares its blocks again at the
+# widths its instances use.
+foreach module $blocks {
+  yosys delete =$module
+}
+yosys hierarchy -top ndb_top
 yosys design -save whole
 
 foreach unit $units {
@@ -45,6 +53,6 @@ foreach unit $units {
   yosys rename $module ndb_$unit
   yosys chtype -map $module ndb_$unit ndb_top
 }
-yosys hierarchy -check -top ndb_top
+yosys hierarchy -top ndb_top
 yosys tee -q -o [file join $outdir top_cells.txt] select -list ndb_top/t:ndb_*
 yosys write_rtlil [file join $outdir top.il]

@@ -79,8 +79,33 @@ if {$input eq ""} {
     -D SYNTHESIS --ignore-assertions --keep-hierarchy \
     --allow-toplevel-iface-ports
 }
+# The blocks of a split unit come without declarations, and each is declared
+# here at the parameters its instances share, so that hierarchy has no port
+# to pad or cut
+if {$input ne ""} {
+  foreach module $blackboxes {
+    set sets [instance_params $module [file join $outdir "dump_$module.txt"]]
+    if {[llength $sets] == 1} {
+      set block_args {}
+      foreach param [lindex $sets 0] {
+        lappend block_args -G $param
+      }
+      yosys read_slang -f $filelist --top $module {*}$block_args \
+        -D SYNTHESIS --ignore-assertions
+      yosys blackbox =$module
+    }
+  }
+}
+
 yosys setattr -unset init
-yosys hierarchy -check -top $top
+set hierarchy_log [file join $outdir hierarchy.txt]
+yosys tee -q -o $hierarchy_log hierarchy -check -top $top
+set channel [open $hierarchy_log r]
+set hierarchy_text [read $channel]
+close $channel
+if {[string match "*Resizing cell port*" $hierarchy_text]} {
+  error "instance ports of $top differ in width from their modules, see $hierarchy_log"
+}
 yosys tee -q -o [file join $outdir ports.txt] dump =$top/x:*
 
 # Black-boxed modules are mapped on their own, once, so every instance must

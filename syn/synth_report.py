@@ -149,23 +149,23 @@ def table(header, body, widths):
     return lines + [""]
 
 
-out = ["Synthesis results", "=================", ""]
+size = (f"the reduced size ({top_params})" if top_params
+        else "full size (16 elements, 4 beams)")
+target = "make synth-reduced" if top_params else "make synth"
+title = "Synthesis results, reduced build" if top_params else "Synthesis results"
+out = [title, "=" * len(title), ""]
+out += paragraph(
+    f"This file is written by ``{target}`` (syn/run_synth.sh, "
+    "syn/synth_report.py) and is not edited by hand. It was produced from "
+    f"revision ``{revision}``.")
+out += paragraph(
+    f"Every unit of Narmada-DBF is synthesized on its own at {size} with Yosys "
+    "for the ASAP7 RVT cells, and timed with OpenSTA on the slow-corner (SS) "
+    "Liberty against the 2.713 ns clock of syn/ndb.sdc. We do not map the "
+    "whole block as one netlist. Yosys gives every instance a module of its "
+    "own, so at full size the whole would be one netlist of several million "
+    "cells, which does not fit the build machine.")
 out += [
-    "This file is written by ``make synth`` (syn/run_synth.sh) and is not edited",
-    f"by hand. It was produced from revision ``{revision}``.",
-    "",
-]
-if top_params:
-    out += paragraph(f"This run used the top parameters {top_params} instead "
-                     "of the full size stated below.")
-out += [
-    "Every unit of Narmada-DBF is synthesized on its own at full size (16",
-    "elements, 4 beams) with Yosys for the ASAP7 RVT cells, and timed with",
-    "OpenSTA on the slow-corner (SS) Liberty against the 2.713 ns clock of",
-    "syn/ndb.sdc. We do not synthesize the whole block in one run. Yosys gives",
-    "every instance a module of its own, so the whole would be mapped as one",
-    "netlist of several million cells, which does not fit the build machine.",
-    "",
     "The units are taken from one elaboration of ndb_top (syn/split.tcl), so",
     "each is built with exactly the parameters and port widths of its instance.",
     "The top level's own glue (reset synchronizer, beam drain, capture",
