@@ -133,7 +133,8 @@ def main():
         params = read_text(os.path.join(directory, "params.txt")).split()
         pairs = ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2]))
         revision = read_text(os.path.join(directory, "revision")).strip()
-        sizes.append([unit, f"``ndb_{unit}``", pairs, f"``{revision}``"])
+        utilization = read_text(os.path.join(directory, "utilization")).strip()
+        sizes.append([unit, f"``ndb_{unit}``", pairs, utilization, f"``{revision}``"])
         status_file = os.path.join(directory, "status")
         logs = os.path.join(directory, "flow", "logs", PLATFORM, unit, "base")
         if not os.path.isfile(status_file):
@@ -162,7 +163,13 @@ def main():
         "-----",
         "",
     ]
-    out += table(["Unit", "Top module", "Parameters", "Revision"], sizes, "18 26 36 20")
+    out += table(["Unit", "Top module", "Parameters", "Core utilization (%)", "Revision"],
+                 sizes, "16 22 30 14 18")
+    out += [
+        "A unit with many port bits gets a lower core utilization, so that its die",
+        "edge has room for every pin.",
+        "",
+    ]
 
     out += ["Results", "-------", ""]
     body = []

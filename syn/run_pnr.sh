@@ -26,6 +26,14 @@ declare -A PARAMS=(
   [combiner]="NumElem 1 NumBeam 1"
 )
 
+# Core utilization in percent, 40 unless given here
+# Units bound by their port count rather than their cells. The die is sized
+# so that every port bit finds a pin position on its edge, about ten per
+# micron of perimeter on this platform.
+declare -A UTILIZATION=(
+  [snapshot]=8
+)
+
 read -r -a units <<< "${UNITS:-${ORDER[*]}}"
 for unit in "${units[@]}"; do
   [[ -n ${PARAMS[$unit]+set} ]] || { echo "pnr: unknown unit $unit" >&2; exit 1; }
@@ -51,6 +59,9 @@ for unit in "${units[@]}"; do
   echo "${PARAMS[$unit]}" > "$dir/params.txt"
   echo "$revision" > "$dir/revision"
 
+  utilization=${UTILIZATION[$unit]:-40}
+  echo "$utilization" > "$dir/utilization"
+
   echo "pnr: $unit (${PARAMS[$unit]}), $cores cores"
   start=$(date +%s)
   status=0
@@ -60,6 +71,7 @@ for unit in "${units[@]}"; do
     NDB_UNIT="$unit" \
     NDB_PARAMS="${PARAMS[$unit]}" \
     NUM_CORES="$cores" \
+    CORE_UTILIZATION="$utilization" \
     > "$dir/flow.log" 2>&1 || status=$?
   echo $(( $(date +%s) - start )) > "$dir/wall_seconds"
   echo "$status" > "$dir/status"
