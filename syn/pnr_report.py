@@ -106,6 +106,8 @@ def unit_figures(directory, unit):
         "cells": metric(final, "finish__design__instance__count__stdcell"),
         "area": metric(final, "finish__design__instance__area"),
         "macros": metric(final, "finish__design__instance__count__macros"),
+        "utilization": metric(os.path.join(logs, "2_1_floorplan.json"),
+                              "floorplan__design__instance__utilization"),
         "drc": metric(routed, "detailedroute__route__drc_errors"),
         "unrouted": unrouted_count(os.path.join(reports, "6_unrouted.rpt")),
         "paths": corner_paths(os.path.join(reports, "6_corner_paths.rpt")),
@@ -133,8 +135,7 @@ def main():
         params = read_text(os.path.join(directory, "params.txt")).split()
         pairs = ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2]))
         revision = read_text(os.path.join(directory, "revision")).strip()
-        utilization = read_text(os.path.join(directory, "utilization")).strip()
-        sizes.append([unit, f"``ndb_{unit}``", pairs, utilization, f"``{revision}``"])
+        sizes.append([unit, f"``ndb_{unit}``", pairs, f"``{revision}``"])
         status_file = os.path.join(directory, "status")
         logs = os.path.join(directory, "flow", "logs", PLATFORM, unit, "base")
         if not os.path.isfile(status_file):
@@ -163,32 +164,30 @@ def main():
         "-----",
         "",
     ]
-    out += table(["Unit", "Top module", "Parameters", "Core utilization (%)", "Revision"],
-                 sizes, "16 22 30 14 18")
-    out += [
-        "A unit with many port bits gets a lower core utilization, so that its die",
-        "edge has room for every pin.",
-        "",
-    ]
+    out += table(["Unit", "Top module", "Parameters", "Revision"], sizes, "18 26 36 20")
 
     out += ["Results", "-------", ""]
     body = []
     for unit, figures in finished:
         worst = figures["worst"]
         body.append(
-            [unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}", str(figures["macros"])]
+            [unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}", str(figures["macros"]),
+             f"{100 * figures['utilization']:.0f}"]
             + [f"{worst[(corner, check)]:.0f}" for corner in CORNERS for check in CHECKS]
             + [str(figures["drc"]), str(figures["unrouted"]), f"{figures['minutes']:.0f}"]
         )
     out += table(
-        ["Unit", "Cells", "Area (µm²)", "RAM macros", "WC setup (ps)", "WC hold (ps)",
+        ["Unit", "Cells", "Area (µm²)", "RAM macros", "Utilization (%)",
+         "WC setup (ps)", "WC hold (ps)",
          "BC setup (ps)", "BC hold (ps)", "DRC", "Unrouted nets", "Wall time (min)"],
         body,
-        "12 9 10 7 9 9 9 9 7 9 10",
+        "11 8 9 7 8 8 8 8 8 7 8 10",
     )
     out += [
         "Cells are the standard cells of the final database, with tap cells and",
         "the flow's buffers but without fill cells. Area includes the RAM macros.",
+        "Utilization is that of the core after floorplan. A unit with many port",
+        "bits is given a larger die, so that its edge has room for every pin.",
         "Slack is the worst over every endpoint, DRC is the detailed router's",
         "count of violations, and a net is unrouted when it has two or more pins",
         "and no wire. The target for every unit is no negative slack at either",

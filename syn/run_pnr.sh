@@ -60,7 +60,6 @@ for unit in "${units[@]}"; do
   echo "$revision" > "$dir/revision"
 
   utilization=${UTILIZATION[$unit]:-40}
-  echo "$utilization" > "$dir/utilization"
 
   echo "pnr: $unit (${PARAMS[$unit]}), $cores cores"
   start=$(date +%s)
