@@ -5,6 +5,7 @@ import os
 import re
 import sys
 
+UNIT_LIST = os.path.join(os.path.dirname(os.path.abspath(__file__)), "pnr", "units.txt")
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
@@ -117,6 +118,18 @@ def unit_figures(directory, unit):
     return figures
 
 
+def unit_list():
+    units = []
+    for line in read_text(UNIT_LIST).splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) != 3:
+            raise Missing(f"{UNIT_LIST} line not understood: {line!r}")
+        units.append((fields[0], fields[1].replace("=", " ").replace(",", " ").split()))
+    return units
+
+
 def table(header, body, widths):
     lines = [".. list-table::", "   :header-rows: 1", f"   :widths: {widths}", ""]
     for row in [header] + body:
@@ -126,12 +139,18 @@ def table(header, body, widths):
 
 
 def main():
-    build, report, *units = sys.argv[1:]
+    build, report = sys.argv[1:]
+
     sizes = []
     finished = []
     unfinished = []
-    for unit in units:
+    for unit, listed_params in unit_list():
         directory = os.path.join(build, unit)
+        if not os.path.isdir(directory):
+            pairs = ", ".join(f"{name}={value}" for name, value in zip(listed_params[::2], listed_params[1::2]))
+            sizes.append([unit, f"``ndb_{unit}``", pairs, "not run"])
+            unfinished.append((unit, "not run"))
+            continue
         params = read_text(os.path.join(directory, "params.txt")).split()
         pairs = ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2]))
         revision = read_text(os.path.join(directory, "revision")).strip()
@@ -139,7 +158,7 @@ def main():
         status_file = os.path.join(directory, "status")
         logs = os.path.join(directory, "flow", "logs", PLATFORM, unit, "base")
         if not os.path.isfile(status_file):
-            unfinished.append((unit, f"still running, in {last_step(logs)}"))
+            unfinished.append((unit, f"no exit status, last step reached: {last_step(logs)}"))
             continue
         status = read_text(status_file).strip()
         if status != "0":
@@ -162,6 +181,13 @@ def main():
         "",
         "Sizes",
         "-----",
+        "",
+        "The sizes are set in syn/pnr/units.txt. Note that a unit's interface",
+        "ports keep the interfaces' default widths (16 elements, 4 beams) when the",
+        "unit is the top, because the flow's front end sets only the parameters of",
+        "the top module. The port bits that the reduced unit does not use are tied",
+        "off or left unconnected, but they still get pins, so a reduced unit can",
+        "have several thousand ports and be bound by its die edge.",
         "",
     ]
     out += table(["Unit", "Top module", "Parameters", "Revision"], sizes, "18 26 36 20")

@@ -9,30 +9,17 @@ cd "$(dirname "$0")/.."
 
 BUILD=${PNR_BUILD:-build/pnr}
 MAX_CORES=${PNR_MAX_CORES:-2}
+UNIT_LIST=syn/pnr/units.txt
 
-# Reduced parameters, smallest run first
-ORDER=(beam_out schedule regs snapshot ingest covariance weight_bank engine capture equalizer combiner)
-declare -A PARAMS=(
-  [beam_out]="NumBeam 4"
-  [schedule]="NumElem 8 NumBeam 2"
-  [regs]="NumElem 4 NumBeam 1"
-  [snapshot]="NumElem 8 NumBeam 1"
-  [ingest]="NumElem 4 NumBeam 1"
-  [covariance]="NumElem 2"
-  [weight_bank]="NumElem 4 NumBeam 2"
-  [engine]="NumElem 1 NumBeam 1"
-  [capture]="NumElem 4 NumBeam 1"
-  [equalizer]="NumElem 1 NumBeam 1"
-  [combiner]="NumElem 1 NumBeam 1"
-)
-
-# Core utilization in percent, 40 unless given here
-# Units bound by their port count rather than their cells. The die is sized
-# so that every port bit finds a pin position on its edge, about ten per
-# micron of perimeter on this platform.
-declare -A UTILIZATION=(
-  [snapshot]=8
-)
+# Sizes and utilization per unit
+ORDER=()
+declare -A PARAMS UTILIZATION
+while read -r unit params utilization; do
+  [[ -z $unit || $unit == \#* ]] && continue
+  ORDER+=("$unit")
+  PARAMS[$unit]=${params//[=,]/ }
+  UTILIZATION[$unit]=$utilization
+done < "$UNIT_LIST"
 
 read -r -a units <<< "${UNITS:-${ORDER[*]}}"
 for unit in "${units[@]}"; do
@@ -59,8 +46,6 @@ for unit in "${units[@]}"; do
   echo "${PARAMS[$unit]}" > "$dir/params.txt"
   echo "$revision" > "$dir/revision"
 
-  utilization=${UTILIZATION[$unit]:-40}
-
   echo "pnr: $unit (${PARAMS[$unit]}), $cores cores"
   start=$(date +%s)
   status=0
@@ -70,7 +55,7 @@ for unit in "${units[@]}"; do
     NDB_UNIT="$unit" \
     NDB_PARAMS="${PARAMS[$unit]}" \
     NUM_CORES="$cores" \
-    CORE_UTILIZATION="$utilization" \
+    CORE_UTILIZATION="${UTILIZATION[$unit]}" \
     > "$dir/flow.log" 2>&1 || status=$?
   echo $(( $(date +%s) - start )) > "$dir/wall_seconds"
   echo "$status" > "$dir/status"
@@ -80,7 +65,7 @@ for unit in "${units[@]}"; do
   fi
 done
 
-python3 syn/pnr_report.py "$BUILD" syn/pnr_results.rst "${units[@]}"
+python3 syn/pnr_report.py "$BUILD" syn/pnr_results.rst
 
 if (( ${#failed[@]} > 0 )); then
   echo "pnr: flow failed for ${failed[*]}" >&2
