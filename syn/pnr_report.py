@@ -5,6 +5,7 @@ import os
 import re
 import sys
 
+UNIT_LIST = os.path.join(os.path.dirname(os.path.abspath(__file__)), "pnr", "units.txt")
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
@@ -106,6 +107,8 @@ def unit_figures(directory, unit):
         "cells": metric(final, "finish__design__instance__count__stdcell"),
         "area": metric(final, "finish__design__instance__area"),
         "macros": metric(final, "finish__design__instance__count__macros"),
+        "utilization": metric(os.path.join(logs, "2_1_floorplan.json"),
+                              "floorplan__design__instance__utilization"),
         "drc": metric(routed, "detailedroute__route__drc_errors"),
         "unrouted": unrouted_count(os.path.join(reports, "6_unrouted.rpt")),
         "paths": corner_paths(os.path.join(reports, "6_corner_paths.rpt")),
@@ -113,6 +116,18 @@ def unit_figures(directory, unit):
     figures["check"], figures["latches"] = synth_problems(reports)
     figures["worst"] = {key: paths[0][0] for key, paths in figures["paths"].items()}
     return figures
+
+
+def unit_list():
+    units = []
+    for line in read_text(UNIT_LIST).splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) != 3:
+            raise Missing(f"{UNIT_LIST} line not understood: {line!r}")
+        units.append((fields[0], fields[1].replace("=", " ").replace(",", " ").split()))
+    return units
 
 
 def table(header, body, widths):
@@ -124,12 +139,18 @@ def table(header, body, widths):
 
 
 def main():
-    build, report, *units = sys.argv[1:]
+    build, report = sys.argv[1:]
+
     sizes = []
     finished = []
     unfinished = []
-    for unit in units:
+    for unit, listed_params in unit_list():
         directory = os.path.join(build, unit)
+        if not os.path.isdir(directory):
+            pairs = ", ".join(f"{name}={value}" for name, value in zip(listed_params[::2], listed_params[1::2]))
+            sizes.append([unit, f"``ndb_{unit}``", pairs, "not run"])
+            unfinished.append((unit, "not run"))
+            continue
         params = read_text(os.path.join(directory, "params.txt")).split()
         pairs = ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2]))
         revision = read_text(os.path.join(directory, "revision")).strip()
@@ -137,7 +158,7 @@ def main():
         status_file = os.path.join(directory, "status")
         logs = os.path.join(directory, "flow", "logs", PLATFORM, unit, "base")
         if not os.path.isfile(status_file):
-            unfinished.append((unit, f"still running, in {last_step(logs)}"))
+            unfinished.append((unit, f"no exit status, last step reached: {last_step(logs)}"))
             continue
         status = read_text(status_file).strip()
         if status != "0":
@@ -161,6 +182,13 @@ def main():
         "Sizes",
         "-----",
         "",
+        "The sizes are set in syn/pnr/units.txt. Note that a unit's interface",
+        "ports keep the interfaces' default widths (16 elements, 4 beams) when the",
+        "unit is the top, because the flow's front end sets only the parameters of",
+        "the top module. The port bits that the reduced unit does not use are tied",
+        "off or left unconnected, but they still get pins, so a reduced unit can",
+        "have several thousand ports and be bound by its die edge.",
+        "",
     ]
     out += table(["Unit", "Top module", "Parameters", "Revision"], sizes, "18 26 36 20")
 
@@ -169,19 +197,23 @@ def main():
     for unit, figures in finished:
         worst = figures["worst"]
         body.append(
-            [unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}", str(figures["macros"])]
+            [unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}", str(figures["macros"]),
+             f"{100 * figures['utilization']:.0f}"]
             + [f"{worst[(corner, check)]:.0f}" for corner in CORNERS for check in CHECKS]
             + [str(figures["drc"]), str(figures["unrouted"]), f"{figures['minutes']:.0f}"]
         )
     out += table(
-        ["Unit", "Cells", "Area (µm²)", "RAM macros", "WC setup (ps)", "WC hold (ps)",
+        ["Unit", "Cells", "Area (µm²)", "RAM macros", "Utilization (%)",
+         "WC setup (ps)", "WC hold (ps)",
          "BC setup (ps)", "BC hold (ps)", "DRC", "Unrouted nets", "Wall time (min)"],
         body,
-        "12 9 10 7 9 9 9 9 7 9 10",
+        "11 8 9 7 8 8 8 8 8 7 8 10",
     )
     out += [
         "Cells are the standard cells of the final database, with tap cells and",
         "the flow's buffers but without fill cells. Area includes the RAM macros.",
+        "Utilization is that of the core after floorplan. A unit with many port",
+        "bits is given a larger die, so that its edge has room for every pin.",
         "Slack is the worst over every endpoint, DRC is the detailed router's",
         "count of violations, and a net is unrouted when it has two or more pins",
         "and no wire. The target for every unit is no negative slack at either",
