@@ -639,6 +639,13 @@ row packing, a playback run on captured rows and the calibration firmware. It
 was written from the Covariance and the Capture and playback sections of the
 specification without reading the RTL.
 
+A second class in ``dv/tb/ndb_tests_capture.sv`` adds use case 4 through the
+covariance readout, the trajectory source and the corner cases of the capture
+state machine (error responses, stop, soft reset and busy window). It uses
+the same model, which also keeps every trajectory record of the engine model
+by beam and snapshot index. These tests were written from the same sections
+and the Adaptation section, also without reading the RTL.
+
 How the expected values are formed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -724,13 +731,73 @@ Tests
        and schedules an equalizer swap at an exact index. The nulls are
        measured again on the RTL's beam 0 output and must lie at least 50 dB
        below the look direction (use case 2 figure)
+   * - ``uc4_cov_calibration``
+     - Use case 4 with the gain and phase from the covariance readout. The
+       lanes get the mismatch of ``uc4_calibration`` and beam 0 the same
+       weights. A broadside 16-QAM source runs for 36,000 clocks, in which
+       one raw block of 512 snapshots (``COV_INTERVAL = 5``) is read from
+       ``WIN_COV`` and checked bit for bit, and 32 rows of raw elements are
+       captured. The firmware model takes lane ``e``'s gain and phase as
+       ``R(0, e) / R(e, e)``, writes it as tap 0 alone, swaps at an exact
+       index and measures the nulls. It then fits an 8-tap FIR per lane
+       against lane 0 on the captured rows and divides it by the gain that
+       the lane's own samples see through it, so only the shape is left. The
+       shape times the covariance gain is written to the shadow and swapped
+       at an exact index, and the nulls on beam 0 must then lie at least
+       50 dB below the look direction
+   * - ``capture_trajectory``
+     - Four beams adapt on pages with 4 look and 4 derivative constraints,
+       beam ``b`` committing every ``b + 1`` passes. 40 rows are captured per
+       commit from ``CAP_START``, then with ``TRAJ_PER_UPDATE`` 40 rows from a
+       capture event on an odd index 2,400 samples after the switch. Every
+       row is looked up in the model by its beam and snapshot index, and the
+       64 weights must match word for word. Within a beam the rows must be
+       consecutive records, every record between the first and the last
+       captured snapshot must be in the buffer, and after an event no record
+       at or after the event may be missing before the first row. The update
+       count may differ from the model's pass count by one fixed offset per
+       beam, as in the engine testbench
+   * - ``capture_axi_mixed``
+     - A 256-row drain gets OKAY on its first five bursts and SLVERR from
+       then on, and a 256-row fill the same with DECERR. Each must end with
+       ``DONE``, ``ERROR``, ``RESP``, ``CAP_ERR_ADDR`` at the sixth burst,
+       ``IRQ_STATUS.CAP_AXI_ERR`` and ``CAP_DONE``, and ``irq``. No burst may
+       be requested more than 2 clocks after the first error response is
+       taken, and every burst already requested must finish. The drained
+       memory of the good bursts and the whole rows filled before the error
+       are compared. A clean drain afterwards clears ``ERROR``
+   * - ``capture_stop``
+     - ``CAP_START = 2`` after five bursts of a 256-row drain and of a 256-row
+       fill. Outstanding bursts finish, no burst is requested more than 2
+       clocks after the stop write, ``DONE`` is set without ``ERROR``, the
+       memory holds exactly the bursts written and the whole rows read land
+       in the buffer. A raw capture stopped 12 to 20 clocks after its start
+       must hold the source in its rows from the start, and every word of
+       the rows after that either the source or what the buffer held before
+   * - ``capture_soft_reset``
+     - A soft reset during a drain, a fill, a playback and a capture (no
+       capture event in flight). Bursts already requested finish, none is
+       requested more than 2 clocks after the ``CTRL`` write, and no AXI
+       channel shows a request for the rest of the soft reset. The unit ends
+       idle without ``DONE`` or ``IRQ_STATUS.CAP_DONE``, and a ``CAP_START``
+       written during the soft reset is ignored. ``CAP_STATUS`` is read in the
+       first access after each soft reset ends and after a final ``rst_n``,
+       and after the soft reset of the capture the stream realigns and a new
+       capture matches the model
+   * - ``capture_busy_window``
+     - A ``WIN_CAPTURE`` read and write in each busy mode (capture waiting
+       for a valid beat, drain, fill, playback) complete with PSLVERR within
+       4 wait states, the read returns zero and the written word keeps its
+       value
 
 Results
 ~~~~~~~
 
 All figures below were measured by ``make -C dv/tb test`` with the seeds of
 ``dv/tb/tests.txt``. The six tests together run in about 10 seconds on two
-cores.
+cores. With the six tests of ``ndb_tests_capture.sv`` the twelve took 1 minute 42
+seconds on two cores while other jobs loaded the machine about four times
+over, most of it in ``capture_trajectory``.
 
 .. list-table::
    :header-rows: 1
@@ -765,6 +832,31 @@ cores.
      - pass
      - Worst null on beam 0 −22.5 dB before calibration, −69.2 dB after,
        target at least 50 dB below the look direction
+   * - ``uc4_cov_calibration``
+     - pass
+     - Worst null on beam 0 −22.3 dB before calibration, −31.8 dB with the
+       covariance gain and phase alone, −59.4 dB with the fitted shape,
+       target at least 50 dB below the look direction. The covariance block
+       is bit-exact, and its gains agree with those of the captured rows to
+       about 0.5 %
+   * - ``capture_trajectory``
+     - pass
+     - 40 rows per commit over 19 snapshots and 40 rows per update over 10
+       snapshots match the model, update count offset 0 on every beam
+   * - ``capture_axi_mixed``
+     - pass
+     - Both transfers stop after 9 bursts with ``CAP_ERR_ADDR`` at the sixth
+   * - ``capture_stop``
+     - pass
+     - Drain and fill stop after 5 bursts. The stopped capture holds 4 whole
+       rows from its start, and the rest of the rows kept their content
+   * - ``capture_soft_reset``
+     - pass
+     - Idle 118 clocks after the soft reset write in the drain, 95 in the
+       fill and 3 in playback and capture
+   * - ``capture_busy_window``
+     - pass
+     - Every busy access completed with PSLVERR after 2 wait states
 
 To see that the comparisons can fail, deliberate test bugs were put into a
 copy of ``ndb_cal_model.c``, never into the project's file, and the
@@ -811,16 +903,55 @@ Open points of these tests
 * The mapping of buffer word ``w`` to byte address ``CAP_ADDR + 4w`` (word
   0 in bits ``[31:0]`` of the first beat) is assumed for drain and fill. The
   specification does not state it.
-* With an error response on every burst, ``CAP_ERR_ADDR`` is expected at the
-  first burst. Mixed responses, a stop during drain or fill, and a soft
-  reset during a capture are not tested.
+* ``CAP_ERR_ADDR`` is expected at the first burst that got an error
+  response, with every burst before it OKAY or with none.
 * Playback is checked from clock 400 of playback to its stop. The switch
   into and out of playback is not checked, and the scoreboard is off from
   the start of playback to the end of the test.
-* The trajectory capture source is not tested.
-* Use case 4 fits the equalizer from captured data only. The covariance
-  readout is checked by ``cov_block`` and ``cov_exp`` but is not used for
-  the fit.
+* The specification gives the trajectory record's fields but not the rest of
+  its row (bits ``[31:2]`` and everything past the 64 weights).
+  ``capture_trajectory`` reads the whole rows and only counts those bits
+  (zero in every run so far).
+* The specification does not say whether a record's update count includes
+  its own pass, so the trajectory rows are allowed one fixed offset per beam
+  against the model. It is 0 for every beam in ``capture_trajectory``.
+* The clock at which ``ENG_CTRL.TRAJ_PER_UPDATE`` takes effect is not given.
+  The test switches the model when it writes the bit and captures from an
+  event three snapshots later.
+* ``uc4_calibration`` fits the whole correction from captured data.
+  ``uc4_cov_calibration`` takes the gain and phase from ``WIN_COV`` and only
+  the shape from the captured data, because the covariance holds tap 0 of
+  the elements and cannot give a frequency response.
+* The specification does not give the time from a ``CTRL`` or ``CAP_START``
+  write, or from an error response, to the capture unit acting on it. The
+  tests allow 2 clocks after the write completes (or the response is taken)
+  before a new burst request counts as an error.
+* The specification does not say whether the data of a fill that is stopped
+  or fails in the middle of a row reaches the buffer, or what a capture
+  stopped in the middle of a row leaves in that row. The tests compare the
+  whole rows only and accept, for the rest, the source or the old content.
+  The RTL writes whole rows only (a half row read before the stop or the
+  error is left out, and so is the part of a row captured before a stop).
+* A capture started by an event near a soft reset is left to the soft-reset
+  rules for timed events, so ``capture_soft_reset`` starts its capture with
+  ``CAP_START`` and keeps every capture event away from the soft reset.
+* Whether ``CAP_STATUS.DONE`` is cleared when an operation starts is not
+  checked, only that an operation ended by a soft reset does not set it.
+* Mutant M026 (the packer's stage initial value in
+  ``rtl/capture/ndb_capture_pack.sv``) survives every test above, at the
+  reduced size with ``capture_sources``, ``capture_trajectory``,
+  ``capture_stop``, ``capture_soft_reset`` and ``playback``. The mutated
+  value only reaches buffer positions at or above the fill level plus one
+  beat of words, past the words that count, and no test saw a row that
+  differs. It looks equivalent, but that is not proved.
+* The tests print the cover points ``busy_window_capture``,
+  ``busy_window_drain``, ``busy_window_fill``, ``busy_window_playback``,
+  ``drain_okay_then_slverr``, ``fill_okay_then_decerr``, ``drain_stopped``,
+  ``fill_stopped``, ``capture_stopped_mid_row``,
+  ``soft_reset_during_drain``, ``soft_reset_during_fill``,
+  ``soft_reset_during_playback``, ``soft_reset_during_capture``,
+  ``access_first_clock_after_soft_reset``, ``access_first_clock_after_rst_n``,
+  ``capture_trajectory_per_commit`` and ``capture_trajectory_per_update``.
 * The reset values of the covariance and capture registers are left to
   ``regs``.
 

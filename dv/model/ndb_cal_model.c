@@ -50,6 +50,8 @@ static double mis_fir_re[NDB_MODEL_MAX_ELEM][NDB_LANE_TAPS];
 static double mis_fir_im[NDB_MODEL_MAX_ELEM][NDB_LANE_TAPS];
 static int mis_on;
 
+static int traj_count;
+
 static uint32_t pack(int re, int im) { return (uint32_t)(re & 0xFFFF) | ((uint32_t)(im & 0xFFFF) << 16); }
 
 static int sign_extend(uint32_t value, int width) {
@@ -82,6 +84,7 @@ void ndb_cal_setup(int elems, int beams) {
   num_beam = beams;
   if (!history) history = (beat_t *)malloc(sizeof(beat_t) * HISTORY);
   for (int i = 0; i < HISTORY; i++) history[i].index = -1;
+  traj_count = 0;
 }
 
 /*
@@ -322,15 +325,16 @@ void ndb_cal_fit_sample(int lane, int n, int word) {
   fit_x[lane][n] = sign_extend((uint32_t)word, 16) + I * sign_extend((uint32_t)word >> 16, 16);
 }
 
+static double complex fit_h[FIT_TAPS];
+static double complex fit_gain;
+
 /*
  * Least-squares FIR h with sum_t h[t] x_lane[n - t] closest to x_ref[n]
  * over n = taps - 1 .. count - 1, from the normal equations by Gaussian
- * elimination with partial pivoting. The taps are quantized with unity at
- * 16384. Returns 0, or -1 for a singular system.
+ * elimination with partial pivoting. Returns 0, or -1 for a singular system.
  */
-int ndb_cal_fit(int lane, int ref, int count, int taps) {
+static int solve_fit(int lane, int ref, int count, int taps) {
   double complex a[FIT_TAPS][FIT_TAPS + 1];
-  double complex h[FIT_TAPS];
   if (taps < 1 || taps > FIT_TAPS || count > FIT_SAMPLES || count <= taps) return -1;
   memset(a, 0, sizeof a);
   for (int n = taps - 1; n < count; n++) {
@@ -357,24 +361,124 @@ int ndb_cal_fit(int lane, int ref, int count, int taps) {
       for (int k = c; k <= taps; k++) a[r][k] -= f * a[c][k];
     }
   }
+  for (int t = 0; t < FIT_TAPS; t++) fit_h[t] = 0.0;
   for (int r = taps - 1; r >= 0; r--) {
     double complex s = a[r][taps];
-    for (int k = r + 1; k < taps; k++) s -= a[r][k] * h[k];
-    h[r] = s / a[r][r];
+    for (int k = r + 1; k < taps; k++) s -= a[r][k] * fit_h[k];
+    fit_h[r] = s / a[r][r];
   }
+  return 0;
+}
+
+/* Taps quantized with unity at 16384 */
+static void quantize_fit(void) {
   for (int t = 0; t < FIT_TAPS; t++) {
-    double re = t < taps ? floor(creal(h[t]) * EQ_UNITY + 0.5) : 0.0;
-    double im = t < taps ? floor(cimag(h[t]) * EQ_UNITY + 0.5) : 0.0;
+    double re = floor(creal(fit_h[t]) * EQ_UNITY + 0.5);
+    double im = floor(cimag(fit_h[t]) * EQ_UNITY + 0.5);
     if (re > 32767.0) re = 32767.0;
     if (re < -32768.0) re = -32768.0;
     if (im > 32767.0) im = 32767.0;
     if (im < -32768.0) im = -32768.0;
     fit_words[t] = (int)pack((int)re, (int)im);
   }
+}
+
+int ndb_cal_fit(int lane, int ref, int count, int taps) {
+  if (solve_fit(lane, ref, count, taps) != 0) return -1;
+  quantize_fit();
   return 0;
 }
 
+/*
+ * The fitted FIR split into a gain and a shape. The gain is the one that the
+ * lane's own samples see through the FIR (the scalar that maps x to h*x best),
+ * so it estimates the same ratio R_ref,lane / R_lane,lane as the covariance.
+ * The shape h / gain is then scaled by the spatial gain given.
+ */
+int ndb_cal_fit_shaped(int lane, int ref, int count, int taps, double gain_re, double gain_im) {
+  double complex cross = 0.0;
+  double power = 0.0;
+  if (solve_fit(lane, ref, count, taps) != 0) return -1;
+  for (int n = taps - 1; n < count; n++) {
+    double complex y = 0.0;
+    for (int t = 0; t < taps; t++) y += fit_h[t] * fit_x[lane][n - t];
+    cross += y * conj(fit_x[lane][n]);
+    power += creal(fit_x[lane][n] * conj(fit_x[lane][n]));
+  }
+  if (!(power > 0.0) || !(cabs(cross) > 0.0)) return -1;
+  fit_gain = cross / power;
+  for (int t = 0; t < taps; t++) fit_h[t] = fit_h[t] / fit_gain * (gain_re + I * gain_im);
+  quantize_fit();
+  return 0;
+}
+
+/* Gain of the last shaped fit, part 0 real and 1 imaginary */
+double ndb_cal_fit_gain(int part) { return part ? cimag(fit_gain) : creal(fit_gain); }
+
 int ndb_cal_fit_word(int tap) { return tap >= 0 && tap < FIT_TAPS ? fit_words[tap] : 0; }
+
+/* Trajectory records */
+
+typedef struct {
+  int beam;
+  uint32_t passes;
+  int64_t index;
+  int32_t w_re[NDB_MODEL_WEIGHTS];
+  int32_t w_im[NDB_MODEL_WEIGHTS];
+} traj_t;
+
+static traj_t *traj;
+static int traj_cap;
+
+void ndb_cal_traj_note(int beam, uint32_t passes, int64_t index, const int32_t *w_re,
+                       const int32_t *w_im) {
+  if (traj_count == traj_cap) {
+    int cap = traj_cap ? 2 * traj_cap : 1024;
+    traj_t *grown = (traj_t *)realloc(traj, (size_t)cap * sizeof(traj_t));
+    if (!grown) {
+      fprintf(stderr, "ndb_cal_model: out of memory\n");
+      exit(2);
+    }
+    traj = grown;
+    traj_cap = cap;
+  }
+  traj_t *t = &traj[traj_count++];
+  t->beam = beam;
+  t->passes = passes;
+  t->index = index;
+  memcpy(t->w_re, w_re, sizeof t->w_re);
+  memcpy(t->w_im, w_im, sizeof t->w_im);
+}
+
+int ndb_cal_traj_count(void) { return traj_count; }
+
+int ndb_cal_traj_beam(int id) { return id >= 0 && id < traj_count ? traj[id].beam : -1; }
+
+int64_t ndb_cal_traj_index(int id) { return id >= 0 && id < traj_count ? traj[id].index : -1; }
+
+/* Record of a beam at a snapshot index, or -1 */
+int ndb_cal_traj_find(int beam, int64_t index) {
+  for (int id = traj_count - 1; id >= 0; id--) {
+    if (traj[id].beam == beam && traj[id].index == index) return id;
+    if (traj[id].index < index) break;
+  }
+  return -1;
+}
+
+/*
+ * Word w of the record's row: 0 beam in [1:0], 1 update count, 2 and 3 the
+ * snapshot index, then weight k in word 4 + k (I low, Q high).
+ */
+int ndb_cal_traj_word(int id, int w) {
+  if (id < 0 || id >= traj_count) return 0;
+  const traj_t *t = &traj[id];
+  if (w == 0) return t->beam & 3;
+  if (w == 1) return (int)t->passes;
+  if (w == 2) return (int)(uint32_t)t->index;
+  if (w == 3) return (int)(uint32_t)((uint64_t)t->index >> 32);
+  if (w >= 4 && w < 4 + NDB_MODEL_WEIGHTS) return (int)pack(t->w_re[w - 4], t->w_im[w - 4]);
+  return 0;
+}
 
 /* Lane mismatch and scenes through it */
 

@@ -18,4 +18,8 @@ void ndb_dpi_beat_in(int64_t u, ndb_beat_in *in);
  */
 int ndb_dpi_stim_samples(int64_t u0, int64_t u1, int16_t *samples);
 
+/* Trajectory record the engine model offered for the snapshot at sample index */
+void ndb_cal_traj_note(int beam, uint32_t passes, int64_t index, const int32_t *w_re,
+                       const int32_t *w_im);
+
 #endif

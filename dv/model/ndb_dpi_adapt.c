@@ -539,6 +539,8 @@ static void take_snapshot(int64_t n) {
 
   ndb_engine_record record;
   while (ndb_engine_model_pop(engine, &record)) {
+    if (record.kind == NDB_ENGINE_TRAJ)
+      ndb_cal_traj_note(record.beam, record.passes, n, record.w_re, record.w_im);
     if (record.kind != NDB_ENGINE_COMMIT) continue;
     int b = record.beam;
     commit_t *c = push_commit(b);
@@ -922,4 +924,8 @@ double ndb_adapt_optimum_db(int slot, int total) {
               w_re, w_im))
     return 999.0;
   return 10.0 * log10(ndb_sinr(dim, rs_re, rs_im, rin_re, rin_im, w_re, w_im));
+}
+
+void ndb_adapt_traj_per_update(int per_update) {
+  ndb_engine_model_set_traj_per_update(engine, per_update);
 }
