@@ -128,6 +128,16 @@ snapshots and are applied only after the engine has finished every earlier
 snapshot, commit writes included. That is what makes a freeze hand the
 shadow bank to firmware safely.
 
+A ``PAGE_CMD`` write waits for a clock in which the engine does not read the
+page store and checks the page locks of the clock before it. With the engine
+idle it writes the RAM two clocks after the store takes the request, so an
+event that becomes pending in the clock after the request still blocks it. A
+page is locked from the first clock in which the snapshot former reports an
+event for it, and the engine holds the former's report for one more clock to
+cover the hand-over. A guard trip that the engine has counted survives a soft
+reset. The beam stays busy and unfrozen, and its guard pass is asked for again
+so that ``wd`` still goes live.
+
 Timing
 ------
 

@@ -121,3 +121,29 @@ specification, and the test that covers it. A test named here runs in
        every beam frozen on page 0.
      - ``reset_midflight`` (engine testbench) and ``regs`` (reset values of
        ``AD_STATUS``)
+   * - AD-1
+     - A soft reset that landed while a guard trip was pending cleared the
+       guard request and the busy flag. The guard commit never came, and the
+       beam kept adapting, unfrozen, with nothing in ``AD_STATUS`` or
+       ``AD_TRIP_CNT``.
+     - high
+     - A pass ends in the clock it counts in ``AD_UPDATE_CNT``. A soft reset
+       before that aborts it, and a trip counted by then always completes. The
+       engine keeps the beam busy through the soft reset and runs the guard
+       pass again after it when its commit had not been written.
+     - ``guard_soft_reset`` (engine testbench, a soft reset on every clock
+       from before the update report to after the trip pulse)
+   * - AD-2
+     - Nothing fixed the sample from which an auto-swap commit is live. The
+       top-level tests learned it from the design's own ``tuser`` new-bank
+       flag, so a swap on the wrong beat could not fail them.
+     - medium
+     - ``AD_SWAP_INDEX[b]`` holds the index of the first sample formed with
+       the weights of the last commit that swapped itself, read coherently
+       through its low word, and the swap comes at most 2,048 samples after the
+       snapshot's index. The model puts every such commit live at the index the
+       register takes and checks the bound.
+     - ``adapt_autoswap``, ``adapt_sched_swap``, ``distortionless``,
+       ``resteer_slot``, ``freeze_write``, ``mask_reload``,
+       ``mainlobe_derivative``, ``column_commit_running``,
+       ``event_with_snapshot``

@@ -502,6 +502,21 @@ and writes all 64 weights into the beam's shadow bank in one clock, counts in
 ``AD_COMMIT_CNT`` and, with ``AD_CFG.AUTO_SWAP``, swaps on the next clock.
 Otherwise a scheduled bank swap puts the weights live.
 
+A commit that swaps itself (every commit in auto-swap mode, and every guard
+commit) goes live from sample 0 of the beat in the clock after the commit
+write. ``AD_SWAP_INDEX`` of the beam then holds the index of that sample, the
+first one formed with the new weights, and is read coherently through its low
+word like ``FRAME_INDEX``. It reads all ones until the first such swap after
+``rst_n`` and keeps its value through soft reset. The swap comes at most 2,048
+samples after the index of the snapshot whose pass made the commit. A snapshot
+waits behind at most one earlier snapshot, and each needs at most 280 clocks
+of passes and 200 clocks of write-back and commit, so 1,024 clocks cover both
+with margin. A guard pass repeated after a soft reset is the exception, and
+goes live within 16 clocks of the soft reset's end instead. For example, with
+``SNAP_INTERVAL`` 256 and a snapshot at sample 40,000, the auto-swap of its
+commit reads back somewhere in 40,001 to 42,048, and the samples from that
+index on are formed with the new weights.
+
 A commit holds the constraints of its page to within rounding. Let firmware
 make the page by rounding ``g_d·wd`` and ``g_b·B`` to 16 bits, where the exact
 ``wd`` and ``B`` meet ``c_mᴴ·wd = f_m`` and ``c_mᴴ·B = 0`` for every constraint
@@ -546,6 +561,23 @@ next thaw, ``AD_TRIP_CNT`` counts and ``IRQ_STATUS.GUARD_TRIP[b]`` is raised.
 The pass that tripped counts as an update with ``wa = 0``, and the guard commit
 counts in ``AD_COMMIT_CNT``. A trip clears ``wa``, so it also clears the commit countdown
 and restarts the acquisition count, and the first pass after the thaw commits.
+
+A pass ends in the clock in which it counts in ``AD_UPDATE_CNT``, and that is
+when its trip is decided. A soft reset that begins before that clock aborts
+the pass, which then neither updates nor trips, and the beam keeps running.
+A trip that has been counted always completes, whatever clock of its sequence
+a soft reset meets:
+
+* the beam stays unfrozen and owned by the engine until the guard commit has
+  been written, also through the soft reset;
+* if the guard commit had not reached the shadow bank when the soft reset
+  began, the engine runs the guard pass again once the soft reset ends, as
+  the first thing it does;
+* the commit, the swap on the next clock, the freeze, ``AD_STATUS.TRIPPED``,
+  ``AD_TRIP_CNT`` and ``IRQ_STATUS.GUARD_TRIP[b]`` then follow as above, at
+  most 16 clocks after the soft reset ends.
+
+A guard commit written in the first clock of a soft reset is not repeated.
 
 Update rate
 ~~~~~~~~~~~
@@ -678,6 +710,9 @@ index. APB accesses work as usual during soft reset, except that pushes and
 immediate events are rejected. A beat held in a beam output stays
 valid until it is accepted. No new beat is taken until the soft reset ends, and
 the first beat after it is the first valid beat of the next alignment.
+
+A soft reset aborts the engine's passes in flight, but a guard trip that has
+already been counted still completes (see the divergence guard).
 
 When requests meet
 ------------------

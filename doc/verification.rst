@@ -507,6 +507,29 @@ Tests
        are cleared, and a snapshot offered in the first clock is processed
        bit-exact. Outputs while a reset is asserted are not checked
      - Reset rules
+   * - ``guard_soft_reset``
+     - Beam 0 trips the guard on a snapshot (``AD_GUARD`` 0, ``k = 0``). A
+       reference run gives the clocks of the update report and the trip pulse,
+       then the run is repeated with a soft reset of 1 or 4 clocks starting on
+       every clock from 24 before the report to 4 after the pulse, and on every
+       eighth clock of the pass before that. The model is told whether the
+       report came before the soft reset. Status, ownership, trip pulses and
+       swapping commits must match it, a completed trip must swap ``wd``, and
+       its pulse must come within 16 clocks of the soft reset's end
+     - Divergence guard and soft reset, design review AD-1
+   * - ``held_page_release``
+     - Thirty snapshots each carrying an event for beam 0 while a
+       ``PAGE_CMD`` write to page 0 of the frozen beam 1 is issued 0 to 87
+       clocks after the snapshot, longest delay first. The write must be taken as the model says,
+       also while the snapshot's passes run
+     - Page write protection
+   * - ``pending_lock_edge``
+     - An event for page 1 of the frozen beam 1 becomes pending 0 to 3
+       clocks after a ``PAGE_CMD`` write to that page is requested, with the
+       engine idle. The write must be refused when the event is pending in
+       the clock before the RAM write (doc/architecture.rst) and taken
+       otherwise
+     - Page write protection
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -849,15 +872,19 @@ page words exactly as firmware writes them, and a page word only when
 ``PAGE_CMD`` took it. The commits the engine model makes wait in a queue per
 beam until the block puts them live.
 
-The specification does not fix the beat on which an auto swap goes live, so
-the scoreboard watches the ``tuser`` new-bank flag. On the first beat that
-carries it, the next commit of that beam is written to the model's shadow bank
-and swapped in from that beat. The flag must be on sample 0 and must come
-within 1,024 samples of the snapshot, a limit of the testbench (the passes of
-a snapshot take at most 280 clocks, and we allow 232 more for the pipeline).
-Every beat after that is compared with the model, so a committed weight that
-differs from the model's in one bit shows on the beam output. The active banks
-are also read back during and after each run.
+A commit that swaps itself goes live at the index ``AD_SWAP_INDEX`` of its
+beam reads back, which the specification bounds to 2,048 samples after the
+snapshot. The testbench hands every new value of the register to the model,
+which writes the beam's next swapping commit (and any commit made before it)
+to its shadow bank and swaps it in from that index, and reports a value
+outside the bound, a value that is not the index of a beat, a value with no
+commit waiting and a commit that never goes live. The ``tuser`` new-bank flag
+is not looked at for this; it is compared with the model's like any other
+bit. Every beat after the swap is compared with the model, so a committed
+weight that differs from the model's in one bit, or a swap one beat early or
+late, shows on the beam output. ``check_engine`` reads ``AD_SWAP_INDEX_LO``
+and ``_HI`` of each beam and compares them with the last swap the model made.
+The active banks are also read back during and after each run.
 
 A scheduled swap close to a commit write takes either the shadow before the
 write or after it, depending on a clock the specification does not fix. For
@@ -886,8 +913,8 @@ Tests
    * - ``adapt_autoswap``
      - Four beams adapt with auto swap and ``K`` of 1 to 4, on a user and two
        interferers, with random equalizer coefficients, over 120 snapshots
-       started from ``FRAME_INDEX``. Every commit goes live where the new-bank
-       flag shows, none is lost, every beat is bit-exact, the active bank read
+       started from ``FRAME_INDEX``. Every commit goes live at the index
+       ``AD_SWAP_INDEX`` gives, none is lost, every beat is bit-exact, the active bank read
        between commits equals that commit, and ``AD_STATUS``, the update,
        commit and trip counters and ``SNAP_DROP_CNT`` match the model after a
        freeze
@@ -947,6 +974,13 @@ Tests
        the previous ``PAGE_CMD`` completed, then read back with ``READ = 1``.
        Every word is exact and PREADY stays low at most 80 clocks
      - DR-6
+   * - ``event_with_snapshot``
+     - Beam 0 adapts with snapshots 2,048 samples apart. Three times an
+       engine-control command switches its page with clear-wa 16 samples after
+       a snapshot. 160 samples before the next snapshot ``AD_STATUS`` must
+       still show the old page, and after that snapshot the new one, every
+       beat bit-exact
+     - Events travel with the next snapshot
 
 Measured figures
 ~~~~~~~~~~~~~~~~

@@ -204,6 +204,10 @@
 #define NDB_AD_UPDATE_CNT(n) (0x00418u + (n) * 0x40u)
 #define NDB_AD_COMMIT_CNT(n) (0x0041Cu + (n) * 0x40u)
 #define NDB_AD_TRIP_CNT(n) (0x00420u + (n) * 0x40u)
+#define NDB_AD_SWAP_INDEX_LO(n) (0x00424u + (n) * 0x40u)
+#define NDB_AD_SWAP_INDEX_LO_RESET 0xFFFFFFFFu
+#define NDB_AD_SWAP_INDEX_HI(n) (0x00428u + (n) * 0x40u)
+#define NDB_AD_SWAP_INDEX_HI_RESET 0xFFFFFFFFu
 #define NDB_COV_CFG 0x00500u
 #define NDB_COV_CFG_RESET 0x00000000u
 #define NDB_COV_CFG_ENABLE_SHIFT 0u

@@ -22,6 +22,7 @@ rtl/weight_bank/ndb_weight_bank.sv
 rtl/beam_out/ndb_beam_out.sv
 rtl/regs/ndb_regs_pkg.sv
 rtl/regs/ndb_regs_counters.sv
+rtl/regs/ndb_regs_swap_index.sv
 rtl/regs/ndb_regs.sv
 rtl/ingest/ndb_ingest_lane.sv
 rtl/ingest/ndb_ingest.sv

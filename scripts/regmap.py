@@ -122,6 +122,8 @@ REGS = [
     ("AD_UPDATE_CNT", 0x418, "CNT", 0, "Updates", []),
     ("AD_COMMIT_CNT", 0x41C, "CNT", 0, "Commits", []),
     ("AD_TRIP_CNT", 0x420, "CNT", 0, "Guard trips", []),
+    ("AD_SWAP_INDEX_LO", 0x424, "RO", 0xFFFFFFFF, "Index of the first sample formed with the weights of the last engine commit that swapped itself live (auto-swap or guard), low word; reading it captures AD_SWAP_INDEX_HI; all ones until the first such swap", []),
+    ("AD_SWAP_INDEX_HI", 0x428, "RO", 0xFFFFFFFF, "High word captured by the last AD_SWAP_INDEX_LO read of any beam", []),
 
     ("COV_CFG", 0x500, "RW", 0, "Covariance setup", [
         ("ENABLE", 0, 0, "Estimator running"),
@@ -168,7 +170,7 @@ WINDOWS = [
 
 ADDR_WIDTH = 18
 PER_BEAM = {"AD_CFG", "AD_STEP", "AD_ACQ_LEN", "AD_DELTA", "AD_GUARD", "AD_STATUS",
-            "AD_UPDATE_CNT", "AD_COMMIT_CNT", "AD_TRIP_CNT"}
+            "AD_UPDATE_CNT", "AD_COMMIT_CNT", "AD_TRIP_CNT", "AD_SWAP_INDEX_LO", "AD_SWAP_INDEX_HI"}
 ARRAYS = {"BEAM_CFG": (4, 4), "MARKER_ERR_CNT": (16, 4), "VALID_ERR_CNT": (16, 4),
           "OVR_CNT": (16, 4), "BEAM_DROP_CNT": (4, 4), "BEAM_SAT_CNT": (4, 4)}
 for name in PER_BEAM:

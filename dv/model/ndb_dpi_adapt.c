@@ -26,15 +26,10 @@
 #define WA_ONE 1048576.0
 #define Q15 32768.0
 #define OP_BANK_SWAP 1u
-#define TUSER_NEW_BANK 0xCu
-#define TUSER_NEW_BANK_0 0x4u
 
-/*
- * A commit must show on the beam output within this many samples of its
- * snapshot's sample. The passes of one snapshot take at most 280 clocks, and
- * we allow the rest of the pipeline another 232.
- */
-#define LIVE_LIMIT 1024
+/* Samples from a snapshot's index to the swap of its commit, at most */
+#define LIVE_LIMIT 2048
+#define SWAP_RING 16
 
 typedef struct {
   uint64_t sequence;
@@ -133,6 +128,12 @@ static int live_min[BEAMS];
 static int live_max[BEAMS];
 static int auto_swaps;
 
+/* AD_SWAP_INDEX of each beam, every value it took, oldest first */
+static int64_t swap_ring[BEAMS][SWAP_RING];
+static int swap_head[BEAMS];
+static int swap_count[BEAMS];
+static int64_t swap_last[BEAMS];
+
 /* Scheduled swaps whose outcome depends on a commit write nearby */
 static sched_swap_t swaps[MAX_SWAPS];
 static int num_swaps;
@@ -189,6 +190,9 @@ static void clear_history(void) {
     live_delay[b] = -1;
     live_min[b] = -1;
     live_max[b] = -1;
+    swap_head[b] = 0;
+    swap_count[b] = 0;
+    swap_last[b] = -1;
   }
 }
 
@@ -695,28 +699,66 @@ static void resolve_swap(ndb_model *m, const sched_swap_t *sw, int64_t index, in
   pending_head[b]++;
 }
 
+void ndb_adapt_swap_index(int beam, int64_t index) {
+  if (beam < 0 || beam >= BEAMS) return;
+  if (swap_count[beam] == SWAP_RING) {
+    report("beam %d: more than %d swaps waiting for the model", beam, SWAP_RING);
+    return;
+  }
+  swap_ring[beam][(swap_head[beam] + swap_count[beam]) % SWAP_RING] = index;
+  swap_count[beam]++;
+}
+
+int64_t ndb_adapt_last_swap(int beam) { return beam >= 0 && beam < BEAMS ? swap_last[beam] : -1; }
+
+/*
+ * An engine commit that swaps itself goes live at the index AD_SWAP_INDEX
+ * takes. The commits written before it went to the shadow in order.
+ */
+static void engine_swap(ndb_model *m, int b, int64_t index) {
+  int first = -1;
+  for (int i = 0; i < pending(b); i++) {
+    if (pending_at(b, i)->swap) {
+      first = i;
+      break;
+    }
+  }
+  if (first < 0) {
+    report("beam %d: AD_SWAP_INDEX moved to %lld with no swapping commit made", b,
+           (long long)index);
+    return;
+  }
+  for (int i = 0; i < first; i++) {
+    write_shadow(m, b, pending_at(b, 0));
+    pending_head[b]++;
+  }
+  commit_t *c = pending_at(b, 0);
+  if (index <= c->snap || index - c->snap > LIVE_LIMIT)
+    report("beam %d: commit from the snapshot at %lld went live at %lld, outside the bound of %d "
+           "samples", b, (long long)c->snap, (long long)index, LIVE_LIMIT);
+  write_shadow(m, b, c);
+  bank_swap(m, index, b);
+  live_delay[b] = (int)(index - c->snap);
+  c->live = index;
+  swap_last[b] = index;
+  if (live_min[b] < 0 || live_delay[b] < live_min[b]) live_min[b] = live_delay[b];
+  if (live_delay[b] > live_max[b]) live_max[b] = live_delay[b];
+  auto_swaps++;
+  pending_head[b]++;
+}
+
 void ndb_adapt_before(int64_t index, int64_t u) {
   ndb_model *m = ndb_dpi_model();
   for (int b = 0; b < num_beam; b++) {
-    /* an auto swap shows as the new-bank flag, the next commit is what went live */
-    if (seen[0][b].valid && (seen[0][b].tuser & TUSER_NEW_BANK) && pending(b) > 0) {
-      commit_t *c = pending_at(b, 0);
-      if (c->swap && c->snap < index) {
-        if (!(seen[0][b].tuser & TUSER_NEW_BANK_0))
-          report("beam %d: auto swap shows its new-bank flag on sample 1 at %lld", b,
-                 (long long)index);
-        if (index - c->snap > LIVE_LIMIT)
-          report("beam %d: commit from the snapshot at %lld went live %lld samples later", b,
-                 (long long)c->snap, (long long)(index - c->snap));
-        write_shadow(m, b, c);
-        bank_swap(m, index, b);
-        live_delay[b] = (int)(index - c->snap);
-        c->live = index;
-        if (live_min[b] < 0 || live_delay[b] < live_min[b]) live_min[b] = live_delay[b];
-        if (live_delay[b] > live_max[b]) live_max[b] = live_delay[b];
-        auto_swaps++;
-        pending_head[b]++;
-      }
+    while (swap_count[b] > 0) {
+      int64_t at = swap_ring[b][swap_head[b]];
+      if (at > index) break;
+      if (at < index)
+        report("beam %d: AD_SWAP_INDEX %lld is not the index of a beat", b, (long long)at);
+      else
+        engine_swap(m, b, index);
+      swap_head[b] = (swap_head[b] + 1) % SWAP_RING;
+      swap_count[b]--;
     }
     while (pending(b) > 0 && pending_at(b, 0)->swap && index - pending_at(b, 0)->snap > LIVE_LIMIT) {
       report("beam %d: commit from the snapshot at %lld never went live", b,

@@ -292,10 +292,9 @@ class ndb_scoreboard;
     return 1;
   endfunction
 
-  // The engine model learns from the port where an auto swap went live, and
-  // a swap near a commit write is tried both ways against the beats that
-  // follow, so it may need records ahead of this one. Beat k + j shows in
-  // records[j] while tready stays high.
+  // A scheduled swap near a commit write is tried both ways against the
+  // beats that follow, so the engine model may need records ahead of this
+  // one. Beat k + j shows in records[j] while tready stays high.
   function bit adapt_before(longint u);
     int ahead;
     ahead = ndb_adapt_lookahead(index_of(u));

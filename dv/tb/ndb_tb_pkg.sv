@@ -238,6 +238,11 @@ package ndb_tb_pkg;
     longint u
   );
   import "DPI-C" function void ndb_adapt_after(longint index);
+  import "DPI-C" function void ndb_adapt_swap_index(
+    int beam,
+    longint index
+  );
+  import "DPI-C" function longint ndb_adapt_last_swap(int beam);
   import "DPI-C" function string ndb_adapt_error();
   import "DPI-C" function void ndb_adapt_status(
     int beam,

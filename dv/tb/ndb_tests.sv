@@ -771,6 +771,10 @@ class ndb_tests;
       add_reg(entries, AddrAdUpdateCnt + offset, 0, $sformatf("AD_UPDATE_CNT[%0d]", b));
       add_reg(entries, AddrAdCommitCnt + offset, 0, $sformatf("AD_COMMIT_CNT[%0d]", b));
       add_reg(entries, AddrAdTripCnt + offset, 0, $sformatf("AD_TRIP_CNT[%0d]", b));
+      add_reg(entries, AddrAdSwapIndexLo + offset, ResetAdSwapIndexLo,
+              $sformatf("AD_SWAP_INDEX_LO[%0d]", b));
+      add_reg(entries, AddrAdSwapIndexHi + offset, ResetAdSwapIndexHi,
+              $sformatf("AD_SWAP_INDEX_HI[%0d]", b));
     end
     add_reg(entries, AddrCovCfg, ResetCovCfg, "COV_CFG");
     add_reg(entries, AddrCovInterval, ResetCovInterval, "COV_INTERVAL");
@@ -881,7 +885,7 @@ class ndb_tests;
         18'h0021C,
         18'h002FC,
         18'h00314,
-        18'h00424,
+        18'h0042C,
         18'h004FC,
         18'h00514,
         18'h00624,
@@ -895,6 +899,8 @@ class ndb_tests;
       expect_error(0, unmapped[i], $sformatf("read of unmapped 0x%05h", unmapped[i]));
       expect_error(1, unmapped[i], $sformatf("write of unmapped 0x%05h", unmapped[i]));
     end
+    expect_error(1, AddrAdSwapIndexLo, "write of the read-only AD_SWAP_INDEX_LO[0]");
+    expect_error(1, AddrAdSwapIndexHi, "write of the read-only AD_SWAP_INDEX_HI[0]");
     expect_error(1, AddrIrqEnable, "IRQ_ENABLE write with pstrb 0011", 32'hFFFF, 4'b0011);
     expect_error(1, AddrBeamCfg, "BEAM_CFG write with pstrb 1110", 32'h3, 4'b1110);
     expect_error(1, WinWeightShadowBase + 18'h14, "WIN_WEIGHT_SHADOW write with pstrb 0111",

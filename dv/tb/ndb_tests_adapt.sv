@@ -42,6 +42,7 @@ class ndb_tests_adapt extends ndb_tests;
       "mask_reload": mask_reload();
       "mainlobe_derivative": mainlobe_derivative();
       "column_commit_running": column_commit_running();
+      "event_with_snapshot": event_with_snapshot();
       default: found = 0;
     endcase
   endtask
@@ -283,6 +284,7 @@ class ndb_tests_adapt extends ndb_tests;
   task automatic check_engine(int beam, string when);
     int frozen, page, tripped, acquiring, updates, commits, trips;
     logic [17:0] offset;
+    longint swap;
     offset = 18'(BeamStride * beam);
     ndb_adapt_status(beam, frozen, page, tripped, acquiring, updates, commits, trips);
     expect_reg(AddrAdStatus + offset, 32'({acquiring[0], tripped[0], page[0], frozen[0]}),
@@ -292,6 +294,11 @@ class ndb_tests_adapt extends ndb_tests;
     expect_reg(AddrAdCommitCnt + offset, 32'(commits), $sformatf("AD_COMMIT_CNT[%0d] %s", beam, when
                ));
     expect_reg(AddrAdTripCnt + offset, 32'(trips), $sformatf("AD_TRIP_CNT[%0d] %s", beam, when));
+    swap = ndb_adapt_last_swap(beam);
+    expect_reg(AddrAdSwapIndexLo + offset, swap[31:0], $sformatf("AD_SWAP_INDEX_LO[%0d] %s", beam,
+                                                                 when));
+    expect_reg(AddrAdSwapIndexHi + offset, swap[63:32], $sformatf("AD_SWAP_INDEX_HI[%0d] %s", beam,
+                                                                  when));
   endtask
 
   task automatic check_common_counters();
@@ -392,8 +399,8 @@ class ndb_tests_adapt extends ndb_tests;
     check_stream_progress(min_beats);
   endtask
 
-  // Auto swap: every commit predicted by the engine model goes live where the
-  // new-bank flag shows, and every beat is bit-exact with it
+  // Auto swap: every commit predicted by the engine model goes live at the
+  // index AD_SWAP_INDEX reads back, and every beat is bit-exact with it
 
   task automatic adapt_autoswap();
     localparam int Snapshots = 120;
@@ -1005,6 +1012,75 @@ class ndb_tests_adapt extends ndb_tests;
     env.check_active_weights(env.all_beams());
     check_common_counters();
     finish_stream(20000);
+  endtask
+
+  // An engine-control event rides with the first snapshot at or after its
+  // sample, so the page it selects shows in AD_STATUS only once that
+  // snapshot has reached the engine, never in the long gap before it
+
+  task automatic event_with_snapshot();
+    localparam int LongInterval = 1024;
+    localparam int Rounds = 3;
+    engine_setup_t setup;
+    longint pulse;
+    longint first;
+    longint index;
+    longint snap;
+    longint start_cycle;
+    logic [31:0] status;
+    int aux;
+    int page;
+    env.max_cycles = 200000;
+    adapt_start();
+    build_page(0, 12.0, 4, 4, 0, 56, aux);
+    load_page(0, 0, 0, aux + 1);
+    load_page(0, 1, 0, aux + 1);
+    setup = default_setup(aux);
+    configure(0, setup);
+    env.load_random_weights(env.all_beams() & 4'b1110, 12000);
+    uc1_scene(27, 10.0);
+    env.align(pulse);
+    env.wait_aligned(pulse);
+    env.swap_banks(env.all_beams(), index);
+    scene_drive(100000);
+    future_slot(600, first);
+    snap_start(first, LongInterval);
+    thaw_all(4'b0001, 1);
+    wait_snapshots(2);
+
+    page = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      index_now(index);
+      snap = snap_after(index + 1200);
+      engine_at(snap + 16 + 2 * round, 0, 1 - page, 1, 0);
+
+      // most of an interval after the event, the snapshot it rides with not yet taken
+      wait_index_at(snap + 2 * LongInterval - 160);
+      env.apb.rd(AddrAdStatus, status);
+      if (status[1] != 1'(page) || status[0])
+        ndb_log::error($sformatf("round %0d: AD_STATUS[0] 0x%0h before the snapshot at %0d, the event at %0d already applied",
+                                 round, status, snap + 2 * LongInterval, snap + 16 + 2 * round));
+
+      // and applied once that snapshot is in the engine
+      page = 1 - page;
+      start_cycle = env.cycle;
+      do begin
+        env.apb.rd(AddrAdStatus, status);
+      end while (status[1] != 1'(page) && env.cycle - start_cycle < 4000);
+      if (status[1] != 1'(page))
+        ndb_log::error($sformatf("round %0d: page %0d not in use 4000 clocks after the snapshot",
+                                 round, page));
+      wait_model(snap + 2 * LongInterval + 64);
+    end
+    ndb_log::hit("event_rides_with_snapshot");
+
+    wait_snapshots(ndb_adapt_snapshots() + 2);
+    freeze_all(4'b0001, page);
+    check_live(4'b0001);
+    check_engine(0, "after the page switches");
+    env.check_active_weights(env.all_beams());
+    check_common_counters();
+    finish_stream(10000);
   endtask
 
   // An interferer inside the main lobe, derivative constraints: SINR of the

@@ -182,6 +182,8 @@ package ndb_pkg;
     logic [MaxBeam-1:0] commit;  // pulses
     logic [MaxBeam-1:0] trip;  // pulses
     logic snap_drop;  // pulse
+    logic [MaxBeam-1:0] swap;  // pulses, an engine commit went live on this beat
+    index_t swap_index;  // index of sample 0 of this beat
   } adapt_stat_t;
 
   typedef struct packed {

@@ -284,6 +284,22 @@ module ndb_regs
       .read_data     (counter_value)
   );
 
+  logic [31:0] swap_index_low;
+  logic [31:0] swap_index_high;
+
+  ndb_regs_swap_index #(
+      .NumBeam(NumBeam)
+  ) u_swap_index (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .swap      (adapt_stat.swap),
+      .swap_index(adapt_stat.swap_index),
+      .read_beam (decode_q.beam),
+      .read_low  (reg_read && decode_q.target == RegAdSwapIndexLo),
+      .low_value (swap_index_low),
+      .high_value(swap_index_high)
+  );
+
   // Stored registers
   logic            [         1:0]                     ctrl_q;
   logic            [IrqWidth-1:0]                     irq_status_q;
@@ -663,6 +679,8 @@ module ndb_regs
       end
       RegCapErrAddrLo: read_value = cap_stat.err_addr[31:0];
       RegCapErrAddrHi: read_value = cap_stat.err_addr[63:32];
+      RegAdSwapIndexLo: read_value = swap_index_low;
+      RegAdSwapIndexHi: read_value = swap_index_high;
       default: ;
     endcase
   end

@@ -288,6 +288,8 @@ module ndb_regs_counters
     adapt_stat.page,
     adapt_stat.tripped,
     adapt_stat.acquiring,
+    adapt_stat.swap,
+    adapt_stat.swap_index,
     decode_slot.slot,
     access_slot.present
   };

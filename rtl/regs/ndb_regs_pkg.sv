@@ -70,6 +70,8 @@ package ndb_regs_pkg;
   localparam target_t RegCapAddrLo = 6'd57;
   localparam target_t RegCapAddrHi = 6'd58;
   localparam target_t RegCapStart = 6'd59;
+  localparam target_t RegAdSwapIndexLo = 6'd60;
+  localparam target_t RegAdSwapIndexHi = 6'd61;
 
   typedef enum logic [2:0] {
     PortEq,
@@ -155,6 +157,8 @@ package ndb_regs_pkg;
         AddrAdDelta: result.target = RegAdDelta;
         AddrAdGuard: result.target = RegAdGuard;
         AddrAdStatus: result.target = RegAdStatus;
+        AddrAdSwapIndexLo: result.target = RegAdSwapIndexLo;
+        AddrAdSwapIndexHi: result.target = RegAdSwapIndexHi;
         default: result.target = RegNone;
       endcase
     end else begin
@@ -212,7 +216,8 @@ package ndb_regs_pkg;
     case (result.target)
       RegId, RegConfig, RegStatus, RegIndexLo, RegIndexHi, RegFrameIndexLo, RegFrameIndexHi,
       RegImmIndexLo, RegImmIndexHi, RegSchedStatus, RegSchedNextLo, RegSchedNextHi, RegAdStatus,
-      RegCovStatus, RegCovIndexLo, RegCovIndexHi, RegCapStatus, RegCapErrAddrLo, RegCapErrAddrHi:
+      RegCovStatus, RegCovIndexLo, RegCovIndexHi, RegCapStatus, RegCapErrAddrLo, RegCapErrAddrHi,
+      RegAdSwapIndexLo, RegAdSwapIndexHi:
       result.read_only = 1'b1;
       RegCmd, RegImmEvent, RegCmdOp, RegPageCmd, RegCapStart: result.write_only = 1'b1;
       default: ;

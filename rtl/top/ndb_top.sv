@@ -220,16 +220,19 @@ module ndb_top
       .saturated(eq_saturated)
   );
 
+  logic [NumBeam-1:0] commit_swapped;
+
   ndb_weight_bank #(
       .NumElem(NumElem),
       .NumBeam(NumBeam)
   ) u_weight_bank (
-      .clk    (clk),
-      .rst_n  (rst_sync_n),
-      .in     (cal_stream),
-      .weights(weights),
-      .commit (commit),
-      .mem    (mem_weight)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .in            (cal_stream),
+      .weights       (weights),
+      .commit        (commit),
+      .mem           (mem_weight),
+      .commit_swapped(commit_swapped)
   );
 
   ndb_combiner #(
@@ -344,8 +347,10 @@ module ndb_top
   );
 
   always_comb begin
-    adapt_stat           = engine_stat;
-    adapt_stat.snap_drop = snap_drop;
+    adapt_stat            = engine_stat;
+    adapt_stat.snap_drop  = snap_drop;
+    adapt_stat.swap       = MaxBeam'(commit_swapped);
+    adapt_stat.swap_index = cal_stream.index;
   end
 
   // Covariance estimator

@@ -18,7 +18,8 @@ module ndb_weight_bank
           ndb_elem_if.sink   in,
           ndb_weight_if.bank weights,
           ndb_commit_if.bank commit,
-          ndb_mem_if.unit    mem
+          ndb_mem_if.unit    mem,
+    output logic   [NumBeam-1:0] commit_swapped
 );
 
   localparam int unsigned Entries = NumElem * StTaps;
@@ -71,6 +72,9 @@ module ndb_weight_bank
       end
     end
   end
+
+  // An engine commit goes live on sample 0 of this beat
+  assign commit_swapped = commit_swap_q;
 
   // Window decode
   logic                       mem_accept;
