@@ -920,8 +920,8 @@ Tests
        freeze
      - Use case 1 at the top level, bit-exactness
    * - ``adapt_sched_swap``
-     - All beams first run with auto swap to learn where each beam's commit
-       goes live. Then beams 1 to 3 switch to scheduled swaps while beam 0
+     - All beams first run with auto swap, and ``AD_SWAP_INDEX`` gives where
+       each beam's commit goes live. Then beams 1 to 3 switch to scheduled swaps while beam 0
        keeps auto swap and marks where each snapshot's passes fell. One swap
        per beam and snapshot is swept from 8 samples before to 8 samples after
        the beat an auto swap would reach. Every trial must take one bank whole,
