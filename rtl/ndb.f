@@ -25,6 +25,7 @@ rtl/regs/ndb_regs_counters.sv
 rtl/regs/ndb_regs_window.sv
 rtl/regs/ndb_regs_config.sv
 rtl/regs/ndb_regs_status.sv
+rtl/regs/ndb_regs_swap_index.sv
 rtl/regs/ndb_regs.sv
 rtl/ingest/ndb_ingest_lane.sv
 rtl/ingest/ndb_ingest.sv

@@ -47,6 +47,23 @@ module ndb_regs_status
   logic [        31:0] sched_next_hi_q;
   logic [        31:0] cov_index_hi_q;
 
+  // Index of the last engine swap per beam
+  logic [31:0] swap_index_low;
+  logic [31:0] swap_index_high;
+
+  ndb_regs_swap_index #(
+      .NumBeam(NumBeam)
+  ) u_swap_index (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .swap      (adapt_stat.swap),
+      .swap_index(adapt_stat.swap_index),
+      .read_beam (beam),
+      .read_low  (read && target == RegAdSwapIndexLo),
+      .low_value (swap_index_low),
+      .high_value(swap_index_high)
+  );
+
   // Interrupt and sticky lane sources
   for (genvar l = 0; l < MaxElem; l++) begin : g_lane_ovr
     assign lane_overrange[l] = ingest_stat.overrange[l] != 2'b00;
@@ -175,6 +192,8 @@ module ndb_regs_status
       end
       RegCapErrAddrLo: read_data = cap_stat.err_addr[31:0];
       RegCapErrAddrHi: read_data = cap_stat.err_addr[63:32];
+      RegAdSwapIndexLo: read_data = swap_index_low;
+      RegAdSwapIndexHi: read_data = swap_index_high;
       default: ;
     endcase
   end
