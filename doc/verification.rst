@@ -938,12 +938,14 @@ Open points of these tests
 * Whether ``CAP_STATUS.DONE`` is cleared when an operation starts is not
   checked, only that an operation ended by a soft reset does not set it.
 * Mutant M026 (the packer's stage initial value in
-  ``rtl/capture/ndb_capture_pack.sv``) survives every test above, at the
-  reduced size with ``capture_sources``, ``capture_trajectory``,
-  ``capture_stop``, ``capture_soft_reset`` and ``playback``. The mutated
-  value only reaches buffer positions at or above the fill level plus one
-  beat of words, past the words that count, and no test saw a row that
-  differs. It looks equivalent, but that is not proved.
+  ``rtl/capture/ndb_capture_pack.sv``) survives ``capture_sources``,
+  ``drain_fill``, ``playback`` and the five capture tests of
+  ``ndb_tests_capture.sv`` other than ``uc4_cov_calibration``, run at full
+  size on a copy with the mutant. From the mutated line and the sizes it
+  uses, the changed value only reaches buffer positions at or above the fill
+  level plus one beat of words, which is past the valid words, and no test
+  saw a row that differs. It looks equivalent, but that is not proved, so
+  its row still names ``capture_sources``.
 * The tests print the cover points ``busy_window_capture``,
   ``busy_window_drain``, ``busy_window_fill``, ``busy_window_playback``,
   ``drain_okay_then_slverr``, ``fill_okay_then_decerr``, ``drain_stopped``,

@@ -29,7 +29,6 @@ class ndb_tests_capture extends ndb_tests_cal;
   localparam int BurstBytes = 256;
   localparam int RowBytes = 4 * RowWords;
   localparam int SnapInterval = 400;
-  localparam int RunFreeze = 1;
   localparam int RunThaw = 2;
   // clocks from the end of a CTRL or CAP_START write to the unit acting on it
   localparam int ActGrace = 2;
@@ -145,7 +144,9 @@ class ndb_tests_capture extends ndb_tests_cal;
   task automatic wait_bursts(bit read, longint target, string what);
     int waited;
     waited = 0;
-    while (accepted(read) < target && waited < 20000) begin
+    while (accepted(
+        read
+    ) < target && waited < 20000) begin
       env.clocks(1);
       waited++;
     end
@@ -157,13 +158,9 @@ class ndb_tests_capture extends ndb_tests_cal;
   // Every accepted burst finished: all write data and responses, all read data
   function void check_drained(string what);
     if (aw_done != b_done || w_beats != 16 * aw_done)
-      ndb_log::error($sformatf(
-                     "%s: %0d write bursts, %0d responses, %0d data beats",
-                     what,
-                     aw_done,
-                     b_done,
-                     w_beats
-                     ));
+      ndb_log::error(
+          $sformatf(
+          "%s: %0d write bursts, %0d responses, %0d data beats", what, aw_done, b_done, w_beats));
     if (ar_done != r_done)
       ndb_log::error($sformatf("%s: %0d read bursts, %0d finished", what, ar_done, r_done));
     if (env.axi.writes.size() != 0 || env.axi.responses.size() != 0 || env.axi.reads.size() != 0)
@@ -212,8 +209,8 @@ class ndb_tests_capture extends ndb_tests_cal;
 
   function void fill_memory(longint base, int bytes);
     for (int i = 0; i < bytes / 16; i++)
-      env.axi.mem[word_key(base)+i] = {env.rng.next(), env.rng.next(), env.rng.next(), env.rng.next()
-                                       };
+    env.axi.mem[word_key(base)+i] = {env.rng.next(), env.rng.next(), env.rng.next(),
+                                     env.rng.next()};
   endfunction
 
   task automatic expect_window_rows(longint base, int words, string what);
@@ -230,7 +227,9 @@ class ndb_tests_capture extends ndb_tests_cal;
                          what,
                          w,
                          data,
-                         env.axi.mem[word_key(base)+w/4][32*(w%4)+:32]
+                         env.axi.mem[word_key(
+                             base
+                         )+w/4][32*(w%4)+:32]
                          ));
       end
     end
@@ -240,13 +239,10 @@ class ndb_tests_capture extends ndb_tests_cal;
     logic [31:0] status;
     env.apb.rd(AddrCapStatus, status);
     if ((status & mask) != (expected & mask))
-      ndb_log::error($sformatf(
-                     "%s: CAP_STATUS 0x%08h, expected 0x%08h under mask 0x%08h",
-                     what,
-                     status,
-                     expected,
-                     mask
-                     ));
+      ndb_log::error(
+          $sformatf(
+          "%s: CAP_STATUS 0x%08h, expected 0x%08h under mask 0x%08h", what, status, expected, mask
+          ));
   endtask
 
   task automatic expect_irq_clear(int bit_index, string what);
@@ -265,8 +261,8 @@ class ndb_tests_capture extends ndb_tests_cal;
     if (!err || data != 0)
       ndb_log::error($sformatf(
                      "%s: WIN_CAPTURE read while busy: PSLVERR %0d data 0x%08h", what, err, data));
-    ndb_log::info($sformatf("%s: busy window read done after %0d wait states", what,
-                            env.apb.last_waits));
+    ndb_log::info($sformatf(
+                  "%s: busy window read done after %0d wait states", what, env.apb.last_waits));
     env.apb.write(WinCaptureBase + 18'(4 * word), 32'hDEAD_0000 | 32'(word), err);
     if (!err) ndb_log::error($sformatf("%s: WIN_CAPTURE write while busy without PSLVERR", what));
     ndb_log::hit($sformatf("busy_window_%s", what));
@@ -285,12 +281,10 @@ class ndb_tests_capture extends ndb_tests_cal;
     env.apb.read(AddrCapStatus, data, err);
     ndb_log::hit("access_first_clock_after_soft_reset");
     if (err || data[1:0] != 2'b00)
-      ndb_log::error($sformatf(
-                     "%s: CAP_STATUS in the first access after soft reset 0x%08h, PSLVERR %0d",
-                     what,
-                     data,
-                     err
-                     ));
+      ndb_log::error(
+          $sformatf(
+          "%s: CAP_STATUS in the first access after soft reset 0x%08h, PSLVERR %0d", what, data, err
+          ));
   endtask
 
   // Soft reset in the middle of an operation. Outstanding bursts finish,
@@ -303,6 +297,7 @@ class ndb_tests_capture extends ndb_tests_cal;
     soft_reset_on(at);
     wait_cap_idle(status, 4000);
     idle_at = env.cycle;
+    requests_before = request_cycles;
     if (status[1])
       ndb_log::error($sformatf("%s: CAP_STATUS.DONE after soft reset, 0x%08h", what, status));
     if (rises_after(aw_rises, at + ActGrace) != 0 || rises_after(ar_rises, at + ActGrace) != 0)
@@ -322,17 +317,14 @@ class ndb_tests_capture extends ndb_tests_cal;
 
     // a start in soft reset is ignored
     env.apb.wr(AddrCapStart, 32'h1);
-    requests_before = request_cycles;
     env.clocks(quiet_clocks);
     env.apb.rd(AddrStatus, status);
     if (status[2] || !status[1])
       ndb_log::error($sformatf("%s: STATUS 0x%08h in soft reset after a start", what, status));
     if (request_cycles != requests_before)
-      ndb_log::error($sformatf(
-                     "%s: AXI requests in %0d clocks of soft reset",
-                     what,
-                     request_cycles - requests_before
-                     ));
+      ndb_log::error(
+          $sformatf(
+          "%s: AXI requests in %0d clocks of soft reset", what, request_cycles - requests_before));
     ndb_log::info($sformatf(
                   "%s: idle %0d clocks after the soft reset write, %0d write and %0d read bursts done",
                   what,
@@ -432,8 +424,11 @@ class ndb_tests_capture extends ndb_tests_cal;
     clear_irq(IrqCovReady);
     capture_now(SourceRaw, env.all_lanes(), Rows, "calibration capture", first);
     if (first < 0) return;
-    if (env.sb.u_of(first) < cal_u ||
-        env.sb.u_of(first) + Rows * RowWords / (2 * env.num_elem) > cal_u + CalWords)
+    if (env.sb.u_of(
+            first
+        ) < cal_u || env.sb.u_of(
+            first
+        ) + Rows * RowWords / (2 * env.num_elem) > cal_u + CalWords)
       ndb_log::error("calibration capture is not inside the broadside source");
     wait_cov_ready(int'(2 * block_samples));
     read_cov_lanes(words, last);
@@ -444,8 +439,9 @@ class ndb_tests_capture extends ndb_tests_cal;
     if (ndb_cal_cov_block(SourceRaw, CovInterval, Log2Block, last) != 0)
       ndb_log::error($sformatf("COV_INDEX %0d is not the last snapshot of a recorded block", last));
     else if (compare_cov(words, "calibration covariance") == 0)
-      ndb_log::info($sformatf("calibration covariance of %0d snapshots up to %0d bit-exact",
-                              1 << Log2Block, last));
+      ndb_log::info(
+          $sformatf(
+          "calibration covariance of %0d snapshots up to %0d bit-exact", 1 << Log2Block, last));
 
     // spatial gain and phase per lane against lane 0, R(0, e) / R(e, e)
     for (int e = 0; e < env.num_elem; e++) begin
@@ -546,7 +542,7 @@ class ndb_tests_capture extends ndb_tests_cal;
     bit err;
     for (int word = 0; word <= aux; word++) begin
       for (int k = 0; k < 4 * env.num_elem; k++)
-        env.apb.wr(WinStagingBase + 18'(4 * k), 32'(ndb_adapt_page_word(slot, word, k)));
+      env.apb.wr(WinStagingBase + 18'(4 * k), 32'(ndb_adapt_page_word(slot, word, k)));
       env.apb.write(AddrPageCmd, {18'b0, 2'(beam), 3'b0, 1'b0, 2'b0, 6'(word)}, err, 4'hF, 80);
       if (err)
         ndb_log::error($sformatf("PAGE_CMD write of beam %0d word %0d got PSLVERR", beam, word));
@@ -585,7 +581,8 @@ class ndb_tests_capture extends ndb_tests_cal;
       for (int w = TrajWords; w < RowWords; w++) if (captured[r*RowWords+w] != 0) unused++;
     end
     ndb_log::info($sformatf(
-                  "%0d rows read, %0d words with bits set outside the record fields", rows, unused));
+                  "%0d rows read, %0d words with bits set outside the record fields", rows, unused
+                  ));
   endtask
 
   // Each row word by word against the model's record of its beam and
@@ -607,8 +604,8 @@ class ndb_tests_capture extends ndb_tests_cal;
       last_id[b] = -1;
     end
     wrong = 0;
-    low = -1;
-    high = -1;
+    low   = -1;
+    high  = -1;
     for (int r = 0; r < rows; r++) begin
       int beam;
       int id;
@@ -696,7 +693,7 @@ class ndb_tests_capture extends ndb_tests_cal;
       longint index;
       bit found;
       bit wanted;
-      index = ndb_cal_traj_index(id);
+      index  = ndb_cal_traj_index(id);
       wanted = index < high && (index > low || (on_event && index == low));
       if (on_event && index >= event_index && index < low) begin
         ndb_log::error($sformatf(
@@ -726,8 +723,9 @@ class ndb_tests_capture extends ndb_tests_cal;
       end
     end
     if (on_event && low < event_index)
-      ndb_log::error($sformatf("%s: first row at snapshot %0d, before the event at %0d", what, low,
-                               event_index));
+      ndb_log::error(
+          $sformatf("%s: first row at snapshot %0d, before the event at %0d", what, low, event_index
+          ));
     for (int b = 0; b < env.num_beam; b++) begin
       if (!have_offset[b]) ndb_log::error($sformatf("%s: no row of beam %0d", what, b));
       else
@@ -741,7 +739,8 @@ class ndb_tests_capture extends ndb_tests_cal;
     if (wrong > 0) ndb_log::error($sformatf("%s: %0d differences in %0d rows", what, wrong, rows));
     else
       ndb_log::info($sformatf(
-                    "%s: %0d rows from snapshot %0d to %0d match the model", what, rows, low, high));
+                    "%s: %0d rows from snapshot %0d to %0d match the model", what, rows, low, high
+                    ));
   endtask
 
   task automatic capture_trajectory();
@@ -813,8 +812,8 @@ class ndb_tests_capture extends ndb_tests_cal;
     for (int b = 0; b < env.num_beam; b++) begin
       int frozen, page, tripped, acquiring, updates, commits, trips;
       ndb_adapt_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
-      ndb_log::info($sformatf("beam %0d: %0d updates, %0d commits in the model", b, updates,
-                              commits));
+      ndb_log::info($sformatf("beam %0d: %0d updates, %0d commits in the model", b, updates, commits
+                    ));
     end
   endtask
 
@@ -951,21 +950,16 @@ class ndb_tests_capture extends ndb_tests_cal;
     wait_cap_idle(status, 4000);
     expect_done(status, 0, "drain stopped");
     if (rises_after(aw_rises, stop_at + ActGrace) != 0)
-      ndb_log::error($sformatf(
-                     "drain: %0d bursts requested after the stop",
-                     rises_after(
-                         aw_rises, stop_at + ActGrace
-                     )
-                     ));
+      ndb_log::error(
+          $sformatf(
+          "drain: %0d bursts requested after the stop", rises_after(aw_rises, stop_at + ActGrace)));
     env.clocks(20);
     check_drained("drain stopped");
     check_drain_memory(DrainAddr, pattern, aw_done, "drain stopped");
     if (env.axi.mem.num() != aw_done * BurstBytes / 16)
-      ndb_log::error($sformatf(
-                     "drain stopped: %0d memory words written by %0d bursts",
-                     env.axi.mem.num(),
-                     aw_done
-                     ));
+      ndb_log::error(
+          $sformatf(
+          "drain stopped: %0d memory words written by %0d bursts", env.axi.mem.num(), aw_done));
     expect_irq(IrqCapDone, "drain stopped");
     ndb_log::info($sformatf("drain stopped after %0d bursts", aw_done));
     ndb_log::hit("drain_stopped");
@@ -983,12 +977,9 @@ class ndb_tests_capture extends ndb_tests_cal;
     wait_cap_idle(status, 4000);
     expect_done(status, 0, "fill stopped");
     if (rises_after(ar_rises, stop_at + ActGrace) != 0)
-      ndb_log::error($sformatf(
-                     "fill: %0d bursts requested after the stop",
-                     rises_after(
-                         ar_rises, stop_at + ActGrace
-                     )
-                     ));
+      ndb_log::error(
+          $sformatf(
+          "fill: %0d bursts requested after the stop", rises_after(ar_rises, stop_at + ActGrace)));
     env.clocks(20);
     check_drained("fill stopped");
     expect_window_rows(FillAddr, (int'(ar_done) * BurstBytes / RowBytes) * RowWords,
@@ -1085,10 +1076,9 @@ class ndb_tests_capture extends ndb_tests_cal;
       if (whole && full_rows == r) full_rows++;
     end
     if (other_words > 0)
-      ndb_log::error($sformatf(
-                     "stopped capture: %0d words neither from the source nor from before",
-                     other_words
-                     ));
+      ndb_log::error(
+          $sformatf(
+          "stopped capture: %0d words neither from the source nor from before", other_words));
     ndb_log::info($sformatf(
                   "capture from %0d stopped near %0d: %0d whole rows, %0d source words, %0d words kept",
                   first,
@@ -1148,8 +1138,8 @@ class ndb_tests_capture extends ndb_tests_cal;
     soft_reset_case("playback");
     env.clocks(4);
     if ((env.axis_vif.tvalid & 4'(env.all_beams())) != 0)
-      ndb_log::error($sformatf("tvalid %b after playback was ended by soft reset",
-                               env.axis_vif.tvalid));
+      ndb_log::error($sformatf(
+                     "tvalid %b after playback was ended by soft reset", env.axis_vif.tvalid));
     env.sb.ignore_until = env.cycle;
     ndb_log::hit("soft_reset_during_playback");
 
@@ -1191,8 +1181,8 @@ class ndb_tests_capture extends ndb_tests_cal;
     env.apb.read(AddrCapStatus, data, err, ApbWaitLimit + 2);
     ndb_log::hit("access_first_clock_after_rst_n");
     if (err || data != 0)
-      ndb_log::error($sformatf("CAP_STATUS in the first access after rst_n 0x%08h, PSLVERR %0d",
-                               data, err));
+      ndb_log::error($sformatf(
+                     "CAP_STATUS in the first access after rst_n 0x%08h, PSLVERR %0d", data, err));
     env.apb.expect_read(AddrCapCtrl, 0, "CAP_CTRL after rst_n");
     env.apb.expect_read(AddrCapLanes, 32'hFFFF, "CAP_LANES after rst_n", 32'(env.all_lanes()));
     env.apb.expect_read(AddrCapLength, 0, "CAP_LENGTH after rst_n");
@@ -1251,7 +1241,8 @@ class ndb_tests_capture extends ndb_tests_cal;
     wait_cap_idle(status, 200);
     expect_done(status, 0, "playback");
 
-    env.apb.expect_read(WinCaptureBase + 18'(4 * Word), kept, "WIN_CAPTURE word written while busy");
+    env.apb.expect_read(WinCaptureBase + 18'(4 * Word), kept,
+                        "WIN_CAPTURE word written while busy");
     for (int w = 0; w < 2 * RowWords; w += 29)
       env.apb.expect_read(WinCaptureBase + 18'(4 * w), pattern[w], "WIN_CAPTURE after the modes");
   endtask
