@@ -29,7 +29,12 @@ class ndb_tests;
         cal_tests = new(env);
         cal_tests.run(name);
       end
-      "uc4_cov_calibration", "capture_trajectory", "capture_axi_mixed", "capture_stop", "capture_soft_reset", "capture_busy_window": begin : capture ndb_tests_capture capture_tests; capture_tests = new(env); capture_tests.run_capture(name); end
+      "uc4_cov_calibration", "capture_trajectory", "capture_axi_mixed", "capture_stop",
+      "capture_soft_reset", "capture_busy_window": begin : capture
+        ndb_tests_capture capture_tests;
+        capture_tests = new(env);
+        capture_tests.run_capture(name);
+      end
       "engine_event_alone", "shadow_readback": begin : extra
         ndb_tests_extra extra_tests;
         bit found;
