@@ -46,7 +46,7 @@ CSRC := $(MODEL_DIR)/ndb_model.c $(MODEL_DIR)/ndb_dpi.c $(MODEL_DIR)/ndb_scene.c
 COBJ := $(patsubst $(MODEL_DIR)/%.c,$(BUILD)/cobj/%.o,$(CSRC))
 CFLAGS_MODEL := -std=c99 -O2 -Wall -I$(MODEL_DIR)
 
-SIZE_DEFINES := -DNDB_GATES_NUM_ELEM=$(NUM_ELEM) -DNDB_GATES_NUM_BEAM=$(NUM_BEAM)
+SIZE_DEFINES := -DNDB_GATES -DNDB_GATES_NUM_ELEM=$(NUM_ELEM) -DNDB_GATES_NUM_BEAM=$(NUM_BEAM)
 SIM := $(BUILD)/tb/Vndb_tb_top
 VFLAGS := --binary --timing --assert -O1 -j $(JOBS) --x-assign unique --x-initial unique \
           --timescale 1ps/1ps --top-module ndb_tb_top -Mdir $(BUILD)/tb/obj -o $(SIM) \

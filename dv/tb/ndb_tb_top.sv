@@ -149,17 +149,20 @@ module ndb_tb_top #(
   ndb_env   env;
   ndb_tests tests;
 
-  // AD_SWAP_INDEX of each beam as firmware reads it, every new value handed to
-  // the engine model, which puts that commit live from that index on
+`ifndef NDB_GATES
+  // AD_SWAP_INDEX of each beam, every new value handed to the engine model,
+  // which puts that commit live from that index on. The gate-level build has
+  // no such hierarchy, and its one test runs no engine.
   for (genvar b = 0; b < NumBeam; b++) begin : g_swap_index
     longint last = -1;
     always @(negedge clk) begin
       longint now;
-      now = longint'(u_dut.u_regs.u_swap_index.index_q[b]);
+      now = longint'(u_dut.u_regs.u_status.u_swap_index.index_q[b]);
       if (lane_if.rst_n && now != last && now != -1) ndb_adapt_swap_index(b, now);
       last = now;
     end
   end
+`endif
 
   always @(negedge clk) if (env != null && !env.finished) env.tick();
 
