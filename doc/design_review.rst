@@ -135,7 +135,8 @@ specification, and the test that covers it. A test named here runs in
      - ``make formal``: ``ndb_schedule`` ``bmc`` at depth 14
        (``a_token_slot_index``, ``a_token_armed_in_time``,
        ``a_head_arms``, ``a_head_late_discards``,
-       ``a_token_late_counted``) and ``sim-ndb_schedule``
+       ``a_token_late_counted``), and their SVA copies in ``make -C formal
+       sim``
    * - FV-2
      - The hand-over between snapshots and commits was proved only on the
        former's descriptor channel. No proof showed that an engine-control
@@ -146,8 +147,9 @@ specification, and the test that covers it. A test named here runs in
      - New engine proof with the tail cut out, and three more weight bank
        properties on the commit interface. Both hold on the RTL as it is.
        No RTL change.
-     - ``make formal``: ``ndb_engine`` ``bmc`` at depth 24
-       (``a_event_after_commits``), ``ndb_weight_bank`` ``prove``
+     - ``make formal``: ``ndb_engine`` ``bmc`` at depth 32
+       (``a_event_after_commits``, ``a_snapshots_in_order``,
+       ``a_passes_after_events``), ``ndb_weight_bank`` ``prove``
        (``a_swap_copies_old_shadow``, ``a_swap_presented_whole``,
-       ``a_commit_swap_new``, ``a_owned_shadow_commit_only``), and
-       ``sim-ndb_engine``, ``sim-ndb_weight_bank``
+       ``a_commit_swap_new``, ``a_owned_shadow_commit_only``), and their
+       SVA copies in ``make -C formal sim``

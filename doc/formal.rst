@@ -23,10 +23,11 @@ about that state.
 Without ``FORMAL`` the same files hold each property again as concurrent SVA,
 and these copies run in Verilator. Each harness has a stimulus module,
 ``formal/ndb_<unit>_sim.sv``, that drives its ports with random values obeying
-the environment rules below, and ``make formal`` builds and runs it after the
-proofs (``make -C formal sim`` runs the simulations alone). A run stops with an
-error on the first failing assertion. It also fails when the stimulus never
-reached one of the antecedents it counts, so a quiet run cannot pass.
+the environment rules below. ``make formal`` builds all of them into one
+Verilator model (``formal/ndb_formal_sim.sv``) and runs it after the proofs,
+and ``make -C formal sim`` runs it alone. The run stops with an error on the
+first failing assertion. It also fails when a stimulus never reached one of
+the antecedents it counts, so a quiet run cannot pass.
 
 Builds and environment
 ----------------------
@@ -114,6 +115,12 @@ only makes the sequencer less patient. The engine simulation keeps the whole
 datapath and asserts the contract against the real tail (``a_tail_done_owed``,
 ``a_tail_release``), with trips provoked by small guard settings.
 
+The order of snapshots is checked with notes the harness keeps of each
+accepted descriptor with data (its buffer and the low four bits of its index,
+which suffice because the solver may give every descriptor its own). When the
+sequencer takes a snapshot from its queue, the head of the queue must match
+the oldest note not yet taken.
+
 To name the commit writes of earlier snapshots, the harness gives every pass
 an age when its first word is issued to the page RAM: old when it starts
 before the tracked event is applied, and also old when it is the guard pass
@@ -126,8 +133,10 @@ Proof tasks
 -----------
 
 Times are those of one ``make formal`` run on this machine, with the default
-of two sby processes, while it was shared with other work (load average near
-40 on 8 cores). Process time is the CPU time of the task. A bounded result
+of two sby processes, while it was shared with other work (load average
+between 24 and 28 on 8 cores). Process time is the CPU time of the task. The
+whole target took 5 minutes 52 seconds of wall time and 5 minutes 7 seconds of
+user CPU time, of which the simulation build and run took about a minute. A bounded result
 means no counterexample exists up to that many clocks from reset, counting the
 reset clock.
 
@@ -145,56 +154,56 @@ reset clock.
      - prove
      - smtbmc yices
      - unbounded (induction, k = 4)
-     - 6 s
-     - 3 s
+     - 4 s
+     - 4 s
    * - ``ndb_weight_bank`` ``cover``
      - cover
      - smtbmc yices
      - 6
-     - 1 s
-     - 1 s
+     - 3 s
+     - 2 s
    * - ``ndb_schedule`` ``order``
      - prove
      - smtbmc bitwuzla
      - unbounded (induction, k = 6)
-     - 80 s
-     - 43 s
+     - 61 s
+     - 44 s
    * - ``ndb_schedule`` ``bmc``
      - bmc
      - abc bmc3
      - 14
-     - 217 s
-     - 135 s
+     - 163 s
+     - 142 s
    * - ``ndb_schedule`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 13
-     - 185 s
-     - 79 s
+     - 142 s
+     - 83 s
    * - ``ndb_snapshot`` ``prove``
      - bmc
      - smtbmc bitwuzla
      - 20
-     - 47 s
-     - 29 s
+     - 34 s
+     - 33 s
    * - ``ndb_snapshot`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 16
-     - 5 s
-     - 2 s
+     - 4 s
+     - 3 s
    * - ``ndb_engine`` ``bmc``
      - bmc
      - abc bmc3
-     - 24
-     - 24 s
-     - 14 s
+     - 32
+     - 73 s
+     - 35 s
    * - ``ndb_engine`` ``cover``
      - cover
      - smtbmc bitwuzla
-     - 24
-     - 74 s
-     - 46 s
+     - 22
+     - 82 s
+     - 69 s
 
 Properties
 ----------
@@ -288,6 +297,14 @@ Properties
        the clock of the event or after it (``a_event_after_commits``)
      - engine ``bmc``
      - pass, bounded
+   * - Snapshots are taken in the order the former delivered them, at most
+       two wait, and no pass of a snapshot starts before the events that
+       came with it are applied (``a_snapshots_in_order``,
+       ``a_queue_bound``, ``a_passes_after_events``). With the row above,
+       an event is applied only after every commit write of earlier
+       snapshots.
+     - engine ``bmc``
+     - pass, bounded
    * - The harness copy of the issue-to-write delay matches the unit's page
        bus and commit writes, and a beam has at most one pass in the tail
        (``a_page_tracked``, ``a_write_tracked``, ``a_one_pass_per_beam``)
@@ -327,21 +344,22 @@ formal`` run above, each the number of times an antecedent was reached.
      - Clocks
      - Antecedents reached
    * - ``ndb_weight_bank_sim``
-     - 200,000
-     - 15,503 swaps with a commit, 22,398 commits with swap, 5,807 window
+     - 1,000,000
+     - 75,954 swaps with a commit, 110,955 commits with swap, 29,428 window
        writes
    * - ``ndb_schedule_sim``
-     - 400,000
-     - tracked command armed 165, fired 142, discarded late 26, head
-       waiting on a slot 3,622, four or more commands queued in 55,652 clocks
+     - 2,000,000
+     - tracked command armed 745, fired 674, discarded late 219, head
+       waiting on a slot 20,514, four or more commands queued in 245,149
+       clocks
    * - ``ndb_snapshot_sim``
-     - 400,000
-     - tracked event with a snapshot 98, alone 50, descriptor held 12,342,
-       both buffers owned 19,496
+     - 2,000,000
+     - tracked event with a snapshot 461, alone 184, descriptor held 63,395,
+       both buffers owned 107,686
    * - ``ndb_engine_sim``
-     - 200,000
-     - tracked events applied 88, later commit writes 1,905, guard writes
-       281, trips 282, events waiting on a pass 8,239
+     - 1,000,000
+     - tracked events applied 469, later commit writes 9,547, guard writes
+       1,307, trips 1,314, events waiting on a pass 38,706
 
 Deliberate test bugs
 --------------------
@@ -376,7 +394,7 @@ part of ``make formal``, and the product RTL was not changed.
        (``slots_free`` tied to 1 in ``ndb_schedule.sv``)
      - schedule ``bmc``
      - caught, ``a_token_slot_index`` fails at step 9, and the simulation
-       stops on ``a_token_slot_index_sva`` at its 4,854th clock
+       stops on ``a_token_slot_index_sva`` at its 93,730th clock
    * - An event is applied without waiting for the commit pipeline to
        drain (``commit_idle`` left out of ``all_idle`` in ``ndb_adapt.sv``)
      - engine ``bmc``
@@ -386,6 +404,10 @@ part of ``make formal``, and the product RTL was not changed.
      - engine ``bmc``
      - caught, ``a_event_after_commits`` fails at step 22, by the guard
        commit of a pass that trips after the event
+   * - Every accepted snapshot is written to the head of the engine's queue
+       (``items[0]`` instead of ``items[count[0]]``)
+     - engine ``bmc``
+     - caught, ``a_snapshots_in_order`` fails at step 4
 
 The head-arming bug needs a second command on a target whose first command is
 still armed. The push rule keeps a command at least one lookahead after the
@@ -470,4 +492,9 @@ Gaps
   whether such an event must survive.
 * The engine proof tracks one applied event per reset and checks nothing
   across a soft reset, which flushes every pass in flight. The values of the
-  committed weights are left to the engine testbench.
+  committed weights are left to the engine testbench. Its bound of 32 clocks
+  holds two or three snapshots with their passes.
+* The harnesses name internal signals of ``ndb_adapt`` (the apply strobe,
+  the issue and word registers, the queue head and the tail ports). A change
+  to those names stops the proof and the simulation build, and the engine
+  proof's file list must follow any new file that the adaptation RTL reads.
