@@ -98,8 +98,8 @@ and Yosys removes them as unused logic. What is left is the pass sequencer,
 the descriptor queue, the word and commit pipelines with their tags and valid
 bits, and the per-beam state.
 
-The free tail outputs are held to this contract, which the real tail meets by
-construction:
+The free tail outputs are held to this contract, which the engine simulation
+asserts against the real tail (``a_tail_done_owed``, ``a_tail_release``):
 
 * a report (``tail_done_valid``) names a beam of the build and comes only for
   a pass of that beam whose last word has already left the word stage, once
@@ -110,10 +110,10 @@ construction:
 Within the contract the report can come at any time, early or never, which
 covers every latency and every trip pattern of the real datapath. The
 property still means what it says because the commit writes themselves are
-formed by the uncut control of ``ndb_commit``, and an early report or a trip
-only makes the sequencer less patient. The engine simulation keeps the whole
-datapath and asserts the contract against the real tail (``a_tail_done_owed``,
-``a_tail_release``), with trips provoked by small guard settings.
+formed by the uncut control of ``ndb_commit``, and an early report only lets
+the sequencer move on sooner, which is the harder case for the property. The
+engine simulation keeps the whole datapath, with trips provoked by small
+guard settings.
 
 The order of snapshots is checked with notes the harness keeps of each
 accepted descriptor with data (its buffer and the low four bits of its index,
@@ -135,10 +135,10 @@ Proof tasks
 Times are those of one ``make formal`` run on this machine, with the default
 of two sby processes, while it was shared with other work (load average
 between 24 and 28 on 8 cores). Process time is the CPU time of the task. The
-whole target took 5 minutes 52 seconds of wall time and 5 minutes 7 seconds of
-user CPU time, of which the simulation build and run took about a minute. A bounded result
-means no counterexample exists up to that many clocks from reset, counting the
-reset clock.
+whole target took 5 minutes 52 seconds of wall time and 5 minutes 7 seconds
+of user CPU time, of which the simulation build and run took about a minute.
+A bounded result means no counterexample exists up to that many clocks from
+reset, counting the reset clock.
 
 .. list-table::
    :header-rows: 1
@@ -234,7 +234,8 @@ Properties
      - pass
    * - A commit with swap is the whole active bank two clocks later, also
        when a scheduled swap of the beam comes in the commit's clock
-       (``a_commit_swap_new``)
+       (``a_commit_swap_new``, with ``a_auto_swap_timing`` tying the
+       harness's view of the auto-swap to the bank's)
      - weight bank ``prove``
      - pass
    * - While the engine owns a beam only a commit changes its shadow
@@ -262,10 +263,9 @@ Properties
        with free slots arms in the same clock (``a_head_arms``), a late head
        is discarded in the same clock (``a_head_late_discards``), a late
        discard of the tracked command counts in ``stat.late`` in the next
-       clock (``a_token_late_counted``), and the tracked command, once armed,
-       is no longer armed when the output index reaches two samples before
-       its own index, so its targets have fired on it
-       (``a_token_armed_in_time``)
+       clock (``a_token_late_counted``), and while the tracked command is armed
+       its index is at least ``I + 2``, so its targets have fired on it
+       before its sample reaches the output (``a_token_armed_in_time``)
      - schedule ``bmc``
      - pass, bounded
    * - A fired slot is no longer armed in the next clock unless a command
@@ -313,7 +313,7 @@ Properties
 
 The progress bound is thus exact to the clock for every step a command takes
 once it is due, and the firing itself lands in the beat that holds its index.
-A command that waits behind others leaves the queue at one head a clock. In
+Commands behind the head are decided one per clock as they reach it. In
 the bounded run the first tracked command fires at step 12, inside the depth
 of 14.
 
@@ -416,8 +416,11 @@ last one on its targets, so the second command can only arm that early when
 example does exactly that: the first command arms with a large lookahead, the
 second is pushed one lookahead later while the register holds a smaller value,
 and the lookahead is raised again before the second reaches the head. With a
-constant lookahead, as in the earlier harness, this needs more than 16 clocks
-and was not caught at depth 12.
+constant lookahead and the ingest firing on time, the second command cannot
+arm before the first has fired, so the wait on an armed slot guards against a
+change of ``SCHED_LOOKAHEAD`` in practice. The earlier harness held the
+lookahead constant and let the ingest fire late, which put the second arming
+past its depth of 12.
 
 The snapshot row was run on the earlier revision of its harness and not
 repeated. The proof part of that harness is unchanged since. Every other row
@@ -457,7 +460,8 @@ proofs do not replace them, and the checkers do not replace the proofs.
        former's own busy flags rather than from the engine side
    * - ``a_sample_order`` and the event token checks
      - none
-   * - ``a_event_after_commits``
+   * - ``a_event_after_commits``, ``a_snapshots_in_order``,
+       ``a_passes_after_events``
      - none
 
 Gaps
@@ -474,8 +478,8 @@ Gaps
 * By our reading of the RTL, in the full build with 11 targets several
   commands with one index can leave the last of them to be discarded as late
   a few clocks after its index has passed, because one head is decided per
-  clock. The 2-beam build has 7 targets and its bound covers only a few
-  commands, so neither the proof nor the simulation reaches this case.
+  clock. No property bounds how long a late command can wait behind others,
+  so this case is not checked.
 * With a free 64-bit start index, earlier revisions of the harnesses found no
   counterexample in clocks 0 to 10 (snapshot) and 0 to 5 (schedule) before we
   stopped them, so only the ordering proof covers the carry between the index
@@ -493,7 +497,7 @@ Gaps
 * The engine proof tracks one applied event per reset and checks nothing
   across a soft reset, which flushes every pass in flight. The values of the
   committed weights are left to the engine testbench. Its bound of 32 clocks
-  holds two or three snapshots with their passes.
+  holds a few snapshots with their passes.
 * The harnesses name internal signals of ``ndb_adapt`` (the apply strobe,
   the issue and word registers, the queue head and the tail ports). A change
   to those names stops the proof and the simulation build, and the engine

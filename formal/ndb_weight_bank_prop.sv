@@ -182,6 +182,10 @@ module ndb_weight_bank_prop
   endclocking
 
   for (genvar b = 0; b < NumBeam; b++) begin : g_check
+    a_auto_swap_timing_sva :
+    assert property (disable iff (!started) auto_swap_q[b] == dut.commit_swap_q[b])
+    else $error("ndb_weight_bank_prop: beam %0d auto-swap timing differs from the bank", b);
+
     a_swap_copies_old_shadow_sva :
     assert property (disable iff (!rst_n) swap[b] |=> dut.active_q[b] == $past(dut.shadow_q[b]))
     else $error("ndb_weight_bank_prop: beam %0d swap did not copy the old shadow", b);
