@@ -984,8 +984,19 @@ Open points of these tests
   size on a copy with the mutant. From the mutated line and the sizes it
   uses, the changed value only reaches buffer positions at or above the fill
   level plus one beat of words, which is past the valid words, and no test
-  saw a row that differs. It looks equivalent, but that is not proved, so
-  its row still names ``capture_sources``.
+  saw a row that differs. A SymbiYosys comparison of the packer against a
+  copy with the mutant (``NumElem`` = 2, ``NumBeam`` = 1, reset in the first
+  clock, both copies powering up in the same state) shows that it is not
+  equivalent at the packer's ports. When ``valid_q`` powers up set with
+  ``count_q`` above one beat (for example ``fill_q`` = 3 and ``count_q`` =
+  38), the reset clock still takes a chunk, and in that example the mutant
+  fills words 7 to 31 of it with ones where the packer has zeros.
+  ``out_data`` then differs from the clock after reset until the next chunk,
+  while ``out_valid`` is low. The capture unit reads ``out_data`` only with ``out_valid``, so no
+  test at its ports can see this. With ``out_data`` compared only while
+  ``out_valid`` is high, the same comparison passed k-induction at depth 4
+  in about 10 minutes. That run is not part of ``make formal``, so the row
+  still names ``capture_sources`` and is not waived.
 * The tests print the cover points ``busy_window_capture``,
   ``busy_window_drain``, ``busy_window_fill``, ``busy_window_playback``,
   ``drain_okay_then_slverr``, ``fill_okay_then_decerr``, ``drain_stopped``,
