@@ -229,6 +229,14 @@ Tests
        ``STATUS.ALIGNED`` stay 0. With ``RELEASE_DELAY = 1`` the next pulse
        aligns all lanes and the stream is bit-exact
      - Lane alignment, release delay
+   * - ``cov_block_broken``
+     - Block mode with ``COV_INTERVAL = 5`` and ``N = 2`` on the raw stream,
+       then ``CMD.REALIGN`` about a third into a block and a new alignment.
+       The result latched after the realignment must have ended before it,
+       and the first new ``COV_INDEX`` must be the last snapshot of the first
+       block that starts on or after the new stream's first beat, with
+       ``COV_MISSED_CNT`` at 0
+     - Covariance, discarded blocks
 
 Cover points
 ------------
