@@ -1022,6 +1022,11 @@ Open points
 * The distortionless bound is a worst case, and the deviations measured stay
   below 0.14 of it. On its own the check would miss an arithmetic error
   smaller than the bound, which the bit-exact tests catch instead.
+* Two full-size runs of the engine testbench with the same sources and seed
+  reached different points of the event composition in ``ndb_adapt`` (a thaw
+  or freeze composed with an earlier event in one run, a lone keep in the
+  other). One build had line counters in the testbench files and the other
+  did not. The cause was not found.
 
 Coverage
 --------
@@ -1113,3 +1118,40 @@ shows it). The saturating clamps of the adaptation units (``sat24`` and
 ``NUM_AUX`` are written that way. Their points stay in the count and read as
 missed, so the branch figure is a lower bound. They are not excluded, because
 whether the tests reach them is not known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 20 24
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Lines of the shipped RTL reached
+     - at least 90%
+     - 99.5% (1,503 of 1,510)
+     - ``make coverage``
+   * - Branch points of the shipped RTL reached
+     - at least 90%
+     - 96.9% (690 of 712)
+     - ``make coverage``
+   * - Cover points of the test plan hit
+     - all
+     - 23 of 23
+     - ``make coverage``
+
+The counters are not free. At full size the top-level testbench took 664 s of
+CPU time to build with them and 367 s without, and five tests (``uc2_bitexact``,
+``sched_swaps``, ``backpressure``, ``cov_block``, ``reset_soft``) ran 1.6 to
+3.1 times as long. Both were measured while other jobs loaded the machine
+several times over, so the ratios are rough. ``COVERAGE=`` on the make command
+line of either testbench builds without counters.
+
+Points reached but not tested, and so counted as missed, are the counters at
+saturation (``ndb_sat_counter``, 2^32 events), the carry into the upper half
+of the sample index (2^31 clocks), a snapshot descriptor held while the engine
+is not ready, the acquisition count at saturation, two engine-control events
+for one beam composed before the engine applies them (reached in some runs of
+the engine testbench and not in others, see the open points), and the capture
+unit's soft reset and stop during drain, fill and playback and its trajectory
+source.
