@@ -1147,7 +1147,8 @@ CPU time to build with them and 367 s without, and five tests (``uc2_bitexact``,
 several times over, so the ratios are rough. ``COVERAGE=`` on the make command
 line of either testbench builds without counters.
 
-Points reached but not tested, and so counted as missed, are the counters at
+Points that can be reached but that no test reaches, and so count as missed,
+are the counters at
 saturation (``ndb_sat_counter``, 2^32 events), the carry into the upper half
 of the sample index (2^31 clocks), a snapshot descriptor held while the engine
 is not ready, the acquisition count at saturation, two engine-control events
