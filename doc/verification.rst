@@ -1148,11 +1148,10 @@ several times over, so the ratios are rough. ``COVERAGE=`` on the make command
 line of either testbench builds without counters.
 
 Points that can be reached but that no test reaches, and so count as missed,
-are the counters at
-saturation (``ndb_sat_counter``, 2^32 events), the carry into the upper half
-of the sample index (2^31 clocks), a snapshot descriptor held while the engine
-is not ready, the acquisition count at saturation, two engine-control events
-for one beam composed before the engine applies them (reached in some runs of
-the engine testbench and not in others, see the open points), and the capture
-unit's soft reset and stop during drain, fill and playback and its trajectory
-source.
+are the counters at saturation (``ndb_sat_counter``, 2^32 events), the carry
+into the upper half of the sample index (2^31 clocks), a snapshot descriptor
+held while the engine is not ready, the acquisition count at saturation, two
+engine-control events for one beam composed before the engine applies them
+(reached in some runs of the engine testbench and not in others, see the open
+points), and the capture unit's soft reset and stop during drain, fill and
+playback and its trajectory source.
