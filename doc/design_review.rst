@@ -160,8 +160,8 @@ specification, and the test that covers it. A test named here runs in
        (``a_event_after_commits``, ``a_snapshots_in_order``,
        ``a_passes_after_events``), ``ndb_weight_bank`` ``prove``
        (``a_swap_copies_old_shadow``, ``a_swap_presented_whole``,
-       ``a_commit_swap_new``, ``a_owned_shadow_commit_only``), and
-       ``sim-ndb_engine``, ``sim-ndb_weight_bank``
+       ``a_commit_swap_new``, ``a_owned_shadow_commit_only``), and their
+       SVA copies in ``make -C formal sim``
    * - RF-2
      - A bank swap already past the ingest when a soft reset started still
        swapped, although the soft reset had cleared the schedule, so firmware
@@ -206,5 +206,21 @@ specification, and the test that covers it. A test named here runs in
        ``resteer_slot``, ``freeze_write``, ``mask_reload``,
        ``mainlobe_derivative``, ``column_commit_running``,
        ``event_with_snapshot``
-       ``a_commit_swap_new``, ``a_owned_shadow_commit_only``), and their
-       SVA copies in ``make -C formal sim``
+   * - AD-3
+     - The split-product helpers (``sat24``, ``mul_high``, ``mul_low``,
+       ``combine``) stood in both the tail and its update stage, so a fix in
+       one copy could miss the other.
+     - low
+     - They live in ``ndb_adapt_pkg`` alone, with no change in behaviour.
+     - ``bitexact_wa`` and every other engine testbench test, bit-exact
+       against the model
+   * - CV-1
+     - Use case 4 was closed from captured element data only. The covariance
+       readout, which the requirement puts between capture and correction,
+       was never the firmware's input.
+     - medium
+     - A second calibration test takes each lane's gain and phase from a
+       ``WIN_COV`` block of a broadside source and the frequency-response
+       shape from captured rows, and measures the nulls on the RTL's beam
+       output before and after.
+     - ``uc4_cov_calibration``
