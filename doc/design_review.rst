@@ -140,6 +140,14 @@ specification, and the test that covers it. A test named here runs in
        event kind the clock in which it acts, and the equalizer and combiner
        drop the events in flight.
      - ``reset_soft``
+   * - RF-3
+     - A test mutant that let every accepted window write reach the weight
+       shadow survived, because no test wrote the shadow of a beam the engine
+       owns.
+     - medium
+     - ``shadow_readback`` writes the shadow of each thawed beam and checks
+       that the write fails and the words stay as the model has them.
+     - ``shadow_readback``
    * - RF-4
      - The equalizer and combiner checkers each carried their own copy of the
        sideband checks, and neither allowed for events dropped by a soft

@@ -230,8 +230,9 @@ Tests
        undefined) and of random other shadow words, and every shadow read
        returns the written value. After an immediate bank swap of all beams
        ``WIN_WEIGHT_ACTIVE`` equals the written words and the shadow is
-       unchanged
-     - Register file, weight banks
+       unchanged. Each beam is then thawed in turn, and shadow writes to it
+       complete with PSLVERR and leave the words as the model has them
+     - Register file, weight banks, RF-3
 
 Cover points
 ------------

@@ -205,6 +205,31 @@ class ndb_tests_extra extends ndb_tests;
       expect_reg(WinWeightShadowBase + 18'(4 * i), written[i], $sformatf(
                  "WIN_WEIGHT_SHADOW word %0d after the swap", i));
 
+    // A shadow the engine owns refuses writes and keeps every word
+    env.apb.wr(AddrEngCtrl, 32'h0);
+    for (int b = 0; b < env.num_beam; b++) begin
+      longint sent;
+      bit err;
+      send_engine(b, 0, RunThaw, sent);
+      wait_status(b, 0, 1'b0, sent, $sformatf("beam %0d thawed", b));
+      for (int k = b; k < 4 * env.num_elem; k += 5) begin
+        env.apb.write(WinWeightShadowBase + 18'(4 * (64 * b + k)), ~written[64*b+k], err);
+        if (!err)
+          ndb_log::error($sformatf(
+                         "shadow write of beam %0d entry %0d completed while the engine owns it",
+                         b,
+                         k
+                         ));
+        expect_reg(WinWeightShadowBase + 18'(4 * (64 * b + k)), 32'(ndb_dpi_weight(b, k, 0)),
+                   $sformatf("WIN_WEIGHT_SHADOW beam %0d entry %0d after a refused write", b, k));
+      end
+      send_engine(b, 0, RunFreeze, sent);
+      wait_status(b, 0, 1'b1, sent, $sformatf("beam %0d frozen again", b));
+    end
+    ndb_log::hit("shadow_write_refused");
+    for (int i = 0; i < words; i++)
+      expect_reg(WinWeightShadowBase + 18'(4 * i), written[i], $sformatf(
+                 "WIN_WEIGHT_SHADOW word %0d after the refused writes", i));
     check_stream_progress(1000);
   endtask
 
