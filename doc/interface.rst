@@ -716,7 +716,8 @@ gives the following outcome.
      - ``I``, ``I − 12``, ``I − 30``
    * - Engine control
      - When the engine applies it, ``c + 7`` at the earliest
-     - At most ``I − 14``, firmware reads ``AD_STATUS``
+     - ``I − 14`` at most, and only if the engine applied it before clock
+       ``S``, which ``AD_STATUS`` shows
 
 A capture start that acted still leaves the capture idle, because the soft
 reset returns the capture state machine to idle without setting ``DONE``.

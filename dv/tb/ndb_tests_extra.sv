@@ -280,7 +280,16 @@ class ndb_tests_extra extends ndb_tests;
 
     // both outcomes seen for every kind the sweep can decide
     for (int kind = 0; kind < NumKinds; kind++) begin
-      if (kind == KindCapture) continue;
+      if (kind == KindCapture) begin
+        ndb_log::info("capture start: whether it acted is not visible once the soft reset ends");
+        continue;
+      end
+      ndb_log::info($sformatf(
+                    "%s: %0d cases acted, %0d cancelled",
+                    kind_name(kind),
+                    outcomes[kind][1],
+                    outcomes[kind][0]
+                    ));
       if (outcomes[kind][0] == 0 || (kind != KindEngine && outcomes[kind][1] == 0))
         ndb_log::error($sformatf(
                        "%s: %0d cases acted and %0d were cancelled",
