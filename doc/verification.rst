@@ -269,6 +269,11 @@ them with the tests meant to hit them.
      - ``reset_rst``
    * - ``access_first_clock_after_soft_reset``
      - ``reset_soft``
+   * - ``soft_event_K_at_C``, event kind ``K`` from 0 to 4 on clock ``C`` from
+       -8 to 8 of a soft reset
+     - ``reset_soft``
+   * - ``shadow_write_refused``
+     - ``shadow_readback``
    * - ``timed_mask_set``
      - ``saturate_lane``
    * - ``eq_swap_after_one_element``
