@@ -230,8 +230,9 @@ Tests
        undefined) and of random other shadow words, and every shadow read
        returns the written value. After an immediate bank swap of all beams
        ``WIN_WEIGHT_ACTIVE`` equals the written words and the shadow is
-       unchanged
-     - Register file, weight banks
+       unchanged. Each beam is then thawed in turn, and shadow writes to it
+       complete with PSLVERR and leave the words as the model has them
+     - Register file, weight banks, RF-3
    * - ``late_lane_no_delay``
      - With ``RELEASE_DELAY = 0`` after ``rst_n`` and the last lane one clock
        late, the frame pulse aligns nothing. ``MARKER_ERR_CNT`` is 1 on that
@@ -283,6 +284,11 @@ them with the tests meant to hit them.
      - ``reset_rst``
    * - ``access_first_clock_after_soft_reset``
      - ``reset_soft``
+   * - ``soft_event_K_at_C``, event kind ``K`` from 0 to 4 on clock ``C`` from
+       -8 to 8 of a soft reset
+     - ``reset_soft``
+   * - ``shadow_write_refused``
+     - ``shadow_readback``
    * - ``timed_mask_set``
      - ``saturate_lane``
    * - ``eq_swap_after_one_element``

@@ -205,6 +205,31 @@ class ndb_tests_extra extends ndb_tests;
       expect_reg(WinWeightShadowBase + 18'(4 * i), written[i], $sformatf(
                  "WIN_WEIGHT_SHADOW word %0d after the swap", i));
 
+    // A shadow the engine owns refuses writes and keeps every word
+    env.apb.wr(AddrEngCtrl, 32'h0);
+    for (int b = 0; b < env.num_beam; b++) begin
+      longint sent;
+      bit err;
+      send_engine(b, 0, RunThaw, sent);
+      wait_status(b, 0, 1'b0, sent, $sformatf("beam %0d thawed", b));
+      for (int k = b; k < 4 * env.num_elem; k += 5) begin
+        env.apb.write(WinWeightShadowBase + 18'(4 * (64 * b + k)), ~written[64*b+k], err);
+        if (!err)
+          ndb_log::error($sformatf(
+                         "shadow write of beam %0d entry %0d completed while the engine owns it",
+                         b,
+                         k
+                         ));
+        expect_reg(WinWeightShadowBase + 18'(4 * (64 * b + k)), 32'(ndb_dpi_weight(b, k, 0)),
+                   $sformatf("WIN_WEIGHT_SHADOW beam %0d entry %0d after a refused write", b, k));
+      end
+      send_engine(b, 0, RunFreeze, sent);
+      wait_status(b, 0, 1'b1, sent, $sformatf("beam %0d frozen again", b));
+    end
+    ndb_log::hit("shadow_write_refused");
+    for (int i = 0; i < words; i++)
+      expect_reg(WinWeightShadowBase + 18'(4 * i), written[i], $sformatf(
+                 "WIN_WEIGHT_SHADOW word %0d after the refused writes", i));
     check_stream_progress(1000);
   endtask
 
@@ -255,7 +280,16 @@ class ndb_tests_extra extends ndb_tests;
 
     // both outcomes seen for every kind the sweep can decide
     for (int kind = 0; kind < NumKinds; kind++) begin
-      if (kind == KindCapture) continue;
+      if (kind == KindCapture) begin
+        ndb_log::info("capture start: whether it acted is not visible once the soft reset ends");
+        continue;
+      end
+      ndb_log::info($sformatf(
+                    "%s: %0d cases acted, %0d cancelled",
+                    kind_name(kind),
+                    outcomes[kind][1],
+                    outcomes[kind][0]
+                    ));
       if (outcomes[kind][0] == 0 || (kind != KindEngine && outcomes[kind][1] == 0))
         ndb_log::error($sformatf(
                        "%s: %0d cases acted and %0d were cancelled",
