@@ -81,10 +81,13 @@ if {$input eq ""} {
 }
 # The blocks of a split unit come without declarations, and each is declared
 # here at the parameters its instances share, so that hierarchy has no port
-# to pad or cut
+# to pad or cut. The declaration has no parameters, so they are taken off
+# the instances once recorded.
+set declared_sets {}
 if {$input ne ""} {
   foreach module $blackboxes {
     set sets [instance_params $module [file join $outdir "dump_$module.txt"]]
+    dict set declared_sets $module $sets
     if {[llength $sets] == 1} {
       set block_args {}
       foreach param [lindex $sets 0] {
@@ -93,6 +96,9 @@ if {$input ne ""} {
       yosys read_slang -f $filelist --top $module {*}$block_args \
         -D SYNTHESIS --ignore-assertions
       yosys blackbox =$module
+      foreach setting [lindex $sets 0] {
+        yosys setparam -unset [lindex [split $setting =] 0] t:$module
+      }
     }
   }
 }
@@ -116,7 +122,11 @@ yosys tee -q -o [file join $outdir ports.txt] dump =$top/x:*
 set blackbox_params {}
 set channel [open [file join $outdir blackboxes.txt] w]
 foreach module $blackboxes {
-  set sets [instance_params $module [file join $outdir "dump_$module.txt"]]
+  if {[dict exists $declared_sets $module]} {
+    set sets [dict get $declared_sets $module]
+  } else {
+    set sets [instance_params $module [file join $outdir "dump_$module.txt"]]
+  }
   if {[llength $sets] > 1} {
     error "$module has [llength $sets] parameter sets in $top, expected one"
   }
