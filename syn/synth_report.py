@@ -28,7 +28,11 @@ def run_cost(directory):
     for root, _, files in os.walk(directory):
         for name in files:
             if name.endswith(".time"):
-                fields = read_lines(os.path.join(root, name))[-1].split()
+                # A step still running or cut off has no figures yet
+                lines = read_lines(os.path.join(root, name))
+                fields = lines[-1].split() if lines else []
+                if len(fields) != 2:
+                    continue
                 seconds += float(fields[0])
                 peak_kb = max(peak_kb, int(fields[1]))
     return seconds, peak_kb
