@@ -113,15 +113,17 @@ late = [unit for unit in measured if results[unit]["worst"] < 0]
 top = None
 if "top" not in failed:
     top_dir = os.path.join(build, "top")
-    stat = json.load(open(os.path.join(top_dir, "stat.json")))["design"]
+    top_stat = json.load(open(os.path.join(top_dir, "stat.json")))
+    submodules = {name.lstrip("\\") for name in top_stat["modules"]}
+    stat = top_stat["design"]
     glue_cells = 0
     glue_flops = 0
     unit_instances = 0
     for cell_type, count in stat["num_cells_by_type"].items():
         name = cell_type.lstrip("\\")
-        if name.startswith("ndb_"):
+        if name in {f"ndb_{unit}" for unit in units}:
             unit_instances += count
-        else:
+        elif name not in submodules:
             glue_cells += count
             glue_flops += count if name.startswith("DFF") else 0
     figures, top_paths = summary(os.path.join(top_dir, "sta", "summary.txt"))
