@@ -311,8 +311,8 @@ if len(gate_lines) == 2:
                  [[line.split()[1], f"``{line}``"] for line in gate_lines], "25 75")
 else:
     out += paragraph(
-        f"There are no complete results of ``make gates`` in {gates_build or 'this run'}, "
-        "so this report has no gate-level results.")
+        "There are no complete results of ``make gates`` beside this run, so "
+        "this report has no gate-level results.")
 
 out += ["Not run", "-------", ""]
 not_run = [f"* {unit} is not in rtl/ndb.f." for unit in skipped]
@@ -322,7 +322,7 @@ if "top" in failed:
     not_run.append("* The top level, because a unit or a tool step failed.")
 not_run += [
     "* The whole block mapped as one netlist, for the reason given above. The",
-    "  top level is timed through the unit models instead.",
+    "  top level is timed with the netlists of all units instead.",
     "* Hold and the fast corner. They are checked after clock tree synthesis in",
     "  the layout flow.",
 ]
