@@ -28,7 +28,11 @@ def run_cost(directory):
     for root, _, files in os.walk(directory):
         for name in files:
             if name.endswith(".time"):
-                fields = read_lines(os.path.join(root, name))[-1].split()
+                # A step still running or cut off has no figures yet
+                lines = read_lines(os.path.join(root, name))
+                fields = lines[-1].split() if lines else []
+                if len(fields) != 2:
+                    continue
                 seconds += float(fields[0])
                 peak_kb = max(peak_kb, int(fields[1]))
     return seconds, peak_kb
@@ -109,15 +113,17 @@ late = [unit for unit in measured if results[unit]["worst"] < 0]
 top = None
 if "top" not in failed:
     top_dir = os.path.join(build, "top")
-    stat = json.load(open(os.path.join(top_dir, "stat.json")))["design"]
+    top_stat = json.load(open(os.path.join(top_dir, "stat.json")))
+    submodules = {name.lstrip("\\") for name in top_stat["modules"]}
+    stat = top_stat["design"]
     glue_cells = 0
     glue_flops = 0
     unit_instances = 0
     for cell_type, count in stat["num_cells_by_type"].items():
         name = cell_type.lstrip("\\")
-        if name.startswith("ndb_"):
+        if name in {f"ndb_{unit}" for unit in units}:
             unit_instances += count
-        else:
+        elif name not in submodules:
             glue_cells += count
             glue_flops += count if name.startswith("DFF") else 0
     figures, top_paths = summary(os.path.join(top_dir, "sta", "summary.txt"))
@@ -305,8 +311,8 @@ if len(gate_lines) == 2:
                  [[line.split()[1], f"``{line}``"] for line in gate_lines], "25 75")
 else:
     out += paragraph(
-        f"There are no complete results of ``make gates`` in {gates_build or 'this run'}, "
-        "so this report has no gate-level results.")
+        "There are no complete results of ``make gates`` beside this run, so "
+        "this report has no gate-level results.")
 
 out += ["Not run", "-------", ""]
 not_run = [f"* {unit} is not in rtl/ndb.f." for unit in skipped]
@@ -316,7 +322,7 @@ if "top" in failed:
     not_run.append("* The top level, because a unit or a tool step failed.")
 not_run += [
     "* The whole block mapped as one netlist, for the reason given above. The",
-    "  top level is timed through the unit models instead.",
+    "  top level is timed with the netlists of all units instead.",
     "* Hold and the fast corner. They are checked after clock tree synthesis in",
     "  the layout flow.",
 ]
