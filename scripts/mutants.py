@@ -457,6 +457,8 @@ def make_variables(directory, build, jobs, args):
     # which takes under half the compile time of Verilator's -Os. The variable
     # reaches the make that Verilator starts through MAKEFLAGS.
     variables.append("OPT_FAST=-O0")
+    # Coverage counters only slow a mutant's build and run down
+    variables.append("COVERAGE=")
     if takes_params(directory):
         # One object per generated file, so a mutant recompiles only what it changed
         params = ["--output-groups", "0"]

@@ -20,7 +20,8 @@ module ndb_cover
     input sched_cfg_t                    sched_cfg,
     input sched_stat_t                   sched_stat,
           ndb_elem_if                    raw_stream,
-          ndb_mem_if                     mem_eq
+          ndb_mem_if                     mem_eq,
+          ndb_mem_if                     mem_weight
 );
 
   localparam int unsigned StampWidth = 32;
@@ -242,6 +243,10 @@ module ndb_cover
   c_push_rejected :
   cover property (@(posedge clk) disable iff (!rst_sync_n) sched_stat.push_reject);
   c_late_command : cover property (@(posedge clk) disable iff (!rst_sync_n) sched_stat.late);
+  c_shadow_write_refused :
+  cover property (@(posedge clk) disable iff (!rst_sync_n)
+      mem_weight.req && mem_weight.write && mem_weight.done && mem_weight.error &&
+      mem_weight.addr >= WinWeightShadowBase && mem_weight.addr < WinWeightActiveBase);
 
   // Alignment
   c_alignment_ended :
