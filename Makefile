@@ -76,24 +76,29 @@ $(LINT_SLANG): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
 	$(SLANG) $(SLANG_LINT) $($*_SLANG_PARAMS) 2>&1 | tee $(BUILD)/lint/slang-$*.log
 
-# Elaboration
-elab:
+# Elaboration, one Yosys run per build, side by side under make -j
+ELAB_BUILDS := full reduced
+.PHONY: $(addprefix elab-,$(ELAB_BUILDS))
+
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+$(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 	@for lib in $(MACRO_LIBS); do \
 	  test -f "$$lib" || { echo "elab: macro Liberty $$lib not found, set FLOW_HOME" >&2; exit 1; }; \
 	done
 	@mkdir -p $(BUILD)/elab
-	ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_FILES) ELAB_LIBS="$(MACRO_LIBS)" \
+	ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_FILES) ELAB_LIBS="$(MACRO_LIBS)" ELAB_BUILDS=$* \
 	  ELAB_DIR=$(BUILD)/elab ELAB_REDUCED="$(REDUCED_PARAMS)" TMPDIR=/tmp \
-	  $(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl || \
-	  { grep -E -i -A3 'error|warning|undriven' $(BUILD)/elab/elab.log | head -60; exit 1; }
-	@grep '^== ' $(BUILD)/elab/elab.log
+	  $(YOSYS) -q -l $(BUILD)/elab/elab-$*.log -c syn/elab.tcl || \
+	  { grep -E -i -A3 'error|warning|undriven' $(BUILD)/elab/elab-$*.log | head -60; exit 1; }
+	@grep '^== ' $(BUILD)/elab/elab-$*.log
 
 # Tests
 test: $(TESTS)
 
 $(TESTS): test-%:
 	@test -f dv/$*/Makefile || { echo "test: dv/$*/Makefile is missing" >&2; exit 1; }
-	$(MAKE) -C dv/$* test
+	$(MAKE) -C dv/$* test JOBS=$(JOBS)
 
 # Line, branch and cover-point coverage of the shipped RTL, merged from the
 # data files that the test runs leave beside their logs

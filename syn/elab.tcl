@@ -9,7 +9,11 @@ set top $::env(ELAB_TOP)
 set filelist $::env(ELAB_FILELIST)
 set libs $::env(ELAB_LIBS)
 set outdir $::env(ELAB_DIR)
-set builds [list full {} reduced $::env(ELAB_REDUCED)]
+set all_builds [dict create full {} reduced $::env(ELAB_REDUCED)]
+set builds {}
+foreach build $::env(ELAB_BUILDS) {
+  dict set builds $build [dict get $all_builds $build]
+}
 
 proc scan_x {netlist} {
   set found {}
@@ -26,7 +30,7 @@ proc scan_x {netlist} {
   return $found
 }
 
-foreach {build params} $builds {
+dict for {build params} $builds {
   set gargs {}
   foreach param $params {
     lappend gargs -G $param
