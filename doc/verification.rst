@@ -1313,6 +1313,42 @@ shows it). The saturating clamps of the adaptation units (``sat24`` and
 missed, so the branch figure is a lower bound. They are not excluded, because
 whether the tests reach them is not known.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 20 24
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Lines of the shipped RTL reached
+     - at least 90%
+     - 99.6% (1,508 of 1,514)
+     - ``make coverage``
+   * - Branch points of the shipped RTL reached
+     - at least 90%
+     - 98.2% (715 of 728)
+     - ``make coverage``
+   * - Cover points of the test plan hit
+     - all
+     - 24 of 24
+     - ``make coverage``
+
+The counters are not free. At full size the top-level testbench took 664 s of
+CPU time to build with them and 367 s without, and five tests (``uc2_bitexact``,
+``sched_swaps``, ``backpressure``, ``cov_block``, ``reset_soft``) ran 1.6 to
+3.1 times as long. Both were measured while other jobs loaded the machine
+several times over, so the ratios are rough. ``COVERAGE=`` on the make command
+line of either testbench builds without counters.
+
+Points that can be reached but that no test reaches, and so count as missed,
+are the counters at saturation (``ndb_sat_counter``, 2^32 events), the carry
+into the upper half of the sample index (2^31 clocks), a snapshot descriptor
+held while the engine is not ready, the acquisition count at saturation, two
+engine-control events for one beam composed before the engine applies them
+(reached in some runs of the engine testbench and not in others, see the open
+points).
+
 Mutants
 -------
 
@@ -1375,40 +1411,3 @@ The runner prints one line per row (id, unit, test, build, result, time and a
 note) and the score of killed, proved equivalent and waived rows. It exits
 non-zero on a survivor that is not waived, a build error, a time-out, a line
 not found, a failing baseline, or a row of a CI unit without a test.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 16 20 24
-
-   * - Figure
-     - Target
-     - Measured
-     - Make target
-   * - Lines of the shipped RTL reached
-     - at least 90%
-     - 99.5% (1,503 of 1,510)
-     - ``make coverage``
-   * - Branch points of the shipped RTL reached
-     - at least 90%
-     - 96.9% (690 of 712)
-     - ``make coverage``
-   * - Cover points of the test plan hit
-     - all
-     - 23 of 23
-     - ``make coverage``
-
-The counters are not free. At full size the top-level testbench took 664 s of
-CPU time to build with them and 367 s without, and five tests (``uc2_bitexact``,
-``sched_swaps``, ``backpressure``, ``cov_block``, ``reset_soft``) ran 1.6 to
-3.1 times as long. Both were measured while other jobs loaded the machine
-several times over, so the ratios are rough. ``COVERAGE=`` on the make command
-line of either testbench builds without counters.
-
-Points that can be reached but that no test reaches, and so count as missed,
-are the counters at saturation (``ndb_sat_counter``, 2^32 events), the carry
-into the upper half of the sample index (2^31 clocks), a snapshot descriptor
-held while the engine is not ready, the acquisition count at saturation, two
-engine-control events for one beam composed before the engine applies them
-(reached in some runs of the engine testbench and not in others, see the open
-points), and the capture unit's soft reset and stop during drain, fill and
-playback and its trajectory source.

@@ -28,59 +28,75 @@ on chip as a generalized sidelobe canceller in the folded form
 - Shadow and active weight banks per beam, swapped at an exact sample index.
 - Beam schedule: 32 time-tagged commands, one armed slot per target, bank
   swaps, equalizer swaps, mask changes, engine control and capture start on an
-  exact sample, odd indices included.
+  exact sample, odd indices included. A soft reset cancels every timed event
+  that has not yet acted, on all of its targets.
 - Adaptation engine: 64-lane complex MAC array, two constraint pages per beam
   in 16 RAM macros, NLMS with power-of-two step, leakage, acquisition and
-  tracking settings, Newton-refined reciprocal, divergence guard, per-beam
-  freeze, commits every K updates in auto-swap or scheduled-swap mode.
+  tracking settings, Newton-refined reciprocal, divergence guard that
+  completes through a soft reset, per-beam freeze, commits every K updates in
+  auto-swap or scheduled-swap mode, and `AD_SWAP_INDEX`, the sample from which
+  an engine commit is live.
 - Covariance estimator (16 × 16 Hermitian, block or exponential averaging)
-  and a 1 Mbit capture buffer with drain and fill over AXI4 and playback into
-  the ingest.
+  and a 1 Mbit capture buffer (elements, beams or weight trajectories) with
+  drain and fill over AXI4 and playback into the ingest.
 - APB4 register file with a level interrupt and 32-bit saturating counters.
   The C register header is `include/ndb_regs.h`.
 
 The specification is `doc/interface.rst`, with the design in
 `doc/architecture.rst`, the growth and rounding plan and the finite-precision
-study in `doc/precision.rst`, the test plan in `doc/verification.rst` and the
-review table in `doc/design_review.rst`.
+study in `doc/precision.rst`, the test plan in `doc/verification.rst`, the
+proofs in `doc/formal.rst` and the review table in `doc/design_review.rst`.
 
 ## Building and testing
 
-The tools are those of the machine image (Verilator, slang, Yosys, gcc,
-Python 3). `.ci/run` checks for them and installs NumPy and SciPy into a venv
-under `build/`.
+The tools are those of the machine image (Verilator, slang, Yosys with
+read_slang, SymbiYosys, gcc, Python 3, and the OpenROAD flow scripts with the
+ASAP7 platform in `$FLOW_HOME`). `bash .ci/run` is the test command. It checks
+for the tools, installs what is missing, and runs the make targets below.
 
 | Command | What it does |
 |---|---|
 | `make test` | SciPy cross-check of the double-precision model, top-level tests, engine tests |
+| `make coverage` | line, branch and cover-point coverage of the RTL over both testbenches, from the data files that `make test` leaves |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
 | `make elab` | Yosys reads the whole design and fails on a latch, a loop, an undriven or multiply driven net |
-| `make mutants` | runs the mutant table (deliberate faults, on copies) |
+| `make formal` | SymbiYosys proofs at small sizes, and a Verilator run of every property's SVA copy |
+| `make mutants-ci` | the mutant table (deliberate test bugs, each applied to a copy) of the units in `dv/mutants_ci.txt`, which now lists every unit with rows |
+| `make synth`, `make synth-reduced` | synthesis and slow-corner timing, outside CI |
+| `make pnr` | layout of each unit at a reduced size, outside CI |
+| `make gates` | gate-level checks on a flat netlist of the reduced build, outside CI |
 | `make -C dv/model precision` | the null-depth study tables |
-| `bash .ci/run` | what CI runs |
 
-The reduced build is `NumElem=4 NumBeam=1` of the same RTL. Every figure below
-is measured at full size.
+The reduced build is `NumElem=4 NumBeam=1` of the same RTL. It serves lint,
+elaboration and the mutants whose tests support it. Every figure below is
+measured at full size unless the row says otherwise.
 
 ## Measured results
-
-Every figure is from a run of the make target named beside it, at full size
-(16 elements, 4 beams).
 
 | Figure | Requirement | Measured | Make target (test) |
 |---|---|---|---|
 | Latency, latest lane to beam beat | at most 48 clocks | 20 clocks | `make test` (`uc2_bitexact`) |
 | Beam samples bit-exact against the model, continuous | every sample | 21,282 beats per beam, none lost or duplicated | `make test` (`uc2_bitexact`) |
 | Null depth, quantized optimum weights, on the RTL outputs | at least 50 dB | 69.8 dB (worst of two interferers, 16-QAM) | `make test` (`null_depth`) |
-| Null depth after calibration of injected lane mismatch | at least 50 dB | 22.5 dB before, 69.2 dB after | `make test` (`uc4_calibration`) |
+| Null depth after calibration from captured element data | at least 50 dB | 22.5 dB before, 69.2 dB after | `make test` (`uc4_calibration`) |
+| Null depth after calibration from the covariance readout (gain and phase from `WIN_COV`, shape from captured rows) | at least 50 dB | 22.3 dB before, 31.8 dB with gain and phase only, 59.4 dB after | `make test` (`uc4_cov_calibration`) |
 | Adaptive SINR, all four beams, random start | within 3 dB of the optimum within 4,096 updates | within 3 dB from update 2,672 to 2,744, 14.1 to 14.3 dB against 15.95 dB | `make test` (`uc1_converge`) |
 | Longest gap between updates of a beam, four beams at L = 63 | at most 400 clocks | 262 clocks | `make test` (`update_rate`) |
 | Largest step against an abrupt interferer 30 dB above the user | guard trips | trips on the second snapshot | `make test` (`guard_trip`) |
+| Guard trip met by a soft reset on any clock of it | a counted trip completes (specification) | completes at all 47 offsets of a 1- or 4-clock soft reset, `wd` swapped, beam frozen, one trip pulse | `make test` (`guard_soft_reset`) |
+| Auto-swap after its snapshot | at most 2,048 samples (specification) | 140 to 488 samples (K = 1 to 4) | `make test` (`adapt_autoswap`) |
 | Interferer inside the main lobe, derivative constraints | | 1.3 dB below the constrained optimum after 383 updates | `make test` (`mainlobe_derivative`) |
 | Column commit wait while the engine runs | at most 80 clocks (specification) | 59 clocks | `make test` (`column_commit_running`) |
 | Committed weights against the distortionless constraint | within the stated bound | worst 0.131 of the bound over 240 commits | `make test` (`distortionless`) |
-| Worst setup slack at the slow corner, 368.64 MHz, per unit before placement | no negative slack | +503 ps (engine) to +1,677 ps (beam out), every unit positive | `make synth` (syn/results.rst) |
-| Cells at full size, sum of the units | | 5.57 million, 32 RAM macros | `make synth` (syn/results.rst) |
+| Line coverage of the shipped RTL, both testbenches | at least 90% | 99.6% (1,508 of 1,514) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.2% (715 of 728) | `make coverage` |
+| Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
+| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | MUTANT_SCORE | `make mutants-ci` |
+| Formal proofs | every task passes | 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), and the Verilator run of every SVA copy | `make formal` |
+| CI wall time, 8 cores | under 30 minutes | CI_TIME_8 | `bash .ci/run` |
+| Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
+| Worst setup slack at the slow corner, per unit at full size, before placement | no negative slack | +503 ps (engine) to +1,677 ps (beam out), every unit positive | `make synth` (syn/results.rst, earlier flow) |
+| Layout of beam_out (4 beams, 1,681 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +964 ps, hold +49 ps, BC setup +1,029 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
 interferer angular rate in degrees per update against the tracking step
@@ -93,52 +109,97 @@ interferer angular rate in degrees per update against the tracking step
 | 0.004 | 10.24 | 12.14 | 12.96 | 11.82 | 9.24 | 6.64 | 4.86 |
 
 The finite-precision study of null depth is in doc/precision.rst
-(`make -C dv/model precision`). The formal results are in doc/formal.rst
-(`make formal`).
+(`make -C dv/model precision`).
+
+Layout runs unit by unit at the reduced sizes of `syn/pnr/units.txt`, from one
+flow configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/ndb_pnr.sdc`,
+separate minimum and maximum delays on every port), because the whole block is
+about 5.6 million cells.
 
 ## Known issues
 
 Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
+- Only beam_out has been laid out. schedule (8 elements, 2 beams) and regs
+  were stopped in detailed routing, covariance in detailed placement, and
+  snapshot, ingest, engine, capture, equalizer and combiner have not been run.
+  A unit laid out alone keeps full-width interface ports, because the flow's
+  front end sets only the top module's parameters, so weight_bank (19,700
+  port bits) fails pin placement. The combiner at one element and one beam is
+  67,573 cells, above one run's 60,000-cell limit, and the equalizer has no
+  smaller parameter either.
+- `make gates` has not produced a result. The flat netlist of the reduced
+  build did not finish mapping (over two hours, stopped in ABC), so neither
+  the netlist run of `uc2_bitexact` nor the reset check from X has run.
+- The whole block has been timed in one run only at the reduced size.
+  `make synth` at full size, with the flow that times the top level with every
+  unit, has not completed on this machine, and `syn/results.rst` still comes
+  from the earlier per-unit flow with 30% port budgets. In that flow units
+  elaborated on their own gave the raw element stream 16 bits instead of 12
+  (ingest, equalizer, covariance, capture). The reset exception in
+  `syn/ndb.sdc` does not take effect in the whole-block run, so its worst path
+  is the synchronized reset, still positive.
+- At BC, OpenSTA cannot match some XOR, XNOR and half-adder arcs of the fast
+  library to the slow library (STA-1111), so BC hold slack through these cells
+  may be optimistic.
 - `uc1_multiuser` (engine testbench) fails and is listed in
   `dv/engine_tb/known_fail.txt`. With four users at four look directions each
   beam must also null the three other users, and at the default tracking step
   (k = 7) those modes do not come within 3 dB of the optimum in 4,096 updates.
   The model alone gives the same result, so it is the step setting, not the
   RTL. The requirement's scenario (one user, all beams) passes.
-- `make synth` times each unit on its own at full size, before placement and
-  with 30% port budgets, because the whole block does not fit this machine's
-  memory in one run. The complex multiplier and adder tree are mapped once per
-  unit and timed as models (syn/results.rst says how the figures are
-  composed). Paths through the top level's own glue are not timed.
-- `make coverage` and `make pnr` do not exist yet, so line, branch and cover
-  point coverage and the layout are not measured.
-- Mutant survivors, so their units' shares are not yet in CI
-  (`dv/mutants_ci.txt` lists the units whose mutants are all killed): M009
-  (weight banks, a shadow read that also writes), M020, M022 and M024
-  (adaptation: an event-valid value after apply, a snapshot event-drop
-  condition, the page write protection), and M026 (capture packer start
-  value). M020 looks equivalent but is not proved so. The beam output unit has
-  no row in the table.
-- CI takes far longer than the ten-minute aim, because every mutant rebuilds
-  the full-size testbench (about 2.5 minutes a build on this machine).
-- The formal proofs of the schedule and the snapshot former are bounded (12 and
-  20 clocks). A deliberate bug in which the head arms while its slot is still
-  armed needs more depth and was not caught (doc/formal.rst).
-- A soft reset that lands while a guard-trip commit is pending loses the trip,
-  and the beam stays unfrozen.
-- Events already past the ingest when a soft reset starts still act (a swap in
-  the pipeline still happens).
+- Mutant M026 (capture packer) is waived. Its ones reach only buffer words
+  above the fill level and `out_data` while `out_valid` is low, which the
+  capture unit never reads. A k-induction proof of that passed once but takes
+  10 minutes, so it is not in `make formal`. The beam output unit has no row.
+  M016's text was rewritten to the same fault on its line after the equalizer
+  edit renamed the signal.
+- The formal proofs of the schedule, the snapshot former and the engine's
+  event ordering are bounded (14, 20 and 32 clocks). The engine proof cuts out
+  the NLMS tail under a contract that only the formal simulation checks
+  against the real tail. How long a late command can wait behind others with
+  the same index is not proved.
+- The guard-trip soft-reset sweep runs in the engine testbench only. The
+  active bank after such a trip is not read back at the top level.
+- `pending_lock_edge` takes its expected outcome from the `PAGE_CMD` timing in
+  doc/architecture.rst, which the specification does not fix.
+- The 2,048-sample bound of `AD_SWAP_INDEX` is argued from the pass and
+  write-back times, not proved. The tests measured at most 488 samples.
+- A soft reset shorter than the equalizer latency (6 clocks) lets valid beats
+  already in the equalizer reach the covariance unit and the snapshot former
+  after it ends (found by reasoning, not tested).
+- The element-stream section of the specification counts beat 0 from the
+  first clock after `rst_n` is released, but the index reaches the ingest
+  output one clock later. The alignment timing (index 2R + 8 in clock R + 4)
+  agrees with the design, and `reset_soft` ties index to clock through
+  `FRAME_INDEX`.
+- Whether a capture start acted before a soft reset is not visible at the top
+  level, so `reset_soft` checks its capture-start cases only through
+  `CAP_STATUS`, `EVENT_CNT` and the bound checkers.
+- The specification does not say whether a fill stopped or failed partway
+  through a row puts that half row in the buffer, or what a capture stopped
+  partway through a row leaves there. The RTL writes whole rows only.
+- Coverage counters are always built in, so `make test` pays for them too.
+  Measured on a loaded machine they added 60 to 80% to the top testbench build
+  and 1.6 to 3.1 times to the run time of a test.
+- Verilator does not count an `if` whose body is `return`, so 13 branch points
+  read as missed and the branch figure is a lower bound. Reachable logic that
+  no test reaches: the 32-bit counters at saturation, the carry into the upper
+  half of the sample index, a snapshot descriptor held while the engine is not
+  ready, the acquisition count at saturation, and two engine-control events
+  for one beam combined before the engine applies them.
+- Two full-size runs of the engine testbench with the same seed, one with
+  coverage counters in the testbench files and one without, reached different
+  event-combining paths in `ndb_adapt`. The cause is not found.
+- `regs`, `uc2_bitexact`, `reset_soft`, `shadow_readback` and several other
+  top-level tests assume 16 elements and four beams and fail at the reduced
+  size, so their mutants run at full size.
+- CI on two cores has been measured only stage by stage, on an earlier CI
+  layout without coverage and under load from other jobs: 3,203 s.
 - The covariance unit double-buffers its readout copy in flops, about 32.5 kbit
   against the plan's 22 kbit.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count, and the capture buffer keeps its
   full 16 macros in the reduced build.
-- `ndb_regs.sv` is about 720 lines, past the house limit of about 600 lines of
-  logic for one file.
-- Use case 4 is closed from captured element data. Calibration from the
-  covariance readout is not tested.
-- The auto-swap commit's exact beat is not fixed by the specification, and the
-  top-level tests learn it from the `tuser` new-bank flag.
