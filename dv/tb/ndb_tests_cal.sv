@@ -949,26 +949,17 @@ class ndb_tests_cal;
     return env.sb.windows[i].power / real'(env.sb.windows[i].samples);
   endfunction
 
-  task automatic uc4_calibration();
-    localparam real LimitDb = -50.0;
-    localparam int Rows = 32;
-    localparam int CalWords = 1500;
-    localparam int Taps = 8;
-    real angles[3];
-    real depth_before;
-    real depth_after;
+  // Use case 4 opening: optimum weights on beam 0 and random ones elsewhere,
+  // lane mismatch, the nulls through it, then a broadside source to calibrate
+  // on from stream position cal_u for cal_words clocks
+  task automatic mismatched_start(input int cal_words, input int settle, output real angles[3],
+                                  output longint u, output longint cal_u,
+                                  output real depth_before, output bit ok);
     longint pulse;
     longint index;
-    longint u;
-    longint cal_u;
-    longint first;
-    longint now;
-    longint swap_index;
     int scale;
-    int samples;
+    ok = 1'b0;
     angles = '{10.0, -30.0, 40.0};
-    start(60000);
-
     scale = ndb_dpi_optimum(angles[0], angles[1], angles[2], 10.0, 30.0, 250.0e6);
     if (scale <= 0) begin
       ndb_log::error("optimum weights could not be formed");
@@ -984,15 +975,36 @@ class ndb_tests_cal;
     env.wait_aligned(pulse);
     env.swap_banks(env.all_beams(), index);
 
-    // nulls through the mismatched lanes, then a broadside source to calibrate on
     u = env.cycle + 300;
     scene_windows(u, angles, 11);
     cal_u = u;
-    if (ndb_cal_stim_scene(u, u + CalWords, 0.0, 15.0, 21) != 0)
+    if (ndb_cal_stim_scene(u, u + cal_words, 0.0, 15.0, 21) != 0)
       ndb_log::error("calibration source clipped at the lane inputs");
-    u += CalWords;
-    env.wait_u(cal_u + 200);
+    u += cal_words;
+    env.wait_u(cal_u + settle);
     depth_before = worst_depth(0, "before calibration", angles);
+    ok = 1'b1;
+  endtask
+
+  task automatic uc4_calibration();
+    localparam real LimitDb = -50.0;
+    localparam int Rows = 32;
+    localparam int CalWords = 1500;
+    localparam int Taps = 8;
+    real angles[3];
+    real depth_before;
+    real depth_after;
+    longint u;
+    longint cal_u;
+    longint first;
+    longint now;
+    longint swap_index;
+    bit ok;
+    int samples;
+
+    start(60000);
+    mismatched_start(CalWords, 200, angles, u, cal_u, depth_before, ok);
+    if (!ok) return;
 
     capture_now(SourceRaw, env.all_lanes(), Rows, "calibration capture", first);
     if (first < 0) return;

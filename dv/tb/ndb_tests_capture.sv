@@ -380,43 +380,18 @@ class ndb_tests_capture extends ndb_tests_cal;
     real depth_before;
     real depth_spatial;
     real depth_after;
-    longint pulse;
-    longint index;
     longint u;
     longint cal_u;
     longint first;
     longint last;
     longint block_samples;
-    int scale;
+    bit ok;
     int samples;
-    angles = '{10.0, -30.0, 40.0};
+
     block_samples = 64'd1 << (CovInterval + 1 + Log2Block);
     start(100000);
-
-    scale = ndb_dpi_optimum(angles[0], angles[1], angles[2], 10.0, 30.0, 250.0e6);
-    if (scale <= 0) begin
-      ndb_log::error("optimum weights could not be formed");
-      return;
-    end
-    for (int k = 0; k < 4 * env.num_elem; k++) env.write_weight(0, k, ndb_dpi_optimum_word(k));
-    env.load_random_weights(env.all_beams() & ~1);
-    env.set_shift(0, scale);
-    for (int b = 1; b < env.num_beam; b++) env.set_shift(b, 17);
-    ndb_cal_mismatch(env.seed, 1.0, 20.0, 0.06);
-
-    env.align(pulse);
-    env.wait_aligned(pulse);
-    env.swap_banks(env.all_beams(), index);
-
-    // nulls through the mismatched lanes, then the broadside source
-    u = env.cycle + 300;
-    scene_windows(u, angles, 11);
-    cal_u = u;
-    if (ndb_cal_stim_scene(u, u + CalWords, 0.0, 15.0, 21) != 0)
-      ndb_log::error("calibration source clipped at the lane inputs");
-    u += CalWords;
-    env.wait_u(cal_u + 100);
-    depth_before = worst_depth(0, "before calibration", angles);
+    mismatched_start(CalWords, 100, angles, u, cal_u, depth_before, ok);
+    if (!ok) return;
 
     // raw covariance over one whole block, and a capture, of the source
     env.apb.wr(AddrCovInterval, CovInterval);
