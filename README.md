@@ -94,6 +94,7 @@ measured at full size unless the row says otherwise.
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 29 killed, 1 waived (M026), 0 survived | `make mutants-ci` |
 | Formal proofs | every task passes | 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | 752 s (12.5 minutes from a clean clone, empty HOME, no other load) | `bash .ci/run` |
+| CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 1,915 s (32 minutes from a clean clone, empty HOME) | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, per unit at full size, before placement | no negative slack | +503 ps (engine) to +1,677 ps (beam out), every unit positive | `make synth` (syn/results.rst, earlier flow) |
 | Layout of beam_out (4 beams, 1,681 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +964 ps, hold +49 ps, BC setup +1,029 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
@@ -195,8 +196,6 @@ weakness found, with its reason.
 - `regs`, `uc2_bitexact`, `reset_soft`, `shadow_readback` and several other
   top-level tests assume 16 elements and four beams and fail at the reduced
   size, so their mutants run at full size.
-- CI on two cores has been measured only stage by stage, on an earlier CI
-  layout without coverage and under load from other jobs: 3,203 s.
 - The covariance unit double-buffers its readout copy in flops, about 32.5 kbit
   against the plan's 22 kbit.
 - One adapting beam alone is updated at most once per about 190 clocks,
