@@ -795,6 +795,25 @@ class ndb_tests_capture extends ndb_tests_cal;
   // Mixed responses: OKAY bursts, then SLVERR from one burst on (drain) or
   // DECERR (fill). The transfer stops once the outstanding responses are in.
 
+  // Stop on an error response: status, first failing address, no burst after it
+  task automatic expect_error_stop(input bit read, input logic [31:0] status,
+                                   input logic [1:0] resp, input longint bad_addr,
+                                   input string what, output longint err_addr);
+    longint late;
+    expect_done(status, 1, what);
+    if (status[5:4] != resp)
+      ndb_log::error($sformatf("CAP_STATUS.RESP %0d after %s", status[5:4], what));
+    env.apb.rd64(AddrCapErrAddrLo, err_addr);
+    if (err_addr != bad_addr)
+      ndb_log::error($sformatf(
+                     "CAP_ERR_ADDR 0x%0h, first failing burst at 0x%0h", err_addr, bad_addr));
+    late = read ? rises_after(ar_rises, first_bad_r + ActGrace)
+                : rises_after(aw_rises, first_bad_b + ActGrace);
+    if (late != 0)
+      ndb_log::error($sformatf("%s: %0d bursts requested after the error response", what, late));
+    check_drained(what);
+  endtask
+
   task automatic capture_axi_mixed();
     localparam int GoodBursts = 5;
     localparam longint DrainAddr = 64'h0000_0003_0000_0000;
@@ -817,24 +836,8 @@ class ndb_tests_capture extends ndb_tests_cal;
     env.axi.slverr_percent = 100;
     wait_cap_idle(status);
     env.axi.slverr_percent = 0;
-    expect_done(status, 1, "drain with SLVERR from burst 5");
-    if (status[5:4] != 2'b10)
-      ndb_log::error($sformatf("CAP_STATUS.RESP %0d after SLVERR", status[5:4]));
-    env.apb.rd64(AddrCapErrAddrLo, err_addr);
-    if (err_addr != DrainAddr + GoodBursts * BurstBytes)
-      ndb_log::error($sformatf(
-                     "CAP_ERR_ADDR 0x%0h, first failing burst at 0x%0h",
-                     err_addr,
-                     DrainAddr + GoodBursts * BurstBytes
-                     ));
-    if (rises_after(aw_rises, first_bad_b + ActGrace) != 0)
-      ndb_log::error($sformatf(
-                     "drain: %0d bursts requested after the SLVERR response",
-                     rises_after(
-                         aw_rises, first_bad_b + ActGrace
-                     )
-                     ));
-    check_drained("drain with SLVERR");
+    expect_error_stop(0, status, 2'b10, DrainAddr + GoodBursts * BurstBytes,
+                      "drain with SLVERR", err_addr);
     check_drain_memory(DrainAddr, pattern, GoodBursts, "drain before SLVERR");
     expect_irq(IrqCapAxiErr, "SLVERR");
     expect_irq(IrqCapDone, "drain stopped");
@@ -862,24 +865,8 @@ class ndb_tests_capture extends ndb_tests_cal;
     env.axi.decerr_percent = 100;
     wait_cap_idle(status);
     env.axi.decerr_percent = 0;
-    expect_done(status, 1, "fill with DECERR");
-    if (status[5:4] != 2'b11)
-      ndb_log::error($sformatf("CAP_STATUS.RESP %0d after DECERR", status[5:4]));
-    env.apb.rd64(AddrCapErrAddrLo, err_addr);
-    if (err_addr != FillAddr + GoodBursts * BurstBytes)
-      ndb_log::error($sformatf(
-                     "CAP_ERR_ADDR 0x%0h, first failing burst at 0x%0h",
-                     err_addr,
-                     FillAddr + GoodBursts * BurstBytes
-                     ));
-    if (rises_after(ar_rises, first_bad_r + ActGrace) != 0)
-      ndb_log::error($sformatf(
-                     "fill: %0d bursts requested after the DECERR response",
-                     rises_after(
-                         ar_rises, first_bad_r + ActGrace
-                     )
-                     ));
-    check_drained("fill with DECERR");
+    expect_error_stop(1, status, 2'b11, FillAddr + GoodBursts * BurstBytes,
+                      "fill with DECERR", err_addr);
     // the specification leaves open whether a row that was only partly read lands
     expect_window_rows(FillAddr, (GoodBursts * BurstBytes / RowBytes) * RowWords,
                        "whole rows of the fill before DECERR");
