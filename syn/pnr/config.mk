@@ -1,25 +1,27 @@
 # Narmada-DBF layout, one unit per run (ASAP7)
 #
 # Set on the make command line:
-#   NDB_UNIT    unit name, the top module is ndb_$(NDB_UNIT)
+#   NDB_UNIT    unit name; the top module is its layout wrapper
+#               ndb_pnr_$(NDB_UNIT) in syn/pnr/ndb_pnr_wrap.sv
 #   NDB_PARAMS  reduced parameters as name value pairs, "NumElem 2 NumBeam 1"
 
 NDB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(NDB_UNIT)
-export DESIGN_NAME = ndb_$(NDB_UNIT)
+export DESIGN_NAME = ndb_pnr_$(NDB_UNIT)
 
 # Sources
-export VERILOG_FILES = $(addprefix $(NDB_ROOT)/,$(filter rtl/%,$(shell cat $(NDB_ROOT)/rtl/ndb.f)))
+export VERILOG_FILES = $(addprefix $(NDB_ROOT)/,$(filter rtl/%,$(shell cat $(NDB_ROOT)/rtl/ndb.f))) \
+  $(NDB_ROOT)/syn/pnr/ndb_pnr_wrap.sv
 export VERILOG_TOP_PARAMS = $(NDB_PARAMS)
 export SDC_FILE = $(NDB_ROOT)/syn/pnr/ndb_pnr.sdc
 
 # Front end
-# A unit keeps its interface ports when it is the top, and slang turns them
-# into plain ports named after the interface signals.
+# The wrapper instantiates the unit's interfaces at the reduced parameters
+# and brings their signals out as plain ports, so the die edge holds only
+# the port bits that the reduced unit has.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
 
 # Adders left to Yosys

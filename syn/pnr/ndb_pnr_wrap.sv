@@ -1,0 +1,570 @@
+// Layout tops: one thin wrapper per unit (make pnr only)
+//
+// A unit laid out as the top would keep its interface ports at the
+// interfaces' default widths (16 elements, 4 beams), because the flow sets
+// only the top module's parameters. Each wrapper here instantiates the
+// interfaces with the unit's reduced parameters, exactly as ndb_top does,
+// and brings every interface signal out as a plain port of the reduced
+// width. The wrappers hold no logic, only wires.
+//
+// Port macros: NDB_PNR_<IF>_PORTS(p, fwd, back) declares the ports of one
+// interface with prefix p; fwd is the direction of the signals that flow
+// from the interface's driver to its receiver, back that of the rest.
+// The other macros join ports and interface signals: A``name = B``name for
+// every signal of one direction (_JOIN for interfaces with one direction,
+// _FWD and _BACK for the others), with A and B either "prefix_" or
+// "instance.".
+
+`define NDB_PNR_ELEM_PORTS(p, fwd, NE, NB, W) \
+  fwd logic p``_valid, \
+  fwd ndb_pkg::index_t p``_index, \
+  fwd logic p``_frame, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0][NE-1:0][2*(W)-1:0] p``_data, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0][NE-1:0] p``_overrange, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0][NB-1:0] p``_ev_bank, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0][NB-1:0] p``_ev_engine, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0] p``_ev_eq, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0] p``_ev_mask, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0] p``_ev_capture, \
+  fwd ndb_pkg::ectl_t [NB-1:0] p``_engine_op
+
+`define NDB_PNR_ELEM_JOIN(A, B) \
+  assign A``valid = B``valid; \
+  assign A``index = B``index; \
+  assign A``frame = B``frame; \
+  assign A``data = B``data; \
+  assign A``overrange = B``overrange; \
+  assign A``ev_bank = B``ev_bank; \
+  assign A``ev_engine = B``ev_engine; \
+  assign A``ev_eq = B``ev_eq; \
+  assign A``ev_mask = B``ev_mask; \
+  assign A``ev_capture = B``ev_capture; \
+  assign A``engine_op = B``engine_op;
+
+`define NDB_PNR_BEAM_PORTS(p, fwd, NB) \
+  fwd logic p``_valid, \
+  fwd ndb_pkg::index_t p``_index, \
+  fwd logic [NB-1:0][ndb_pkg::SamplesPerClk-1:0][2*ndb_pkg::BeamWidth-1:0] p``_data, \
+  fwd logic [NB-1:0][ndb_pkg::SamplesPerClk-1:0] p``_saturated, \
+  fwd logic [NB-1:0][ndb_pkg::SamplesPerClk-1:0] p``_new_bank, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0] p``_overrange, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0] p``_ev_capture
+
+`define NDB_PNR_BEAM_JOIN(A, B) \
+  assign A``valid = B``valid; \
+  assign A``index = B``index; \
+  assign A``data = B``data; \
+  assign A``saturated = B``saturated; \
+  assign A``new_bank = B``new_bank; \
+  assign A``overrange = B``overrange; \
+  assign A``ev_capture = B``ev_capture;
+
+`define NDB_PNR_WEIGHT_PORTS(p, fwd, NE, NB) \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0][NB-1:0][(NE)*ndb_pkg::StTaps-1:0][2*ndb_pkg::WeightWidth-1:0] p``_weight, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0][NB-1:0] p``_new_bank
+
+`define NDB_PNR_WEIGHT_JOIN(A, B) \
+  assign A``weight = B``weight; \
+  assign A``new_bank = B``new_bank;
+
+`define NDB_PNR_COMMIT_PORTS(p, fwd, NE, NB) \
+  fwd logic p``_valid, \
+  fwd logic [1:0] p``_beam, \
+  fwd logic p``_swap, \
+  fwd logic [(NE)*ndb_pkg::StTaps-1:0][2*ndb_pkg::WeightWidth-1:0] p``_weight, \
+  fwd logic [NB-1:0] p``_owned
+
+`define NDB_PNR_COMMIT_JOIN(A, B) \
+  assign A``valid = B``valid; \
+  assign A``beam = B``beam; \
+  assign A``swap = B``swap; \
+  assign A``weight = B``weight; \
+  assign A``owned = B``owned;
+
+`define NDB_PNR_EVENT_PORTS(p, fwd, back, NE, NB) \
+  fwd logic [NB-1:0] p``_bank_armed, \
+  fwd ndb_pkg::index_t [NB-1:0] p``_bank_index, \
+  fwd logic [NB-1:0] p``_engine_armed, \
+  fwd ndb_pkg::index_t [NB-1:0] p``_engine_index, \
+  fwd ndb_pkg::ectl_t [NB-1:0] p``_engine_op, \
+  fwd logic p``_eq_armed, \
+  fwd ndb_pkg::index_t p``_eq_index, \
+  fwd logic p``_mask_armed, \
+  fwd ndb_pkg::index_t p``_mask_index, \
+  fwd logic [NE-1:0] p``_mask_value, \
+  fwd logic p``_capture_armed, \
+  fwd ndb_pkg::index_t p``_capture_index, \
+  back logic [NB-1:0] p``_bank_fired, \
+  back logic [NB-1:0] p``_engine_fired, \
+  back logic p``_eq_fired, \
+  back logic p``_mask_fired, \
+  back logic p``_capture_fired, \
+  back ndb_pkg::index_t p``_index
+
+`define NDB_PNR_EVENT_FWD(A, B) \
+  assign A``bank_armed = B``bank_armed; \
+  assign A``bank_index = B``bank_index; \
+  assign A``engine_armed = B``engine_armed; \
+  assign A``engine_index = B``engine_index; \
+  assign A``engine_op = B``engine_op; \
+  assign A``eq_armed = B``eq_armed; \
+  assign A``eq_index = B``eq_index; \
+  assign A``mask_armed = B``mask_armed; \
+  assign A``mask_index = B``mask_index; \
+  assign A``mask_value = B``mask_value; \
+  assign A``capture_armed = B``capture_armed; \
+  assign A``capture_index = B``capture_index;
+
+`define NDB_PNR_EVENT_BACK(A, B) \
+  assign A``bank_fired = B``bank_fired; \
+  assign A``engine_fired = B``engine_fired; \
+  assign A``eq_fired = B``eq_fired; \
+  assign A``mask_fired = B``mask_fired; \
+  assign A``capture_fired = B``capture_fired; \
+  assign A``index = B``index;
+
+`define NDB_PNR_MEM_PORTS(p, fwd, back) \
+  fwd logic p``_req, \
+  fwd logic p``_write, \
+  fwd logic [ndb_regmap_pkg::AddrWidth-1:0] p``_addr, \
+  fwd logic [31:0] p``_wdata, \
+  fwd logic [3:0] p``_strb, \
+  back logic p``_done, \
+  back logic p``_error, \
+  back logic [31:0] p``_rdata
+
+`define NDB_PNR_MEM_FWD(A, B) \
+  assign A``req = B``req; \
+  assign A``write = B``write; \
+  assign A``addr = B``addr; \
+  assign A``wdata = B``wdata; \
+  assign A``strb = B``strb;
+
+`define NDB_PNR_MEM_BACK(A, B) \
+  assign A``done = B``done; \
+  assign A``error = B``error; \
+  assign A``rdata = B``rdata;
+
+`define NDB_PNR_PLAYBACK_PORTS(p, fwd, back, NE) \
+  fwd logic p``_active, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0][NE-1:0][2*ndb_pkg::RawWidth-1:0] p``_data, \
+  back logic p``_take
+
+`define NDB_PNR_PLAYBACK_FWD(A, B) \
+  assign A``active = B``active; \
+  assign A``data = B``data;
+
+`define NDB_PNR_PLAYBACK_BACK(A, B) \
+  assign A``take = B``take;
+
+`define NDB_PNR_SNAP_PORTS(p, fwd, back, NE, NB) \
+  fwd logic p``_valid, \
+  fwd logic p``_has_data, \
+  fwd logic p``_buffer, \
+  fwd ndb_pkg::index_t p``_index, \
+  fwd logic [NB-1:0] p``_event_valid, \
+  fwd ndb_pkg::ectl_t [NB-1:0] p``_event_op, \
+  fwd logic [1:0][(NE)*ndb_pkg::StTaps-1:0][2*ndb_pkg::CalWidth-1:0] p``_x, \
+  back logic p``_ready, \
+  back logic [1:0] p``_release_buffer
+
+`define NDB_PNR_SNAP_FWD(A, B) \
+  assign A``valid = B``valid; \
+  assign A``has_data = B``has_data; \
+  assign A``buffer = B``buffer; \
+  assign A``index = B``index; \
+  assign A``event_valid = B``event_valid; \
+  assign A``event_op = B``event_op; \
+  assign A``x = B``x;
+
+`define NDB_PNR_SNAP_BACK(A, B) \
+  assign A``ready = B``ready; \
+  assign A``release_buffer = B``release_buffer;
+
+`define NDB_PNR_TRAJ_PORTS(p, fwd, NE) \
+  fwd logic p``_valid, \
+  fwd logic [1:0] p``_beam, \
+  fwd logic [31:0] p``_update_count, \
+  fwd ndb_pkg::index_t p``_index, \
+  fwd logic [(NE)*ndb_pkg::StTaps-1:0][2*ndb_pkg::WeightWidth-1:0] p``_weight
+
+`define NDB_PNR_TRAJ_JOIN(A, B) \
+  assign A``valid = B``valid; \
+  assign A``beam = B``beam; \
+  assign A``update_count = B``update_count; \
+  assign A``index = B``index; \
+  assign A``weight = B``weight;
+
+// Beam output: AXI4-Stream masters
+module ndb_pnr_beam_out
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    `NDB_PNR_BEAM_PORTS(in, input, NumBeam),
+    output logic [NumBeam*64-1:0] m_axis_tdata,
+    output logic [NumBeam-1:0] m_axis_tvalid,
+    input logic [NumBeam-1:0] m_axis_tready,
+    output logic [NumBeam*TuserWidth-1:0] m_axis_tuser,
+    output logic [NumBeam-1:0] drop,
+    output logic [NumBeam-1:0][1:0] saturated
+);
+  ndb_beam_if #(.NumBeam(NumBeam)) in ();
+  `NDB_PNR_BEAM_JOIN(in., in_)
+
+  ndb_beam_out #(.NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Event scheduler
+module ndb_pnr_schedule #(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input ndb_pkg::sched_cfg_t cfg,
+    output ndb_pkg::sched_stat_t stat,
+    `NDB_PNR_EVENT_PORTS(events, output, input, NumElem, NumBeam)
+);
+  ndb_event_if #(.NumElem(NumElem), .NumBeam(NumBeam)) events ();
+  `NDB_PNR_EVENT_FWD(events_, events.)
+  `NDB_PNR_EVENT_BACK(events., events_)
+
+  ndb_schedule #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Register block
+module ndb_pnr_regs
+  import ndb_pkg::*;
+  import ndb_regmap_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [AddrWidth-1:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [2:0] pprot,
+    output logic [31:0] prdata,
+    output logic pready,
+    output logic pslverr,
+    output logic soft_rst,
+    output ingest_cfg_t ingest_cfg,
+    input ingest_stat_t ingest_stat,
+    output beam_cfg_t beam_cfg,
+    input beam_stat_t beam_stat,
+    output sched_cfg_t sched_cfg,
+    input sched_stat_t sched_stat,
+    output adapt_cfg_t adapt_cfg,
+    input adapt_stat_t adapt_stat,
+    output cov_cfg_t cov_cfg,
+    input cov_stat_t cov_stat,
+    output cap_cfg_t cap_cfg,
+    input cap_stat_t cap_stat,
+    `NDB_PNR_MEM_PORTS(mem_eq, output, input),
+    `NDB_PNR_MEM_PORTS(mem_weight, output, input),
+    `NDB_PNR_MEM_PORTS(mem_engine, output, input),
+    `NDB_PNR_MEM_PORTS(mem_cov, output, input),
+    `NDB_PNR_MEM_PORTS(mem_capture, output, input),
+    output logic irq
+);
+  ndb_mem_if mem_eq ();
+  ndb_mem_if mem_weight ();
+  ndb_mem_if mem_engine ();
+  ndb_mem_if mem_cov ();
+  ndb_mem_if mem_capture ();
+  `NDB_PNR_MEM_FWD(mem_eq_, mem_eq.)
+  `NDB_PNR_MEM_BACK(mem_eq., mem_eq_)
+  `NDB_PNR_MEM_FWD(mem_weight_, mem_weight.)
+  `NDB_PNR_MEM_BACK(mem_weight., mem_weight_)
+  `NDB_PNR_MEM_FWD(mem_engine_, mem_engine.)
+  `NDB_PNR_MEM_BACK(mem_engine., mem_engine_)
+  `NDB_PNR_MEM_FWD(mem_cov_, mem_cov.)
+  `NDB_PNR_MEM_BACK(mem_cov., mem_cov_)
+  `NDB_PNR_MEM_FWD(mem_capture_, mem_capture.)
+  `NDB_PNR_MEM_BACK(mem_capture., mem_capture_)
+
+  ndb_regs #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Ingest
+module ndb_pnr_ingest #(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input logic [NumElem*48-1:0] lane_data,
+    input logic [NumElem-1:0] lane_valid,
+    input logic [NumElem-1:0] lane_marker,
+    input logic frame_pulse,
+    input ndb_pkg::ingest_cfg_t cfg,
+    output ndb_pkg::ingest_stat_t stat,
+    `NDB_PNR_EVENT_PORTS(events, input, output, NumElem, NumBeam),
+    `NDB_PNR_PLAYBACK_PORTS(playback, input, output, NumElem),
+    `NDB_PNR_ELEM_PORTS(out, output, NumElem, NumBeam, ndb_pkg::RawWidth)
+);
+  ndb_event_if #(.NumElem(NumElem), .NumBeam(NumBeam)) events ();
+  ndb_playback_if #(.NumElem(NumElem)) playback ();
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(ndb_pkg::RawWidth)) out ();
+  `NDB_PNR_EVENT_FWD(events., events_)
+  `NDB_PNR_EVENT_BACK(events_, events.)
+  `NDB_PNR_PLAYBACK_FWD(playback., playback_)
+  `NDB_PNR_PLAYBACK_BACK(playback_, playback.)
+  `NDB_PNR_ELEM_JOIN(out_, out.)
+
+  ndb_ingest #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Weight banks
+module ndb_pnr_weight_bank
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, CalWidth),
+    `NDB_PNR_WEIGHT_PORTS(weights, output, NumElem, NumBeam),
+    `NDB_PNR_COMMIT_PORTS(commit, input, NumElem, NumBeam),
+    `NDB_PNR_MEM_PORTS(mem, input, output),
+    output logic [NumBeam-1:0] commit_swapped
+);
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(CalWidth)) in ();
+  ndb_weight_if #(.NumElem(NumElem), .NumBeam(NumBeam)) weights ();
+  ndb_commit_if #(.NumElem(NumElem), .NumBeam(NumBeam)) commit ();
+  ndb_mem_if mem ();
+  `NDB_PNR_ELEM_JOIN(in., in_)
+  `NDB_PNR_WEIGHT_JOIN(weights_, weights.)
+  `NDB_PNR_COMMIT_JOIN(commit., commit_)
+  `NDB_PNR_MEM_FWD(mem., mem_)
+  `NDB_PNR_MEM_BACK(mem_, mem.)
+
+  ndb_weight_bank #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Snapshot former
+module ndb_pnr_snapshot
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, CalWidth),
+    input adapt_cfg_t cfg,
+    output logic drop,
+    `NDB_PNR_SNAP_PORTS(snap, output, input, NumElem, NumBeam),
+    output logic [NumBeam-1:0] pending_valid,
+    output logic [NumBeam-1:0] pending_page
+);
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(CalWidth)) in ();
+  ndb_snap_if #(.NumElem(NumElem), .NumBeam(NumBeam)) snap ();
+  `NDB_PNR_ELEM_JOIN(in., in_)
+  `NDB_PNR_SNAP_FWD(snap_, snap.)
+  `NDB_PNR_SNAP_BACK(snap., snap_)
+
+  ndb_snapshot #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Capture and playback
+module ndb_pnr_capture
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    `NDB_PNR_ELEM_PORTS(raw, input, NumElem, NumBeam, RawWidth),
+    `NDB_PNR_ELEM_PORTS(cal, input, NumElem, NumBeam, CalWidth),
+    `NDB_PNR_BEAM_PORTS(beams, input, NumBeam),
+    `NDB_PNR_TRAJ_PORTS(traj, input, NumElem),
+    input cap_cfg_t cfg,
+    output cap_stat_t stat,
+    `NDB_PNR_MEM_PORTS(mem, input, output),
+    `NDB_PNR_PLAYBACK_PORTS(playback, output, input, NumElem),
+    output logic soft_rst_ready,
+    output logic [3:0] m_axi_awid,
+    output logic [63:0] m_axi_awaddr,
+    output logic [7:0] m_axi_awlen,
+    output logic [2:0] m_axi_awsize,
+    output logic [1:0] m_axi_awburst,
+    output logic m_axi_awlock,
+    output logic [3:0] m_axi_awcache,
+    output logic [2:0] m_axi_awprot,
+    output logic [3:0] m_axi_awqos,
+    output logic m_axi_awvalid,
+    input logic m_axi_awready,
+    output logic [127:0] m_axi_wdata,
+    output logic [15:0] m_axi_wstrb,
+    output logic m_axi_wlast,
+    output logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic [3:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp,
+    input logic m_axi_bvalid,
+    output logic m_axi_bready,
+    output logic [3:0] m_axi_arid,
+    output logic [63:0] m_axi_araddr,
+    output logic [7:0] m_axi_arlen,
+    output logic [2:0] m_axi_arsize,
+    output logic [1:0] m_axi_arburst,
+    output logic m_axi_arlock,
+    output logic [3:0] m_axi_arcache,
+    output logic [2:0] m_axi_arprot,
+    output logic [3:0] m_axi_arqos,
+    output logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [3:0] m_axi_rid,
+    input logic [127:0] m_axi_rdata,
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
+    input logic m_axi_rvalid,
+    output logic m_axi_rready
+);
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(RawWidth)) raw ();
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(CalWidth)) cal ();
+  ndb_beam_if #(.NumBeam(NumBeam)) beams ();
+  ndb_traj_if #(.NumElem(NumElem), .NumBeam(NumBeam)) traj ();
+  ndb_mem_if mem ();
+  ndb_playback_if #(.NumElem(NumElem)) playback ();
+  `NDB_PNR_ELEM_JOIN(raw., raw_)
+  `NDB_PNR_ELEM_JOIN(cal., cal_)
+  `NDB_PNR_BEAM_JOIN(beams., beams_)
+  `NDB_PNR_TRAJ_JOIN(traj., traj_)
+  `NDB_PNR_MEM_FWD(mem., mem_)
+  `NDB_PNR_MEM_BACK(mem_, mem.)
+  `NDB_PNR_PLAYBACK_FWD(playback_, playback.)
+  `NDB_PNR_PLAYBACK_BACK(playback., playback_)
+
+  ndb_capture #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Covariance
+module ndb_pnr_covariance
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    `NDB_PNR_ELEM_PORTS(raw, input, NumElem, NumBeam, RawWidth),
+    `NDB_PNR_ELEM_PORTS(cal, input, NumElem, NumBeam, CalWidth),
+    input cov_cfg_t cfg,
+    output cov_stat_t stat,
+    `NDB_PNR_MEM_PORTS(mem, input, output)
+);
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(RawWidth)) raw ();
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(CalWidth)) cal ();
+  ndb_mem_if mem ();
+  `NDB_PNR_ELEM_JOIN(raw., raw_)
+  `NDB_PNR_ELEM_JOIN(cal., cal_)
+  `NDB_PNR_MEM_FWD(mem., mem_)
+  `NDB_PNR_MEM_BACK(mem_, mem.)
+
+  ndb_covariance #(.NumElem(NumElem)) u_unit (.*);
+endmodule
+
+// Adaptation engine
+module ndb_pnr_engine
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input adapt_cfg_t cfg,
+    output adapt_stat_t stat,
+    `NDB_PNR_SNAP_PORTS(snap, input, output, NumElem, NumBeam),
+    input logic [NumBeam-1:0] pending_valid,
+    input logic [NumBeam-1:0] pending_page,
+    `NDB_PNR_COMMIT_PORTS(commit, output, NumElem, NumBeam),
+    `NDB_PNR_TRAJ_PORTS(traj, output, NumElem),
+    `NDB_PNR_MEM_PORTS(mem, input, output),
+    output logic update_valid,
+    output logic [1:0] update_beam,
+    output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa
+);
+  ndb_snap_if #(.NumElem(NumElem), .NumBeam(NumBeam)) snap ();
+  ndb_commit_if #(.NumElem(NumElem), .NumBeam(NumBeam)) commit ();
+  ndb_traj_if #(.NumElem(NumElem), .NumBeam(NumBeam)) traj ();
+  ndb_mem_if mem ();
+  `NDB_PNR_SNAP_FWD(snap., snap_)
+  `NDB_PNR_SNAP_BACK(snap_, snap.)
+  `NDB_PNR_COMMIT_JOIN(commit_, commit.)
+  `NDB_PNR_TRAJ_JOIN(traj_, traj.)
+  `NDB_PNR_MEM_FWD(mem., mem_)
+  `NDB_PNR_MEM_BACK(mem_, mem.)
+
+  ndb_engine #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Channel equalizer
+module ndb_pnr_equalizer
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, RawWidth),
+    `NDB_PNR_ELEM_PORTS(out, output, NumElem, NumBeam, CalWidth),
+    `NDB_PNR_MEM_PORTS(mem, input, output),
+    output logic saturated
+);
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(RawWidth)) in ();
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(CalWidth)) out ();
+  ndb_mem_if mem ();
+  `NDB_PNR_ELEM_JOIN(in., in_)
+  `NDB_PNR_ELEM_JOIN(out_, out.)
+  `NDB_PNR_MEM_FWD(mem., mem_)
+  `NDB_PNR_MEM_BACK(mem_, mem.)
+
+  ndb_equalizer #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Beam combiner
+module ndb_pnr_combiner
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, CalWidth),
+    `NDB_PNR_WEIGHT_PORTS(weights, input, NumElem, NumBeam),
+    input logic [NumBeam-1:0][BeamShiftWidth-1:0] shift,
+    `NDB_PNR_BEAM_PORTS(out, output, NumBeam)
+);
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(CalWidth)) in ();
+  ndb_weight_if #(.NumElem(NumElem), .NumBeam(NumBeam)) weights ();
+  ndb_beam_if #(.NumBeam(NumBeam)) out ();
+  `NDB_PNR_ELEM_JOIN(in., in_)
+  `NDB_PNR_WEIGHT_JOIN(weights., weights_)
+  `NDB_PNR_BEAM_JOIN(out_, out.)
+
+  ndb_combiner #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
