@@ -148,13 +148,13 @@ def main():
         directory = os.path.join(build, unit)
         if not os.path.isdir(directory):
             pairs = ", ".join(f"{name}={value}" for name, value in zip(listed_params[::2], listed_params[1::2]))
-            sizes.append([unit, f"``ndb_{unit}``", pairs, "not run"])
+            sizes.append([unit, f"``ndb_pnr_{unit}``", pairs, "not run"])
             unfinished.append((unit, "not run"))
             continue
         params = read_text(os.path.join(directory, "params.txt")).split()
         pairs = ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2]))
         revision = read_text(os.path.join(directory, "revision")).strip()
-        sizes.append([unit, f"``ndb_{unit}``", pairs, f"``{revision}``"])
+        sizes.append([unit, f"``ndb_pnr_{unit}``", pairs, f"``{revision}``"])
         status_file = os.path.join(directory, "status")
         logs = os.path.join(directory, "flow", "logs", PLATFORM, unit, "base")
         if not os.path.isfile(status_file):
@@ -182,12 +182,11 @@ def main():
         "Sizes",
         "-----",
         "",
-        "The sizes are set in syn/pnr/units.txt. Note that a unit's interface",
-        "ports keep the interfaces' default widths (16 elements, 4 beams) when the",
-        "unit is the top, because the flow's front end sets only the parameters of",
-        "the top module. The port bits that the reduced unit does not use are tied",
-        "off or left unconnected, but they still get pins, so a reduced unit can",
-        "have several thousand ports and be bound by its die edge.",
+        "The sizes are set in syn/pnr/units.txt. The top of each run is a thin",
+        "wrapper (syn/pnr/ndb_pnr_wrap.sv) around the unit. It instantiates the",
+        "unit's interfaces with the reduced parameters, as ndb_top does, and",
+        "brings their signals out as plain ports, so the die edge holds only the",
+        "port bits of the reduced unit. The wrapper adds no logic.",
         "",
     ]
     out += table(["Unit", "Top module", "Parameters", "Revision"], sizes, "18 26 36 20")
