@@ -1,0 +1,445 @@
+Release 1.0
+===========
+
+Release 1.0 of Narmada-DBF is the 16-element, four-beam adaptive receive
+beamformer at 368.64 MHz for ASAP7, with every unit of the requirements in the
+RTL of ``rtl/ndb.f``. Each beam is a 4-tap space-time dot product on the
+calibrated element stream, and the adaptation engine updates it as a
+generalized sidelobe canceller in the folded form ``w = wd − B·wa``. The tables
+below give, for each feature of the requirements, the tests that check it, and
+for each measured figure, the make target that measured it beside the target
+that the requirements set.
+
+A test is named here only where its code checks the feature against the
+reference model, the specification or a stated limit, and makes the test fail
+otherwise. Every top-level test also compares every beam beat with the model
+and runs with the port and RTL assertions on, so a feature that disturbs the
+stream fails any of them. The engine tests run in the engine testbench
+(``dv/engine_tb``) and the others in the top-level testbench (``dv/tb``). Both
+suites run in ``make test``. The layout, full-size timing and gate-level
+figures were still being produced at this revision, so their rows read
+"(pending)".
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 42 16
+
+   * - Feature
+     - Built
+     - Tests
+     - Make target
+   * - Folded GSC ``w = wd − B·wa``, with the full-rate path as one dot
+       product and the auxiliary path on decimated snapshots
+     - yes
+     - ``bitexact_wa`` (every update and commit bit-exact against the engine
+       model), ``adapt_autoswap`` (commits on the beam outputs bit-exact)
+     - ``make test``
+   * - Stochastic-gradient adaptation at a programmable fraction of the
+       clock, power-of-two step μ
+     - yes
+     - ``bitexact_wa`` (random steps), ``uc1_converge``, ``mu_sweep``, and
+       snapshot intervals of 224, 256 and 1,024 clocks in the top-level
+       adaptation tests
+     - ``make test``
+   * - Programmable blocking matrix with directional and derivative
+       constraints
+     - yes
+     - ``uc1_converge`` and ``distortionless`` (4 look and 4 derivative
+       constraints), ``mainlobe_derivative``, ``mask_reload``
+     - ``make test``
+   * - Dual weight stores with synchronized switching
+     - yes
+     - ``uc2_bitexact``, ``sched_swaps``, ``adapt_sched_swap``,
+       ``shadow_readback``, and the ``ndb_weight_bank`` proof
+     - ``make test``, ``make formal``
+   * - Per-element calibration from captured data, ahead of adaptation
+     - yes
+     - ``uc4_calibration``, ``uc4_cov_calibration``. The snapshot former
+       takes the calibrated stream in ``adapt_autoswap`` (random equalizer
+       coefficients)
+     - ``make test``
+   * - Finite-precision study of null depth (doc/precision.rst)
+     - yes
+     - ``precision_study``, which fails when the null requirement is missed
+     - ``make -C dv/model precision``
+   * - C model with a bit-exact path and a double-precision path, the
+       optimum cross-checked with SciPy
+     - yes
+     - ``ndb_scene selftest`` and ``check_optimum.py``
+     - ``make test``
+   * - 16 element lanes, two complex 12-bit samples per clock with valid,
+       SYSREF-aligned frame pulse
+     - yes
+     - ``uc2_bitexact``, ``skew_realign``, ``late_lane_no_delay``
+     - ``make test``
+   * - Four 64-bit AXI4-Stream beam outputs, ``tready`` low counted as an
+       overflow
+     - yes
+     - ``backpressure`` (``BEAM_DROP_CNT`` exact per beam), and the port
+       checker in every top-level test
+     - ``make test``
+   * - APB4 32-bit control
+     - yes
+     - ``regs``, and the wait-state bounds of the APB master in every
+       top-level test
+     - ``make test``
+   * - AXI4 128-bit master for the capture drain
+     - yes
+     - ``drain_fill``, ``capture_axi_mixed``, ``capture_stop``
+     - ``make test``
+   * - Ingest: per-lane elastic deskew to the frame pulse
+     - yes
+     - ``skew_realign`` (lane skew 0 to 8 clocks), ``late_lane_no_delay``
+     - ``make test``
+   * - Ingest: overrange flags
+     - yes
+     - ``saturate_lane`` (``tuser`` flags, ``OVR_CNT``, ``LANE_OVR``)
+     - ``make test``
+   * - Ingest: element masking
+     - yes
+     - ``saturate_lane`` (masked lane, timed mask and unmask),
+       ``mask_reload``
+     - ``make test``
+   * - Ingest: free-running sample index
+     - yes
+     - ``regs`` (two samples a clock), ``reset_soft`` and ``skew_realign``
+       (``FRAME_INDEX`` across soft reset and realignment)
+     - ``make test``
+   * - Equalizer: 8-tap complex FIR per element, double-buffered
+       coefficients
+     - yes
+     - ``uc2_bitexact``, ``eq_swap_copy``
+     - ``make test``
+   * - Combiner: 512 complex multipliers, pipelined adder trees, growth and
+       rounding plan in doc/precision.rst
+     - yes
+     - ``uc2_bitexact``, ``null_depth``, ``saturate_lane``
+       (``BEAM_SAT_CNT``)
+     - ``make test``
+   * - Weight banks: active and shadow per beam, swapped atomically at a
+       programmed sample index
+     - yes
+     - ``sched_swaps``, ``adapt_sched_swap``, ``shadow_readback``, and the
+       ``ndb_weight_bank`` proof (unbounded)
+     - ``make test``, ``make formal``
+   * - Snapshot former: decimation at a programmable rate
+     - yes
+     - The top-level adaptation tests, whose model forms every snapshot
+       from the calibrated samples at the programmed index,
+       ``event_with_snapshot``, and the ``ndb_snapshot`` proof
+     - ``make test``, ``make formal``
+   * - Snapshot former: drop accounting
+     - yes
+     - not tested. ``SNAP_DROP_CNT`` is compared with the model, but no test
+       makes the former drop a snapshot
+     - 
+   * - Engine: 64-lane MAC array, blocking-matrix SRAM, 1 to 8 constraints
+       and up to 63 adaptive weights per beam, four beams time-multiplexed
+     - yes
+     - ``bitexact_wa`` (``L`` from 1 to 63 on all four beams),
+       ``update_rate`` (``L = 63``)
+     - ``make test``
+   * - Engine: normalized LMS with power-of-two μ, leakage, Newton-refined
+       reciprocal
+     - yes
+     - ``model_selfcheck``, ``bitexact_wa`` (leakage on and off)
+     - ``make test``
+   * - Engine: weight-norm divergence guard
+     - yes
+     - ``guard_trip``, ``guard_soft_reset``
+     - ``make test``
+   * - Engine: per-beam freeze
+     - yes
+     - ``thaw_resume``, ``freeze_then_write``, ``freeze_write``,
+       ``engine_event_alone``
+     - ``make test``
+   * - Commit path: ``w = wd − B·wa`` into the shadow bank every ``K``
+       updates
+     - yes
+     - ``bitexact_wa`` (random ``K``), ``adapt_autoswap`` (``K`` from 1 to 4)
+     - ``make test``
+   * - Covariance estimator: 16 × 16 Hermitian, block or exponential
+       averaging
+     - yes
+     - ``cov_block``, ``cov_exp``, ``cov_block_broken``,
+       ``uc4_cov_calibration``
+     - ``make test``
+   * - Capture: 1 Mbit of SRAM, element, beam or weight-trajectory capture,
+       drained over AXI4
+     - yes
+     - ``capture_sources``, ``capture_trajectory``, ``drain_fill``,
+       ``capture_axi_mixed``, ``capture_stop``, ``capture_soft_reset``,
+       ``capture_busy_window``
+     - ``make test``
+   * - Playback into the ingest for self-test
+     - yes
+     - ``playback``
+     - ``make test``
+   * - Beam schedule: time-tagged command queue for steering, constraint and
+       bank changes at exact sample indices
+     - yes
+     - ``sched_swaps``, ``sched_rules``, ``resteer_slot``, and the
+       ``ndb_schedule`` proofs
+     - ``make test``, ``make formal``
+   * - Register file: APB4 registers, interrupts and counters
+     - yes
+     - ``regs``, ``staging_window``, ``backpressure``, ``skew_realign``
+     - ``make test``
+   * - C register header ``include/ndb_regs.h``
+     - yes
+     - not tested. It comes from ``scripts/regmap.py`` with the register
+       package that the tests use, and no test compiles it
+     - 
+   * - Use case 1: adaptive interference nulling
+     - yes
+     - ``uc1_converge``, ``update_rate``, ``mu_sweep`` (engine testbench),
+       and ``adapt_autoswap`` at the top level
+     - ``make test``
+   * - Use case 2: gapless full-rate beamforming
+     - yes
+     - ``uc2_bitexact``, ``null_depth``, ``backpressure``
+     - ``make test``
+   * - Use case 3: slot-aligned beam switching, also with an engine commit
+       in the same clock
+     - yes
+     - ``sched_swaps``, ``adapt_sched_swap`` (swaps swept across the clock
+       of the commit write), ``resteer_slot``
+     - ``make test``
+   * - Use case 4: calibration and diagnostics
+     - yes
+     - ``uc4_calibration``, ``uc4_cov_calibration``
+     - ``make test``
+   * - Invariant: bit-exactness against the fixed-point model
+     - yes
+     - The scoreboard of every top-level test, ``bitexact_wa``
+     - ``make test``
+   * - Invariant: distortionless constraint within the stated bound
+     - yes
+     - ``distortionless``
+     - ``make test``
+   * - Invariant: sample index continuous through swaps, masking and
+       realignment
+     - yes
+     - ``reset_soft``, ``skew_realign``, ``saturate_lane``,
+       ``sched_swaps``, through the scoreboard's ``FRAME_INDEX`` check at
+       every alignment
+     - ``make test``
+   * - Proofs: swap atomicity, queue ordering and progress, snapshot and
+       commit hand-over
+     - yes
+     - ``ndb_weight_bank``, ``ndb_schedule``, ``ndb_snapshot``,
+       ``ndb_engine`` (doc/formal.rst), with a Verilator run of each
+       property's SVA copy
+     - ``make formal``
+   * - Corner case: interferer inside the main lobe, derivative constraints
+     - yes
+     - ``mainlobe_derivative``
+     - ``make test``
+   * - Corner case: element masked mid-stream, blocking matrix reloaded
+     - yes
+     - ``mask_reload``
+     - ``make test``
+   * - Corner case: one lane saturating
+     - yes
+     - ``saturate_lane``
+     - ``make test``
+   * - Corner case: SYSREF realignment at maximum skew
+     - yes
+     - ``skew_realign``
+     - ``make test``
+   * - Corner case: largest μ against a 30 dB interferer trips the guard
+     - yes
+     - ``guard_trip``
+     - ``make test``
+   * - Reset of each kind alone, in mid traffic, with an access in the
+       first clock after it
+     - yes
+     - ``reset_rst``, ``reset_soft``, ``reset_midflight``,
+       ``capture_soft_reset``
+     - ``make test``
+   * - Lint with Verilator ``-Wall`` and slang on the full and the reduced
+       build
+     - yes
+     - Verilator and slang, with a written reason for every waiver
+       (``rtl/lint_waivers.vlt``, the slang options in the Makefile and one
+       inline waiver in the equalizer)
+     - ``make lint``
+   * - Elaboration without latch, loop, undriven or multiply driven net
+     - yes
+     - Yosys on the full and the reduced build
+     - ``make elab``
+
+Measured figures
+----------------
+
+The figures are those of the README. The requirement column quotes the
+customer requirements, and where they set no figure it says so and gives the
+limit of the specification, if there is one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 28 22
+
+   * - Figure
+     - Requirement
+     - Measured
+     - Make target (test)
+   * - Latency, latest lane to beam beat
+     - at most 48 clocks
+     - 20 clocks
+     - ``make test`` (``uc2_bitexact``)
+   * - Beam samples bit-exact against the model, one continuous stream
+     - every sample, none lost or duplicated
+     - 21,282 beats per beam, none lost or duplicated
+     - ``make test`` (``uc2_bitexact``)
+   * - Null depth, quantized optimum weights, on the beam outputs
+     - at least 50 dB below the main lobe
+     - 69.8 dB
+     - ``make test`` (``null_depth``)
+   * - Null depth after calibration from captured element data
+     - back to the use-case-2 figure (at least 50 dB)
+     - 22.5 dB before, 69.2 dB after
+     - ``make test`` (``uc4_calibration``)
+   * - Null depth after calibration from the covariance readout and
+       captured rows
+     - back to the use-case-2 figure (at least 50 dB)
+     - 22.3 dB before, 31.8 dB with gain and phase only, 59.4 dB after
+     - ``make test`` (``uc4_cov_calibration``)
+   * - Adaptive SINR, all four beams, random start
+     - within 3 dB of the double-precision optimum within 4,096 updates
+     - within 3 dB from update 2,672 to 2,744, 14.1 to 14.3 dB against
+       15.95 dB
+     - ``make test`` (``uc1_converge``)
+   * - Longest gap between updates of a beam, four beams at ``L = 63``
+     - at least one update per 400 clocks
+     - 262 clocks
+     - ``make test`` (``update_rate``)
+   * - SINR against interferer angular rate and step size
+     - a sweep that prints SINR for the chosen steps
+     - the table in the README and doc/verification.rst
+     - ``make test`` (``mu_sweep``)
+   * - Largest step against an abrupt interferer 30 dB above the user
+     - the divergence guard trips
+     - trips on the second snapshot
+     - ``make test`` (``guard_trip``)
+   * - Guard trip met by a soft reset on any clock of it
+     - none (the specification requires a counted trip to complete)
+     - completes at all 47 offsets of a 1- or 4-clock soft reset
+     - ``make test`` (``guard_soft_reset``)
+   * - Auto-swap after its snapshot
+     - none (the specification allows at most 2,048 samples)
+     - 140 to 488 samples (``K`` = 1 to 4)
+     - ``make test`` (``adapt_autoswap``)
+   * - Interferer inside the main lobe, derivative constraints
+     - none
+     - 1.3 dB below the constrained optimum after 383 updates
+     - ``make test`` (``mainlobe_derivative``)
+   * - Column commit wait while the engine runs
+     - none (the specification allows at most 80 clocks)
+     - 59 clocks
+     - ``make test`` (``column_commit_running``)
+   * - Committed weights against the distortionless constraint
+     - within the stated quantization bound
+     - worst 0.131 of the bound over 240 commits
+     - ``make test`` (``distortionless``)
+   * - Line coverage of the shipped RTL, both testbenches
+     - at least 90%
+     - 99.6% (1,508 of 1,514)
+     - ``make coverage``
+   * - Branch coverage of the shipped RTL
+     - at least 90%
+     - 98.2% (715 of 728), a lower bound
+     - ``make coverage``
+   * - Test-plan cover points
+     - every cover point of the test plan
+     - 24 of 24 hit
+     - ``make coverage``
+   * - Mutants (deliberate test bugs on copies)
+     - 30 one-line faults, each killed or proved equivalent, at most two
+       waived
+     - 29 killed, 1 waived (M026), 0 survived
+     - ``make mutants-ci``
+   * - Formal proofs
+     - swap atomicity, queue ordering and progress, snapshot and commit
+       hand-over, a bounded proof stating its depth
+     - 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3
+       cover), and the Verilator run of every SVA copy
+     - ``make formal``
+   * - CI wall time, 8 cores
+     - aims at half an hour
+     - 801 s
+     - ``bash .ci/run``
+   * - CI wall time, pinned to 2 cores
+     - none
+     - 1,915 s
+     - ``bash .ci/run``
+   * - Setup slack at the slow corner, whole block in one timing run,
+       reduced build
+     - no negative setup or hold slack at the slow and fast corners
+     - (pending)
+     - ``make synth-reduced`` (syn/results_reduced.rst)
+   * - Synthesis and timing of the full-size design
+     - synthesized and timed, failing paths fixed in the RTL
+     - (pending)
+     - ``make synth`` (syn/results.rst)
+   * - Layout of each unit at its reduced size
+     - every net routed, no router DRC violation, no negative setup or hold
+       slack at the slow and fast corners
+     - (pending)
+     - ``make pnr`` (syn/pnr_results.rst)
+   * - Synthesized netlist against the model, one top-level test
+     - passes
+     - (pending)
+     - ``make gates``
+   * - Netlist started from X in Icarus, control outputs after reset
+     - every control output known
+     - (pending)
+     - ``make gates``
+
+Not tested or not measured
+--------------------------
+
+The following features and figures of the requirements have no test, no
+measurement, or only part of one at this revision.
+
+* Layout, full-size timing and the two gate-level checks have no figure yet
+  (the pending rows above).
+* No test makes the snapshot former drop a snapshot, so ``SNAP_DROP_CNT`` and
+  ``IRQ_STATUS.SNAP_DROP`` are only seen at zero.
+* No test writes and reads back the whole 1 Mbit capture buffer. The largest
+  operation that runs to its end covers 64 of the 256 rows, and the 256-row
+  drains and fills are stopped after a few bursts.
+* The requirements ask each beam to hold a user against up to three moving
+  interferers. The tests use at most two interferers, of which one moves in
+  ``mu_sweep``. ``uc1_multiuser``, where each beam also sees the other three
+  users, is a known failure of the engine testbench.
+* Calibration ahead of adaptation is tested in parts. The snapshot former
+  runs on random equalizer coefficients, and the calibration tests measure
+  fixed weights, but no test adapts after a calibration fit.
+* A soft reset shorter than the equalizer latency (6 clocks) is not tested.
+* Of the same-clock cases in the specification's table of requests that
+  meet, the tests provoke a bank swap against a commit write
+  (``adapt_sched_swap``) and an engine page read against ``PAGE_CMD``
+  (``column_commit_running``), and the weight-bank proof covers a shadow write
+  or commit in the clock of a swap. The others, for example an equalizer
+  shadow write meeting an equalizer swap, a counter increment meeting its
+  clear or a timed mask change meeting an ``ELEM_MASK`` write, are not
+  provoked by a test.
+* How long a late command can wait behind others with the same index is
+  neither proved nor tested.
+* After a guard trip met by a soft reset, the active bank is read back only
+  in the engine testbench, not at the top level.
+* The 2,048-sample bound of ``AD_SWAP_INDEX`` is argued from the pass and
+  write-back times, not proved. The tests saw at most 488 samples.
+* The carry into the upper half of the sample index and the 32-bit counters
+  at saturation are not reached in simulation. Only the schedule's ordering
+  proof starts from a free index and so covers the carry there.
+* The beam output unit has no row in the mutant table.
+* The requirements aim at ten minutes for ``make lint``, ``make test`` and
+  ``make elab`` alone. Only the whole CI run has been timed.
+* The C register header is not compiled or used by any test.
+* The finite-precision study runs with ``make -C dv/model precision`` only,
+  outside ``make test`` and CI.
