@@ -13,8 +13,8 @@ that the requirements set.
 A test is named here only where its code checks the feature against the
 reference model, the specification or a stated limit, and makes the test fail
 otherwise. Every top-level test also compares every beam beat with the model
-and runs with the port and RTL assertions on, so a feature that disturbs the
-stream fails any of them. The engine tests run in the engine testbench
+and runs with the port and RTL assertions on, so a fault that disturbs the
+stream fails whichever test meets it. The engine tests run in the engine testbench
 (``dv/engine_tb``) and the others in the top-level testbench (``dv/tb``). Both
 suites run in ``make test``. The layout, full-size timing and gate-level
 figures were still being produced at this revision, so their rows read
@@ -426,20 +426,18 @@ measurement, or only part of one at this revision.
   (``column_commit_running``), and the weight-bank proof covers a shadow write
   or commit in the clock of a swap. The others, for example an equalizer
   shadow write meeting an equalizer swap, a counter increment meeting its
-  clear or a timed mask change meeting an ``ELEM_MASK`` write, are not
-  provoked by a test.
+  clear or a timed mask change meeting an ``ELEM_MASK`` write, are set up by
+  no test.
 * How long a late command can wait behind others with the same index is
   neither proved nor tested.
-* After a guard trip met by a soft reset, the active bank is read back only
-  in the engine testbench, not at the top level.
+* A guard trip met by a soft reset is swept in the engine testbench only, so
+  the active bank after such a trip is never read back at the top level.
 * The 2,048-sample bound of ``AD_SWAP_INDEX`` is argued from the pass and
   write-back times, not proved. The tests saw at most 488 samples.
 * The carry into the upper half of the sample index and the 32-bit counters
   at saturation are not reached in simulation. Only the schedule's ordering
   proof starts from a free index and so covers the carry there.
 * The beam output unit has no row in the mutant table.
-* The requirements aim at ten minutes for ``make lint``, ``make test`` and
-  ``make elab`` alone. Only the whole CI run has been timed.
 * The C register header is not compiled or used by any test.
 * The finite-precision study runs with ``make -C dv/model precision`` only,
   outside ``make test`` and CI.
