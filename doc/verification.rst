@@ -41,8 +41,8 @@ The testbench lives in ``dv/tb`` and the model in ``dv/model``.
      - Firmware accesses returning PSLVERR, with a time-out, and a check of
        the wait-state bounds of the specification
    * - ``ndb_axi_memory.sv``
-     - AXI4 memory slave with random delays and SLVERR or DECERR injection.
-       It answers any request, but the AXI4 master is idle in this release
+     - AXI4 memory slave with random delays and SLVERR or DECERR injection,
+       serving the capture unit's drains and fills
    * - ``ndb_scoreboard.sv``
      - Replays every clock of the beam ports against the model
    * - ``ndb_tb_protocol.sv``

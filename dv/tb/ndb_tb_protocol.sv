@@ -1,7 +1,6 @@
 // Port protocol assertions for ndb_top, seen from the testbench
 module ndb_tb_protocol #(
-    parameter int unsigned NumBeam = 4,
-    parameter bit AxiIdle = 1'b1
+    parameter int unsigned NumBeam = 4
 ) (
     input logic                  clk,
     input logic                  enable,
@@ -86,13 +85,5 @@ module ndb_tb_protocol #(
       ar_payload
   )))
   else ndb_tb_pkg::ndb_log::error("AXI AR valid or payload changed before the handshake");
-
-  // The capture unit is not in this release, so the master stays idle
-  if (AxiIdle) begin : g_axi_idle
-    axi_idle :
-    assert property (@(posedge clk) disable iff (!enable)
-      !(awvalid || wvalid || arvalid || bready || rready))
-    else ndb_tb_pkg::ndb_log::error("AXI master active while capture is not built");
-  end
 
 endmodule

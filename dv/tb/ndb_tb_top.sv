@@ -100,8 +100,7 @@ module ndb_tb_top #(
   );
 
   ndb_tb_protocol #(
-      .NumBeam(NumBeam),
-      .AxiIdle(1'b0)
+      .NumBeam(NumBeam)
   ) u_protocol (
       .clk(clk),
       .enable(checks_on),
