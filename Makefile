@@ -61,12 +61,12 @@ TESTS := $(addprefix test-,$(TEST_DIRS))
 
 .PHONY: all lint elab test formal synth synth-reduced gates mutants mutants-ci clean
 .PHONY: pnr
-.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(TESTS)
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) lint-header $(TESTS)
 
 all: lint elab test
 
 # Lint
-lint: $(LINT_VERILATOR) $(LINT_SLANG)
+lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-header
 
 $(LINT_VERILATOR): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
@@ -75,6 +75,13 @@ $(LINT_VERILATOR): lint-verilator-%:
 $(LINT_SLANG): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
 	$(SLANG) $(SLANG_LINT) $($*_SLANG_PARAMS) 2>&1 | tee $(BUILD)/lint/slang-$*.log
+
+# The firmware's register header must compile cleanly as C and as C++
+lint-header:
+	printf '#include "ndb_regs.h"\nint main(void) { return NDB_ID_RESET == 0u; }\n' | \
+	  gcc -std=c99 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c -
+	printf '#include "ndb_regs.h"\nint main() { return NDB_ID_RESET == 0u; }\n' | \
+	  g++ -std=c++11 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c++ -
 
 # Elaboration, one Yosys run per build, side by side under make -j
 ELAB_BUILDS := full reduced
