@@ -10,6 +10,12 @@ KNOWN := known_fail.txt
 SIM := $(BUILD)/Vndb_engine_tb
 LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
 
+# bitexact_wa runs a second time with other random initial values. Both runs
+# must draw the same random numbers and give the same outputs clock for clock.
+REPEAT := $(filter bitexact_wa,$(TESTS))
+REPEAT_SEED := $(shell echo $$(($(SEED) + 1)))
+REPEAT_LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .repeat.log,$(REPEAT)))
+
 # Line, branch and cover-property counts, one data file per test beside its log
 COVERAGE ?= --coverage-line --coverage-user $(REPO)/dv/coverage/coverage.vlt
 COVERAGE_DATA := $(LOGS:.log=.dat)
@@ -63,8 +69,8 @@ $(SIM): $(RTL) $(CHECKERS) $(TB) $(BIND) $(CLIB)
 	  { grep -E '%Error' $(BUILD)/build.log | head -20; tail -5 $(BUILD)/build.log; exit 1; }
 
 test: build
-	@rm -f $(LOGS) $(COVERAGE_DATA)
-	@$(MAKE) --no-print-directory -j$(JOBS) $(LOGS)
+	@rm -f $(LOGS) $(COVERAGE_DATA) $(REPEAT_LOGS)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(LOGS) $(REPEAT_LOGS)
 	@passed=0; failed=0; blocking=0; \
 	for t in $(TESTS); do \
 	  log=$(BUILD)/logs/$$t.log; \
@@ -79,8 +85,28 @@ test: build
 	    grep -E "^(ERROR|TEST RESULT|simulator exit)|%Error" $$log | head -5 | sed -e 's/^/  /'; \
 	  fi; \
 	done; \
+	for t in $(REPEAT); do \
+	  log=$(BUILD)/logs/$$t.log; again=$(BUILD)/logs/$$t.repeat.log; \
+	  first=$$(grep -E '^(stimulus|output) digest ' $$log); \
+	  second=$$(grep -E '^(stimulus|output) digest ' $$again); \
+	  if grep -q "^TEST RESULT: PASS $$t$$" $$again && grep -q "^simulator exit 0$$" $$again && \
+	     [ $$(echo "$$first" | grep -c digest) -eq 2 ] && [ "$$first" = "$$second" ]; then \
+	    passed=$$((passed + 1)); echo "PASS $$t again with seed $(REPEAT_SEED), same digests"; \
+	  else \
+	    failed=$$((failed + 1)); blocking=$$((blocking + 1)); \
+	    echo "FAIL $$t again with seed $(REPEAT_SEED)"; \
+	    echo "$$first" | sed -e 's/^/  seed $(SEED): /'; \
+	    echo "$$second" | sed -e 's/^/  seed $(REPEAT_SEED): /'; \
+	    grep -E "^(ERROR|TEST RESULT|simulator exit)|%Error" $$again | head -5 | sed -e 's/^/  /'; \
+	  fi; \
+	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$blocking -eq 0 ]
+
+$(BUILD)/logs/%.repeat.log: $(SIM)
+	@mkdir -p $(@D)
+	@cd $(BUILD) && timeout $(TIMEOUT) $(SIM) +TEST=$* +verilator+rand+reset+2 +verilator+seed+$(REPEAT_SEED) \
+	  +verilator+coverage+file+$(@:.log=.dat) > $@ 2>&1; echo "simulator exit $$?" >> $@
 
 $(BUILD)/logs/%.log: $(SIM)
 	@mkdir -p $(@D)

@@ -18,6 +18,22 @@ package ndb_engine_env_pkg;
   localparam int MaxUpdates = 4096;
   localparam int HoldUpdates = 1024;
   localparam realtime SamplePoint = 0.5ns;
+  localparam int unsigned DigestStart = 32'h811C_9DC5;
+  localparam int unsigned DigestBits = Entries * 48;
+
+  // FNV-1a step on a whole word, with a shift that carries high bits down
+  function automatic int unsigned digest_word(input int unsigned digest, input logic [31:0] word);
+    int unsigned value = (digest ^ word) * 32'h0100_0193;
+    return value ^ (value >> 15);
+  endfunction
+
+  function automatic int unsigned digest_bits(input int unsigned digest, input int bits,
+                                              input logic [DigestBits-1:0] value);
+    for (int low = 0; low < bits; low += 32) begin
+      digest = digest_word(digest, value[low+:32]);
+    end
+    return digest;
+  endfunction
 
   typedef struct {
     int num_aux;
@@ -84,6 +100,11 @@ package ndb_engine_env_pkg;
     int staging_max;
     int late_descriptors;
 
+    // Digests of the random numbers drawn and of the engine's outputs
+    int unsigned stimulus_digest;
+    int unsigned output_digest;
+    int draws;
+
     // SINR tracking of committed weights
     track_e track_mode;
     int track_first;
@@ -112,6 +133,9 @@ package ndb_engine_env_pkg;
       gap_enable = 1'b0;
       track_mode = TrackOff;
       late_descriptors = 0;
+      stimulus_digest = DigestStart;
+      output_digest = DigestStart;
+      draws = 0;
       if (!$value$plusargs("TEST=%s", test_name)) test_name = "bitexact_wa";
       debug = $test$plusargs("DEBUG");
       if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 64'd40_000_000;
@@ -166,6 +190,8 @@ package ndb_engine_env_pkg;
             last_activity = cycle;
           end
 
+          digest_outputs();
+
           for (int b = 0; b < NumBeam; b++) begin
             if (tb.stat.update[b]) stat_update_count[b]++;
             if (tb.stat.commit[b]) stat_commit_count[b]++;
@@ -197,6 +223,31 @@ package ndb_engine_env_pkg;
         end
       end
     endtask
+
+    // Status and handshakes every clock, data only with its valid
+    function void digest_outputs();
+      adapt_stat_t stat = tb.stat;
+      if (stat.swap == '0) stat.swap_index = '0;
+      output_digest = digest_bits(output_digest, $bits(stat), DigestBits'(stat));
+      output_digest = digest_word(
+          output_digest, 32'({snap.ready, snap.release_buffer, commit.owned, mem.done, mem.error}));
+      if (mem.done) output_digest = digest_word(output_digest, mem.rdata);
+      if (tb.update_valid) begin
+        output_digest = digest_word(output_digest, 32'(tb.update_beam));
+        output_digest = digest_bits(output_digest, $bits(tb.update_wa), DigestBits'(tb.update_wa));
+      end
+      if (commit.valid) begin
+        output_digest = digest_word(output_digest, 32'({commit.beam, commit.swap}));
+        output_digest =
+            digest_bits(output_digest, $bits(commit.weight), DigestBits'(commit.weight));
+      end
+      if (traj.valid) begin
+        output_digest = digest_word(output_digest, 32'(traj.beam));
+        output_digest = digest_word(output_digest, traj.update_count);
+        output_digest = digest_bits(output_digest, $bits(traj.index), DigestBits'(traj.index));
+        output_digest = digest_bits(output_digest, $bits(traj.weight), DigestBits'(traj.weight));
+      end
+    endfunction
 
     function void report_pending();
       for (int b = 0; b < NumBeam; b++) begin
@@ -258,13 +309,29 @@ package ndb_engine_env_pkg;
       repeat (count) @(negedge tb.clk);
     endtask
 
+    // Every random number of a test comes from draw(), and a draw never sits
+    // in an operand of || or && or in an argument list beside another draw.
+    // In Verilator 5.052 a function call on the right of || runs even when the
+    // left side is true, but not once the file carries coverage counters, so
+    // the same seed gave other stimulus in a build with testbench coverage.
+    function int unsigned draw();
+      int unsigned value = $urandom;
+      stimulus_digest = digest_word(stimulus_digest, value);
+      draws++;
+      return value;
+    endfunction
+
     function int rand_range(input int low, input int high);
-      return low + int'($urandom % 32'(high - low + 1));
+      return low + int'(draw() % 32'(high - low + 1));
     endfunction
 
     function int rand_signed(input int bits);
       if (bits <= 0) return 0;
-      return $signed($urandom) >>> (32 - bits);
+      return $signed(draw()) >>> (32 - bits);
+    endfunction
+
+    function bit rand_bit();
+      return rand_range(0, 1) == 1;
     endfunction
 
     function ectl_t make_op(input run_e run, input bit clear, input bit page);
@@ -629,6 +696,8 @@ package ndb_engine_env_pkg;
       end
       $display("PAGE_CMD longest %0d clocks, staging write longest %0d clocks, cycles %0d",
                page_cmd_max, staging_max, cycle);
+      $display("stimulus digest %08h after %0d draws", stimulus_digest, draws);
+      $display("output digest %08h", output_digest);
       if (board.errors == 0) $display("TEST RESULT: PASS %s", test_name);
       else $display("TEST RESULT: FAIL %s (%0d errors)", test_name, board.errors);
       $finish;
@@ -645,18 +714,25 @@ package ndb_engine_env_pkg;
         ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
         valid[b] = 1'b1;
         if (frozen != 0) begin
-          if (rand_range(0, 9) < 6)
-            ops[b] = make_op(
-                RUN_THAW, tripped != 0 || rand_range(0, 1) == 1, rand_range(0, 1) == 1
-            );
-          else ops[b] = make_op(RUN_KEEP, rand_range(0, 1) == 1, rand_range(0, 1) == 1);
+          bit thaw = rand_range(0, 9) < 6;
+          bit clear = rand_bit();
+          bit page_bit = rand_bit();
+          if (thaw) ops[b] = make_op(RUN_THAW, tripped != 0 || clear, page_bit);
+          else ops[b] = make_op(RUN_KEEP, clear, page_bit);
         end else begin
           case (rand_range(
               0, 3
           ))
-            0: ops[b] = make_op(RUN_FREEZE, rand_range(0, 3) == 0, page[0]);
+            0: begin
+              bit clear = rand_range(0, 3) == 0;
+              ops[b] = make_op(RUN_FREEZE, clear, page[0]);
+            end
             1: ops[b] = make_op(RUN_KEEP, 1'b1, page[0]);
-            default: ops[b] = make_op(RUN_KEEP, rand_range(0, 1) == 1, rand_range(0, 1) == 1);
+            default: begin
+              bit clear = rand_bit();
+              bit page_bit = rand_bit();
+              ops[b] = make_op(RUN_KEEP, clear, page_bit);
+            end
           endcase
         end
       end
@@ -678,7 +754,7 @@ package ndb_engine_env_pkg;
       s.acq_len = rand_range(0, 3) == 0 ? 128 : rand_range(0, 24);
       pick = rand_range(0, 9);
       s.delta = pick < 6 ? (32'h0010_0000 + rand_range(0, 32'h0FFF_FFFF)) :
-          pick < 8 ? int'($urandom) : rand_range(0, 32'h000F_FFFF);
+          pick < 8 ? int'(draw()) : rand_range(0, 32'h000F_FFFF);
       pick = rand_range(0, 9);
       s.guard = pick < 5 ? -1 : int'(32'd1 << rand_range(2, 24));
       return s;
@@ -696,6 +772,7 @@ package ndb_engine_env_pkg;
       logic [NumBeam-1:0] valid;
       ectl_t ops[NumBeam];
       bit rejected;
+      bit with_data;
       int phases = 8;
       int descriptors = 80;
 
@@ -717,8 +794,11 @@ package ndb_engine_env_pkg;
 
         // rewrites and rejected writes, with the model deciding which is which
         for (int n = 0; n < 4; n++) begin
-          write_random_word(rand_range(0, NumBeam - 1), rand_range(0, 1), rand_range(0, 63),
-                            rand_range(12, 16), 1'b1, rejected);
+          int beam = rand_range(0, NumBeam - 1);
+          int page = rand_range(0, 1);
+          int word = rand_range(0, 63);
+          int bits = rand_range(12, 16);
+          write_random_word(beam, page, word, bits, 1'b1, rejected);
         end
 
         for (int d = 0; d < descriptors; d++) begin
@@ -728,7 +808,8 @@ package ndb_engine_env_pkg;
             random_events(6, valid, ops);
           end
           random_snapshot(x_re, x_im);
-          send(valid == '0 || rand_range(0, 9) < 7, x_re, x_im, valid, ops);
+          with_data = rand_range(0, 9) < 7;
+          send(valid == '0 || with_data, x_re, x_im, valid, ops);
           if (rand_range(0, 2) != 0) tick(rand_range(0, 300));
         end
         $display("phase %0d: L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d", phase, setting[0].num_aux,
