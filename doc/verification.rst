@@ -398,6 +398,42 @@ failed, but do not fail the target. Build and tests took 2 minutes 31
 seconds with two jobs on the development machine, and up to 5 minutes 9
 seconds while other jobs loaded it two to three times over.
 
+Random stimulus and the repeat run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every random number of a test comes from one function of the testbench,
+``draw``, seeded from the test name, so a test draws the same stimulus with
+every ``+verilator+seed`` and in every build. The log ends with two digests,
+one of the numbers drawn and one of the engine's outputs. The output digest
+takes the status, ``snap.ready``, ``release_buffer``, ``owned`` and the
+memory handshake in every clock outside reset, and every update, commit and
+trajectory record with its clock.
+
+``make test`` runs ``bitexact_wa``, ``reset_midflight`` and
+``guard_soft_reset`` a second time with the next seed (``+verilator+seed+2``
+by default), which gives every register without a reset other initial
+values. A second run counts as one more test in the last line and passes
+(``PASS bitexact_wa again with seed 2, same digests``) only when the test
+passes again and both digests agree. The three second runs took 8 seconds
+together in the last ``make test``. They catch what the scoreboard lets
+through, for example an update count in the trajectory records that starts
+from a random value, because the scoreboard accepts any fixed offset there.
+With the reset of ``pass_count`` removed from a copy of ``ndb_adapt``, both
+runs of ``bitexact_wa`` passed and their output digests differed. Outside
+CI, all 13 engine tests were also run once with ``+verilator+seed+5``, and
+each gave the same two digests as with seed 1.
+
+A draw is never an operand of ``||`` or ``&&`` and never shares an argument
+list with another draw. Verilator 5.052 calls a function on the right of
+``||`` even when the left side is already true, but not in a file that
+carries coverage counters, so with such a draw a build with coverage counters
+in the testbench drew other numbers for the same test and took other paths
+through ``ndb_adapt``. The repeat run uses one build and cannot see this.
+After the change, builds with and without coverage counters in the
+testbench gave the same digests for ``bitexact_wa`` (stimulus ``975dcd0d``
+after 154,763 draws, outputs ``d050efb4``), and the same as runs with
+``+verilator+seed+2`` and with ``+verilator+rand+reset+0``.
+
 Scenario of use case 1
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -610,7 +646,7 @@ log of the test named.
    * - Updates, commits and trajectory records compared bit-exact over all
        tests
      - none
-     - 115,286, 15,708 and 16,187
+     - 115,333, 15,801 and 16,280
      - all
 
 With ``L = 63`` on four beams a round takes 262 clocks, longer than the

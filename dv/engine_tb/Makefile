@@ -10,9 +10,9 @@ KNOWN := known_fail.txt
 SIM := $(BUILD)/Vndb_engine_tb
 LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
 
-# bitexact_wa runs a second time with other random initial values. Both runs
+# These tests run a second time with other random initial values. Both runs
 # must draw the same random numbers and give the same outputs clock for clock.
-REPEAT := $(filter bitexact_wa,$(TESTS))
+REPEAT := $(filter bitexact_wa reset_midflight guard_soft_reset,$(TESTS))
 REPEAT_SEED := $(shell echo $$(($(SEED) + 1)))
 REPEAT_LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .repeat.log,$(REPEAT)))
 
