@@ -113,6 +113,19 @@ static int64_t snapshots;
 static int64_t snap_drops;
 static int64_t last_snap = -1;
 
+/* Snapshots held back until the test knows which ones the block took */
+typedef struct {
+  int64_t n;
+  int used;
+  int32_t x_re[DIM_MAX];
+  int32_t x_im[DIM_MAX];
+} held_t;
+static int hold;
+static int gaps_allowed;
+static held_t *held;
+static int num_held;
+static int held_cap;
+
 /* Calibrated samples of the last beats, by sample index */
 static ndb_cint z_ring[Z_RING][NDB_MODEL_MAX_ELEM];
 static int64_t z_index[Z_RING];
@@ -211,6 +224,9 @@ int ndb_adapt_init(int elems, int beams) {
   snapshots = 0;
   snap_drops = 0;
   last_snap = -1;
+  hold = 0;
+  gaps_allowed = 0;
+  num_held = 0;
   for (int i = 0; i < Z_RING; i++) z_index[i] = -1;
   last_beat = -1;
   clear_history();
@@ -513,23 +529,9 @@ void ndb_adapt_flush(int beam) {
   }
 }
 
-static void take_snapshot(int64_t n) {
-  int32_t x_re[DIM_MAX];
-  int32_t x_im[DIM_MAX];
+static void run_snapshot(int64_t n, int32_t *x_re, int32_t *x_im) {
   int32_t wa_re[BEAMS][AUX_MAX];
   int32_t wa_im[BEAMS][AUX_MAX];
-  for (int t = 0; t < 4; t++) {
-    int slot = (int)((n - t) & (Z_RING - 1));
-    if (z_index[slot] != n - t) {
-      snap_drops++;
-      report("adapt model: snapshot at %lld has no complete history", (long long)n);
-      return;
-    }
-    for (int e = 0; e < num_elem; e++) {
-      x_re[4 * e + t] = z_ring[slot][e].re;
-      x_im[4 * e + t] = z_ring[slot][e].im;
-    }
-  }
   for (int b = 0; b < num_beam; b++) {
     int32_t re[AUX_MAX + 1];
     int32_t im[AUX_MAX + 1];
@@ -539,7 +541,6 @@ static void take_snapshot(int64_t n) {
   }
   ndb_engine_model_snapshot(engine, x_re, x_im);
   snapshots++;
-  last_snap = n;
 
   ndb_engine_record record;
   while (ndb_engine_model_pop(engine, &record)) {
@@ -562,6 +563,84 @@ static void take_snapshot(int64_t n) {
     }
   }
 }
+
+static void keep_snapshot(int64_t n, const int32_t *x_re, const int32_t *x_im) {
+  if (num_held == held_cap) {
+    int cap = held_cap ? 2 * held_cap : 256;
+    held_t *grown = (held_t *)realloc(held, (size_t)cap * sizeof(held_t));
+    if (!grown) {
+      fprintf(stderr, "ndb_dpi_adapt: out of memory\n");
+      exit(2);
+    }
+    held = grown;
+    held_cap = cap;
+  }
+  held_t *h = &held[num_held++];
+  h->n = n;
+  h->used = 0;
+  memcpy(h->x_re, x_re, sizeof h->x_re);
+  memcpy(h->x_im, x_im, sizeof h->x_im);
+}
+
+static void take_snapshot(int64_t n) {
+  int32_t x_re[DIM_MAX] = {0};
+  int32_t x_im[DIM_MAX] = {0};
+  for (int t = 0; t < 4; t++) {
+    int slot = (int)((n - t) & (Z_RING - 1));
+    if (z_index[slot] != n - t) {
+      snap_drops++;
+      report("adapt model: snapshot at %lld has no complete history", (long long)n);
+      return;
+    }
+    for (int e = 0; e < num_elem; e++) {
+      x_re[4 * e + t] = z_ring[slot][e].re;
+      x_im[4 * e + t] = z_ring[slot][e].im;
+    }
+  }
+  last_snap = n;
+  if (hold) keep_snapshot(n, x_re, x_im);
+  else run_snapshot(n, x_re, x_im);
+}
+
+/*
+ * Which snapshots the block drops for want of a free buffer depends on the
+ * engine's timing, which the specification does not fix. While held, the
+ * snapshots are only kept. The test then marks those the block took, as its
+ * trajectory records show, and the replay runs the engine on exactly those
+ * and counts the others as drops.
+ */
+void ndb_adapt_hold(int on) { hold = on; }
+
+int ndb_adapt_held(void) { return num_held; }
+
+int64_t ndb_adapt_held_index(int i) { return i >= 0 && i < num_held ? held[i].n : -1; }
+
+int ndb_adapt_use(int64_t index) {
+  for (int i = 0; i < num_held; i++) {
+    if (held[i].n == index) {
+      held[i].used = 1;
+      return 0;
+    }
+  }
+  return -1;
+}
+
+int ndb_adapt_replay(void) {
+  int run = 0;
+  for (int i = 0; i < num_held; i++) {
+    if (held[i].used) {
+      run_snapshot(held[i].n, held[i].x_re, held[i].x_im);
+      run++;
+    } else {
+      snap_drops++;
+    }
+  }
+  num_held = 0;
+  return run;
+}
+
+/* Snapshot indices on invalid beats are dropped by rule, so counted without an error */
+void ndb_adapt_allow_gaps(int on) { gaps_allowed = on; }
 
 static void apply_change(const snap_change_t *c, int64_t n) {
   if (c->margin > 0 && former.enable && llabs(former.next - c->from) < c->margin)
@@ -586,6 +665,8 @@ static void process_sample(int64_t n) {
   }
   while (num_events > 0 && events[0].index <= n) {
     uint32_t op = events[0].op;
+    if (num_held > 0)
+      report("adapt model: engine event at %lld while snapshots are held", (long long)events[0].index);
     ndb_engine_model_event(engine, (int)((op >> 4) & 3u), (int)((op >> 8) & 3u),
                            (int)((op >> 7) & 1u), (int)((op >> 6) & 1u));
     memmove(events, events + 1, sizeof(engine_event_t) * (size_t)(num_events - 1));
@@ -594,7 +675,8 @@ static void process_sample(int64_t n) {
   if (!former.enable) return;
   while (former.next < n) {
     snap_drops++;
-    report("adapt model: snapshot index %lld was never on a valid beat", (long long)former.next);
+    if (!gaps_allowed)
+      report("adapt model: snapshot index %lld was never on a valid beat", (long long)former.next);
     former.next += 2 * former.interval;
   }
   if (former.next == n) {

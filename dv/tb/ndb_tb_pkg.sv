@@ -355,6 +355,7 @@ package ndb_tb_pkg;
   `include "ndb_env.sv"
   `include "ndb_tests_cal.sv"
   `include "ndb_tests_capture.sv"
+  `include "ndb_tests_limits.sv"
   `include "ndb_tests.sv"
   `include "ndb_tests_adapt.sv"
   `include "ndb_tests_extra.sv"

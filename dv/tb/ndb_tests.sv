@@ -35,6 +35,11 @@ class ndb_tests;
         capture_tests = new(env);
         capture_tests.run_capture(name);
       end
+      "snap_drop", "capture_full_buffer": begin : limits
+        ndb_tests_limits limit_tests;
+        limit_tests = new(env);
+        limit_tests.run_limits(name);
+      end
       "engine_event_alone", "shadow_readback": begin : extra
         ndb_tests_extra extra_tests;
         bit found;
