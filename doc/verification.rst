@@ -1222,6 +1222,143 @@ Open points
   other). One build had line counters in the testbench files and the other
   did not. The cause was not found.
 
+Snapshot drops and the whole capture buffer
+-------------------------------------------
+
+Two top-level tests in ``dv/tb/ndb_tests_limits.sv`` take the snapshot former
+and the capture buffer to their limits. They reuse the models and helpers of
+the adaptation and capture tests, and were written from the Snapshots, Pass
+arithmetic, Commits and Capture and playback sections of the specification
+without reading the RTL.
+
+Which snapshot the former drops for want of a free buffer depends on the
+clock at which the engine lets a buffer go, and the specification does not
+fix it. So ``snap_drop`` learns from the block which snapshots were taken.
+With ``ENG_CTRL.TRAJ_PER_UPDATE`` every pass offers a trajectory record that
+carries its snapshot index, and a trajectory capture keeps them all. Meanwhile
+the adaptation model only keeps the snapshot vector it forms at each snapshot
+index. Once the records have been read, the model runs the engine on exactly
+the snapshots they name, in order, and counts the others as dropped. The beams
+commit without auto swap in that phase, so nothing on the beam outputs depends
+on a commit before the model has made it. Snapshot indices that fall on
+invalid beats are dropped by rule, and the model counts those itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it checks
+     - Requirement
+   * - ``snap_drop``
+     - Every beam adapts (4 look and 4 derivative constraints, ``L = 56``,
+       beam ``b`` committing every ``b + 1`` passes, no auto swap) with a
+       snapshot every 64 clocks for 82 snapshot indices, under a trajectory
+       capture per update. The first two snapshots must be taken, because
+       both buffers are free at the start. Every snapshot taken must have a
+       record of every beam, ``AD_UPDATE_CNT`` must equal the snapshots taken,
+       and two snapshots taken may lie at most 2,848 samples apart (a pass
+       ends within 1,024 clocks of its snapshot and the beam's next update
+       follows within 400). ``SNAP_DROP_CNT`` must equal the snapshot indices
+       passed minus those taken, every record's 64 weights must match the
+       model fed the snapshots taken, and ``AD_STATUS`` and the update, commit
+       and trip counters must match it. ``IRQ_STATUS.SNAP_DROP`` and ``irq``
+       (only that bit enabled) must be set, and low again after the
+       write-one-to-clear, and a write clears the counter. The beams then go
+       on from the same ``wa`` at 256 clocks, and a ``CMD.REALIGN`` leaves at
+       least 300 clocks of invalid beats. ``SNAP_DROP_CNT`` must then count
+       exactly the snapshot indices on invalid beats, and the interrupt must be
+       raised again. Last, an immediate swap puts each beam's last commit
+       live, and the beats are bit-exact against the model and the active
+       banks equal its commits
+     - Snapshots, drop accounting
+   * - ``capture_full_buffer``
+     - 256 rows of calibrated samples of all lanes from a scheduled capture
+       event (``CAP_LENGTH`` 256), with one word of every row read through
+       ``WIN_CAPTURE``. A drain with ``CAP_LENGTH`` 0 from a 256-byte aligned
+       address must write exactly 8,192 memory words in 512 contiguous 16-beat
+       bursts, at most 4 open, and every row must equal the model word for
+       word. A fill of 256 random rows with ``CAP_LENGTH`` 300 must read 512
+       such bursts, and every word of every row read back through
+       ``WIN_CAPTURE`` must equal memory
+     - Capture buffer, drain and fill of every row
+
+Results
+~~~~~~~
+
+Both tests were run at full size with the seeds of ``dv/tb/tests.txt``, on a
+build without coverage counters (``COVERAGE=``), one after the other while
+other jobs loaded the machine about twice over.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Test
+     - Result
+     - Seen
+   * - ``snap_drop``
+     - pass
+     - Of 82 snapshot indices at 64 clocks, 24 taken and 58 dropped, taken
+       snapshots at most 512 samples apart, 96 trajectory rows bit-exact. Then
+       4 snapshot indices on invalid beats counted. 112,000 clocks, 12 s
+   * - ``capture_full_buffer``
+     - pass
+     - 512 write and 512 read bursts, at most 4 of each open, no row
+       different. 195,000 clocks (most of them the window read-back), 21 s
+
+To see that the checks can fail, wrong expectations were put into a copy of
+``ndb_tests_limits.sv``, never into the project's file, and the copy was run
+on the reduced build (``NumElem=4 NumBeam=1``), on which both tests pass.
+
+.. list-table:: Deliberate test bugs in a copy of the tests
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Bug
+     - Test
+     - Outcome
+   * - ``SNAP_DROP_CNT`` expected one higher than the model's count
+     - ``snap_drop``
+     - caught, 1 error
+   * - The model also runs the first snapshot the block dropped
+     - ``snap_drop``
+     - caught, 762 errors (counts, records and beam beats)
+   * - ``IRQ_STATUS.SNAP_DROP`` expected low after the drops
+     - ``snap_drop``
+     - caught, 2 errors (status bit and ``irq``)
+   * - Snapshot indices on invalid beats left out of the count
+     - ``snap_drop``
+     - caught, 1 error
+   * - Capture expected from one beat after the event
+     - ``capture_full_buffer``
+     - caught, 263 errors
+   * - One bit of the last word of row 255 flipped in the expectation
+     - ``capture_full_buffer``
+     - caught, row 255 of the drain
+   * - Row 255 of the fill expected inverted
+     - ``capture_full_buffer``
+     - caught, row 255 of the read-back
+
+Open points of these tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Which snapshots are dropped at a short interval is taken from the block's
+  own trajectory records, so a block that dropped a snapshot while a buffer
+  was free would pass as long as its records and counts agree. Only the two
+  first snapshots and the 2,848-sample bound tie the choice to the
+  specification.
+* The update count of a record may differ from the model's pass count by one
+  fixed offset per beam, as in ``capture_trajectory``. It was 0 on every beam.
+* A dropped snapshot that carries an engine-control event (the event is then
+  sent alone) is not provoked.
+* While snapshots are dropped for want of a buffer the beam outputs use the
+  zero banks of ``rst_n``, so that phase is checked through the trajectory
+  records and the state it leaves, not through beam beats.
+* The byte address ``CAP_ADDR + 4w`` of buffer word ``w`` is assumed, as in
+  ``drain_fill``. The filled rows are read back through the window rather
+  than by playback, because playback uses only the low 12 bits of each half.
+
 Coverage
 --------
 

@@ -317,6 +317,10 @@ class ndb_tests_limits extends ndb_tests_capture;
     end
     if (wrong > 0) ndb_log::error($sformatf("%0d differences in %0d trajectory rows", wrong, rows));
     else ndb_log::info($sformatf("%0d trajectory rows match the model", rows));
+    for (int b = 0; b < env.num_beam; b++)
+      if (have_offset[b])
+        ndb_log::info($sformatf("beam %0d: update count in the rows minus the model's passes %0d", b,
+                                offset[b]));
     for (int b = 0; b < env.num_beam; b++) expect_engine(b, "after the short interval");
 
     // the same wa on at a calm interval, with a realignment in between
@@ -373,7 +377,7 @@ class ndb_tests_limits extends ndb_tests_capture;
     longint now;
     longint event_index;
     int rows_wrong;
-    env.max_cycles = 200000;
+    env.max_cycles = 260000;
     start_stream(env.max_cycles);
     bus_clear();
     fork
