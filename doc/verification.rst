@@ -1286,9 +1286,10 @@ invalid beats are dropped by rule, and the model counts those itself.
 Results
 ~~~~~~~
 
-Both tests were run at full size with the seeds of ``dv/tb/tests.txt``, on a
-build without coverage counters (``COVERAGE=``), one after the other while
-other jobs loaded the machine about twice over.
+Both tests were run at full size with the seeds of ``dv/tb/tests.txt``
+through the per-test rule of ``dv/tb/Makefile``, two at a time, on a build
+without coverage counters (``COVERAGE=``) while other jobs loaded the machine
+about twice over. Seeds 7, 8 and 9 gave the same counts.
 
 .. list-table::
    :header-rows: 1
@@ -1301,11 +1302,11 @@ other jobs loaded the machine about twice over.
      - pass
      - Of 82 snapshot indices at 64 clocks, 24 taken and 58 dropped, taken
        snapshots at most 512 samples apart, 96 trajectory rows bit-exact. Then
-       4 snapshot indices on invalid beats counted. 112,000 clocks, 12 s
+       4 snapshot indices on invalid beats counted. 112,000 clocks, 16 s
    * - ``capture_full_buffer``
      - pass
      - 512 write and 512 read bursts, at most 4 of each open, no row
-       different. 195,000 clocks (most of them the window read-back), 21 s
+       different. 195,000 clocks (most of them the window read-back), 22 s
 
 To see that the checks can fail, wrong expectations were put into a copy of
 ``ndb_tests_limits.sv``, never into the project's file, and the copy was run
