@@ -10,11 +10,13 @@ module ndb_tb_top #(
   // 368.64 MHz
   localparam int HalfPeriod = 1356;
 
-  logic clk;
+  // A declaration initializer rather than an initial assignment, because the
+  // X-initial value of clk could be 1, and its fall at time 0 would then add
+  // a clock to the test for some seeds
+  logic clk = 1'b0;
   logic checks_on;
 
   initial begin
-    clk = 1'b0;
     checks_on = 1'b0;
     #(20 * HalfPeriod) checks_on = 1'b1;
   end
