@@ -78,6 +78,12 @@ class ndb_apb_master;
             ));
       clock();
     end
+    if (write) ndb_digest::observe($sformatf("apb write %h err %b waits %0d", addr, err, waits));
+    else begin
+      ndb_digest::observe($sformatf("apb read %h data %h err %b waits %0d", addr, rdata, err, waits
+                          ));
+      if (ndb_digest::enabled) ndb_digest::reads++;
+    end
     idle();
   endtask
 

@@ -77,6 +77,18 @@ class ndb_axi_memory;
     // write address
     vif.awready = rng.chance(ready_percent);
     if (vif.awvalid && vif.awready) begin
+      ndb_digest::observe($sformatf(
+                          "axi aw id %h addr %h len %h size %h burst %h lock %b cache %h prot %h qos %h",
+                          vif.awid,
+                          vif.awaddr,
+                          vif.awlen,
+                          vif.awsize,
+                          vif.awburst,
+                          vif.awlock,
+                          vif.awcache,
+                          vif.awprot,
+                          vif.awqos
+                          ));
       burst.id   = vif.awid;
       burst.addr = longint'(vif.awaddr);
       burst.len  = int'(vif.awlen);
@@ -90,6 +102,9 @@ class ndb_axi_memory;
     vif.wready = writes.size() > 0 && rng.chance(ready_percent);
     if (vif.wvalid && vif.wready) begin
       longint word;
+      ndb_digest::observe($sformatf(
+                          "axi w data %h strb %h last %b", vif.wdata, vif.wstrb, vif.wlast));
+      if (ndb_digest::enabled) ndb_digest::axi_writes++;
       word = (writes[0].addr >> 4) + writes[0].beat;
       if (writes[0].resp == 2'b00) begin
         logic [127:0] old;
@@ -124,6 +139,7 @@ class ndb_axi_memory;
     vif.bid = b_shown ? responses[0].id : '0;
     vif.bresp = b_shown ? responses[0].resp : '0;
     if (b_shown && vif.bready) begin
+      ndb_digest::observe("axi b");
       void'(responses.pop_front());
       b_shown = 0;
     end
@@ -131,6 +147,18 @@ class ndb_axi_memory;
     // read address
     vif.arready = rng.chance(ready_percent);
     if (vif.arvalid && vif.arready) begin
+      ndb_digest::observe($sformatf(
+                          "axi ar id %h addr %h len %h size %h burst %h lock %b cache %h prot %h qos %h",
+                          vif.arid,
+                          vif.araddr,
+                          vif.arlen,
+                          vif.arsize,
+                          vif.arburst,
+                          vif.arlock,
+                          vif.arcache,
+                          vif.arprot,
+                          vif.arqos
+                          ));
       burst.id   = vif.arid;
       burst.addr = longint'(vif.araddr);
       burst.len  = int'(vif.arlen);
@@ -154,6 +182,7 @@ class ndb_axi_memory;
       vif.rresp = reads[0].resp;
       vif.rlast = reads[0].beat == reads[0].len;
       if (vif.rready) begin
+        ndb_digest::observe("axi r");
         reads[0].beat++;
         if (reads[0].beat > reads[0].len) begin
           void'(reads.pop_front());

@@ -79,14 +79,67 @@ class ndb_env;
     rec.tuser  = axis_vif.tuser;
     sb.push(rec);
     sb.process();
+    if (ndb_digest::enabled) digest_clock();
     if (cycle > max_cycles && !finished) begin
       ndb_log::error($sformatf("watchdog: test still running after %0d clocks", max_cycles));
       finish();
     end
   endfunction
 
+  // Inputs as driven for the coming rising edge, and once the first reset
+  // has been applied, every beat offered and every change of irq
+  function void digest_clock();
+    logic [767:0] lanes;
+    lanes = lane_vif.lane_data & ((768'(1) << (48 * num_elem)) - 768'(1));
+    ndb_digest::drive($sformatf(
+                      "%b %b %h %h %h apb %b%b%b %h %h %h axi %b%b %b %h %h %b %b %h %h %b %h lanes %0h",
+                      lane_vif.rst_n,
+                      lane_vif.frame_pulse,
+                      lane_vif.lane_valid,
+                      lane_vif.lane_marker,
+                      axis_vif.tready,
+                      apb_vif.psel,
+                      apb_vif.penable,
+                      apb_vif.pwrite,
+                      apb_vif.paddr,
+                      apb_vif.pwdata,
+                      apb_vif.pstrb,
+                      axi_vif.awready,
+                      axi_vif.wready,
+                      axi_vif.bvalid,
+                      axi_vif.bid,
+                      axi_vif.bresp,
+                      axi_vif.arready,
+                      axi_vif.rvalid,
+                      axi_vif.rid,
+                      axi_vif.rresp,
+                      axi_vif.rlast,
+                      axi_vif.rdata,
+                      lanes
+                      ));
+    if (!powered) return;
+
+    for (int b = 0; b < num_beam; b++) begin
+      if (!axis_vif.tvalid[b]) continue;
+      ndb_digest::observe($sformatf(
+                          "beat %0d ready %b data %h user %h",
+                          b,
+                          axis_vif.tready[b],
+                          axis_vif.tdata[64*b+:64],
+                          axis_vif.tuser[8*b+:8]
+                          ));
+      if (axis_vif.tready[b]) ndb_digest::beats++;
+    end
+
+    if (int'(apb_vif.irq) != ndb_digest::last_irq) begin
+      ndb_digest::observe($sformatf("irq %b", apb_vif.irq));
+      ndb_digest::last_irq = int'(apb_vif.irq);
+    end
+  endfunction
+
   function void finish();
     finished = 1;
+    ndb_digest::report();
     if (sb.records.size() > 2)
       ndb_log::error($sformatf("scoreboard stalled with %0d clocks unchecked", sb.records.size()));
     if (sb.state == SbPending || sb.epochs.size() > 0)

@@ -346,6 +346,78 @@ package ndb_tb_pkg;
     endfunction
   endclass
 
+  // Digests of the DUT outputs the testbench sees and of what it drives, on
+  // with +DIGEST. Runs that differ only in their X-initialization seed must
+  // print the same DIGEST lines, except for the power-up line, which samples
+  // the outputs before the first reset and so must differ.
+  class ndb_digest;
+    static bit enabled = 0;
+    static longint unsigned outputs = 64'hCBF2_9CE4_8422_2325;
+    static longint unsigned stimulus = 64'hCBF2_9CE4_8422_2325;
+    static longint unsigned power_up = 64'hCBF2_9CE4_8422_2325;
+    static longint output_lines = 0;
+    static longint stimulus_lines = 0;
+    static longint beats = 0;
+    static longint reads = 0;
+    static longint axi_writes = 0;
+    static int output_file = 0;
+    static int stimulus_file = 0;
+    static int last_irq = -1;
+
+    // +DIGEST_TRACE=<prefix> also writes every line to <prefix>.out and .stim
+    static function void start();
+      string prefix;
+      enabled = 1;
+      if ($value$plusargs("DIGEST_TRACE=%s", prefix)) begin
+        output_file = $fopen({prefix, ".out"}, "w");
+        stimulus_file = $fopen({prefix, ".stim"}, "w");
+        if (output_file == 0 || stimulus_file == 0)
+          ndb_log::error($sformatf("cannot open the trace files %s.out and %s.stim", prefix, prefix));
+      end
+    endfunction
+
+    // 64-bit FNV-1a over the characters of a line
+    static function longint unsigned fold(longint unsigned hash, string text);
+      for (int i = 0; i < text.len(); i++) begin
+        hash ^= longint'(text[i]);
+        hash *= 64'h0000_0100_0000_01B3;
+      end
+      return hash;
+    endfunction
+
+    static function void observe(string text);
+      string line;
+      if (!enabled) return;
+      line = $sformatf("%0d %s", ndb_log::cycle, text);
+      outputs = fold(outputs, line);
+      output_lines++;
+      if (output_file != 0) $fdisplay(output_file, "%s", line);
+    endfunction
+
+    static function void drive(string text);
+      string line;
+      if (!enabled) return;
+      line = $sformatf("%0d %s", ndb_log::cycle, text);
+      stimulus = fold(stimulus, line);
+      stimulus_lines++;
+      if (stimulus_file != 0) $fdisplay(stimulus_file, "%s", line);
+    endfunction
+
+    static function void sample_power_up(string text);
+      if (enabled) power_up = fold(power_up, text);
+    endfunction
+
+    static function void report();
+      if (!enabled) return;
+      $display("DIGEST outputs %016h lines %0d beats %0d reads %0d axi_writes %0d", outputs,
+               output_lines, beats, reads, axi_writes);
+      $display("DIGEST stimulus %016h lines %0d", stimulus, stimulus_lines);
+      $display("DIGEST power_up %016h", power_up);
+      if (output_file != 0) $fclose(output_file);
+      if (stimulus_file != 0) $fclose(stimulus_file);
+    endfunction
+  endclass
+
   `include "ndb_rng.sv"
   `include "ndb_lane_driver.sv"
   `include "ndb_stream_sink.sv"

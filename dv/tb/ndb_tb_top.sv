@@ -168,6 +168,32 @@ module ndb_tb_top #(
 
   always @(negedge clk) if (env != null && !env.finished) env.tick();
 
+  // Outputs before the first clock edge hold their initial values only
+  initial begin
+    #50;
+    ndb_digest::sample_power_up($sformatf(
+                                "%h %h %h %h %b %b %b %b %h %h %b %h %h %b %b %h %b %b",
+                                m_axis_tdata,
+                                m_axis_tvalid,
+                                m_axis_tuser,
+                                apb_if.prdata,
+                                apb_if.pready,
+                                apb_if.pslverr,
+                                apb_if.irq,
+                                axi_if.awvalid,
+                                axi_if.awaddr,
+                                axi_if.awlen,
+                                axi_if.wvalid,
+                                axi_if.wdata,
+                                axi_if.wstrb,
+                                axi_if.wlast,
+                                axi_if.arvalid,
+                                axi_if.araddr,
+                                axi_if.bready,
+                                axi_if.rready
+                                ));
+  end
+
   initial begin
     string name;
     int seed;
@@ -175,6 +201,7 @@ module ndb_tb_top #(
     if (!$value$plusargs("TEST=%s", name)) name = "";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if ($value$plusargs("ERRPRINT=%d", printed)) ndb_log::max_printed = printed;
+    if ($test$plusargs("DIGEST")) ndb_digest::start();
     env = new(lane_if, axis_if, apb_if, axi_if, NumElem, NumBeam);
     env.test_name = name;
     env.build(seed);
