@@ -100,6 +100,18 @@ $(TESTS): test-%:
 	@test -f dv/$*/Makefile || { echo "test: dv/$*/Makefile is missing" >&2; exit 1; }
 	$(MAKE) -C dv/$* test JOBS=$(JOBS)
 
+# Tests of dv/tb/xinit_tests.txt with three X-initialization seeds each, on
+# the reduced build (XINIT_PARAMS= for full size, with its own XINIT_BUILD)
+XINIT_PARAMS ?= $(reduced_VERILATOR_PARAMS)
+XINIT_BUILD ?= $(BUILD)/tb_xinit
+
+.PHONY: xinit
+xinit:
+	$(MAKE) -C dv/tb build BUILD=$(abspath $(XINIT_BUILD)) PARAMS="$(XINIT_PARAMS)" COVERAGE= \
+	  JOBS=$(JOBS)
+	$(PYTHON) scripts/xinit.py --sim $(XINIT_BUILD)/Vndb_tb_top --logs $(XINIT_BUILD)/logs \
+	  --jobs $(JOBS)
+
 # Line, branch and cover-point coverage of the shipped RTL, merged from the
 # data files that the test runs leave beside their logs
 .PHONY: coverage

@@ -1411,3 +1411,50 @@ The runner prints one line per row (id, unit, test, build, result, time and a
 note) and the score of killed, proved equivalent and waived rows. It exits
 non-zero on a survivor that is not waived, a build error, a time-out, a line
 not found, a failing baseline, or a row of a CI unit without a test.
+
+X-initialization check
+----------------------
+
+The testbench builds with ``--x-initial unique``, so every flop and RAM word
+starts at a value drawn from the X seed (``+verilator+seed``). A flop without
+reset whose value reaches an output would change the results with that seed,
+and one seed per test can hide it. ``make xinit`` builds the reduced
+testbench (``NumElem=4 NumBeam=1``, without coverage, under
+``build/tb_xinit``) and runs every test of ``dv/tb/xinit_tests.txt`` three
+times, always with the stimulus seed of ``tests.txt`` and with X seeds equal to
+that seed, that seed plus 1000 and that seed plus 2000. The list holds the
+tests that pass on the reduced build.
+
+With ``+DIGEST`` the testbench prints two 64-bit digests at the end of a run.
+The output digest takes, from the release of the first reset on and with the
+clock number, every clock in which an ``m_axis_tvalid`` is high (beam,
+``tready``, data and ``tuser``), every change of ``irq``, every APB access as
+it completes (address, read data, PSLVERR and wait states) and every AXI
+handshake on the AW, W, B, AR and R channels with its payload. The stimulus
+digest takes every input the testbench drives in every clock, including the
+AXI read data it returns. A test passes when all three runs pass and print the
+same two digests. Anything else fails it, including a run that does not pass
+or prints no digest. Two more checks keep the digests honest. The outputs
+sampled before the first clock edge must differ between the three runs,
+which shows that the seed took effect, and the first test of the list is run
+once more with the next stimulus seed and must change its output digest. For
+a test that differs, ``scripts/xinit.py`` reruns the two runs with
+``+DIGEST_TRACE=<prefix>``, which writes every digested line to
+``<prefix>.out`` and ``<prefix>.stim``, and prints the first line that
+differs in each. ``dv/tb/xinit_known.txt`` lists accepted failures with
+their reasons, as ``known_fail.txt`` does for the tests.
+
+``capture_busy_window`` fails the check today. It drains 64 rows of the
+capture buffer after writing only rows 0 and 1 through ``WIN_CAPTURE``, so
+from row 2 on the AXI write data is the buffer's initial content, which
+changes with the X seed (first difference at clock 1470 with X seeds 146 and
+1146). The Reset section of the specification does not clear the buffer. A
+copy of the test that writes all 64 rows before the drain gave the same
+digests for all three seeds.
+
+``mask_reload`` fails on the reduced build and is not in the list, but it was
+run there with the same three X seeds once. Its stimulus digests agreed and
+its output digests did not. The difference is the read-back of page 1 word 10
+through ``WIN_STAGING``, and on the reduced build the test loads only words 0
+to 8 of that page, so the word read is one that was never written. The
+specification does not clear pages at reset.
