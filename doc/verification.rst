@@ -1450,9 +1450,17 @@ from row 2 on the AXI write data is the buffer's initial content, which
 changes with the X seed (first difference at clock 1470 with X seeds 146 and
 1146). The Reset section of the specification does not clear the buffer. A
 copy of the test that writes all 64 rows before the drain gave the same
-digests for all three seeds. Its stimulus digests differ too, from clock
-4918, because the AXI read data of the fill that follows returns the memory
-the drain wrote.
+digests for all three seeds. The stimulus digests of the test differ too,
+from clock 4918, because the AXI read data of the fill that follows returns
+the memory the drain wrote.
+
+The 16 tests that fail on the reduced build are not in the list. They were
+run there once with the same three X seeds, and all but ``mask_reload`` gave
+the same digests. The stimulus digests of ``mask_reload`` agreed and its
+output digests did not. The difference is the read-back of page 1 word 10
+through ``WIN_STAGING``, and on the reduced build the test loads only words 0
+to 8 of that page, so the word read is one that was never written. The
+specification does not clear pages at reset.
 
 The 64 runs of ``make xinit`` took 40 s with ``JOBS=2``, after a build of one
 to two minutes when ccache holds nothing. Every test of ``tests.txt`` was also
@@ -1460,10 +1468,3 @@ run this way once at full size, with ``scripts/xinit.py`` on the build of
 ``make -C dv/tb build`` and all 37 tests in the list. All but
 ``capture_busy_window`` gave the same digests for the three X seeds, and it
 differed at the same clock and for the same reason.
-
-``mask_reload`` fails on the reduced build and is not in the list, but it was
-run there with the same three X seeds once. Its stimulus digests agreed and
-its output digests did not. The difference is the read-back of page 1 word 10
-through ``WIN_STAGING``, and on the reduced build the test loads only words 0
-to 8 of that page, so the word read is one that was never written. The
-specification does not clear pages at reset.
