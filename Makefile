@@ -108,7 +108,8 @@ $(TESTS): test-%:
 	$(MAKE) -C dv/$* test JOBS=$(JOBS)
 
 # Tests of dv/tb/xinit_tests.txt with three X-initialization seeds each, on
-# the reduced build (XINIT_PARAMS= for full size, with its own XINIT_BUILD)
+# the reduced build. CI runs them at full size on the build of make test
+# (XINIT_BUILD=build/tb XINIT_PARAMS=).
 XINIT_PARAMS ?= $(reduced_VERILATOR_PARAMS)
 XINIT_BUILD ?= $(BUILD)/tb_xinit
 
