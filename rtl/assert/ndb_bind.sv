@@ -226,7 +226,6 @@ bind ndb_top ndb_top_chk #(
     .clk          (clk),
     .rst_sync_n   (rst_sync_n),
     .soft_rst     (soft_rst),
-    .draining     (draining_q),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),

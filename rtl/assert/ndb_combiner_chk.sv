@@ -64,14 +64,15 @@ module ndb_combiner_chk
     end
   end
 
-  // Sideband, with the capture events in the middle
-  localparam int unsigned FlagWidth = SamplesPerClk * (NumBeam + 2);
+  // Sideband, with the capture events low. The new-bank flags are checked
+  // below, because a soft reset moves them.
+  localparam int unsigned FlagWidth = SamplesPerClk * 2;
 
   ndb_sideband_chk #(
       .Unit       ("ndb_combiner_chk"),
       .Latency    (Latency),
       .FlagWidth  (FlagWidth),
-      .EventBits  (FlagWidth'({SamplesPerClk{1'b1}}) << (NumBeam * SamplesPerClk)),
+      .EventBits  (FlagWidth'({SamplesPerClk{1'b1}})),
       .StepOnValid(1'b1)
   ) u_sideband_chk (
       .clk      (clk),
@@ -79,11 +80,65 @@ module ndb_combiner_chk
       .soft_rst (soft_rst),
       .in_valid (in_valid),
       .in_index (in_index),
-      .in_flags ({in_overrange_any, in_ev_capture, in_new_bank_by_beam}),
+      .in_flags ({in_overrange_any, in_ev_capture}),
       .out_valid(out_valid),
       .out_index(out_index),
-      .out_flags({out_overrange, out_ev_capture, out_new_bank})
+      .out_flags({out_overrange, out_ev_capture})
   );
+
+  // New-bank flags. A flag on a beat that met a soft reset is owed to sample 0
+  // of the next valid beat, so we keep one owed flag per beam.
+  logic [Latency-1:0] soft_past;
+  logic cancel;
+  logic [Latency-1:0] valid_past;
+  logic [Latency-1:0][NumBeam-1:0][SamplesPerClk-1:0] new_bank_past;
+  logic [NumBeam-1:0] owed_q;
+  logic [NumBeam-1:0][SamplesPerClk-1:0] expect_new_bank;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_past     <= '0;
+      valid_past    <= '0;
+      new_bank_past <= '0;
+    end else begin
+      soft_past     <= {soft_past[Latency-2:0], soft_rst};
+      valid_past    <= {valid_past[Latency-2:0], in_valid};
+      new_bank_past <= {new_bank_past[Latency-2:0], in_new_bank_by_beam};
+    end
+  end
+
+  assign cancel = soft_rst || |soft_past;
+
+  always_comb begin
+    expect_new_bank = new_bank_past[Latency-1];
+    for (int b = 0; b < NumBeam; b++) begin
+      expect_new_bank[b][0] = expect_new_bank[b][0] || owed_q[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else if (cancel) begin
+      for (int b = 0; b < NumBeam; b++) begin
+        owed_q[b] <= owed_q[b] || (valid_past[Latency-1] && |new_bank_past[Latency-1][b]);
+      end
+    end else if (out_valid) begin
+      owed_q <= '0;
+    end
+  end
+
+  a_new_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_new_bank == expect_new_bank)
+  else $error("ndb_combiner_chk: new-bank flags %0h, expected %0h", out_new_bank, expect_new_bank);
+
+  a_new_bank_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> out_new_bank == '0)
+  else $error("ndb_combiner_chk: new-bank flag on an invalid beat");
+
+  c_new_bank_owed :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && owed_q != '0);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(

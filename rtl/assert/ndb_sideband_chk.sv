@@ -5,7 +5,7 @@ module ndb_sideband_chk
     parameter string                       Unit        = "ndb_sideband_chk",
     parameter int unsigned                 Latency     = 6,
     parameter int unsigned                 FlagWidth   = 1,
-    // Flags that are events, which a soft reset cancels in flight
+    // Flags that are events, for the cover of a cancelled event
     parameter logic        [FlagWidth-1:0] EventBits   = '0,
     // The index steps on every beat, or only on valid beats where the input
     // comes from a unit that settles later
@@ -36,7 +36,8 @@ module ndb_sideband_chk
 
   assign settled = settle == Latency;
 
-  // Soft reset in the clocks the output beat spent in the pipeline
+  // Soft reset in the clocks the output beat spent in the pipeline, from the
+  // clock it entered to the clock it leaves
   logic [Latency-1:0] soft_past;
   logic               cancel;
 
@@ -55,10 +56,16 @@ module ndb_sideband_chk
   else $error("%s: valid beat right after reset", Unit);
 
   a_valid_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) settled && !cancel |-> out_valid == $past(
       in_valid, Latency
   ))
   else $error("%s: valid not delayed by %0d clocks", Unit, Latency);
+
+  // A beat that met a soft reset anywhere on its way never leaves valid, also
+  // when the soft reset was shorter than the latency
+  a_soft_reset_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel |-> !out_valid)
+  else $error("%s: beat from before a soft reset left valid after it started", Unit);
 
   a_index_delay :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> out_index == $past(
@@ -80,16 +87,31 @@ module ndb_sideband_chk
   ))
   else $error("%s: sideband not delayed with the data", Unit);
 
-  // Within a soft reset the events are dropped and the other flags travel on
+  // A cleared beat keeps its index and nothing else
   a_flags_cancelled :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && cancel |-> out_flags == ($past(
-      in_flags, Latency
-  ) & ~EventBits))
-  else $error("%s: event left the pipeline after a soft reset started", Unit);
+  assert property (@(posedge clk) disable iff (!rst_n) cancel |-> out_flags == '0)
+  else $error("%s: flag or event left the pipeline after a soft reset started", Unit);
 
   c_cancelled :
   cover property (@(posedge clk) disable iff (!rst_n) settled && soft_rst && |($past(
       in_flags, Latency
   ) & EventBits));
+
+  // A soft reset shorter than the latency, with valid beats in flight
+  int unsigned soft_clocks;
+  logic        short_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !soft_rst) begin
+      soft_clocks <= 0;
+    end else if (soft_clocks < Latency) begin
+      soft_clocks <= soft_clocks + 1;
+    end
+  end
+
+  assign short_end = !soft_rst && soft_past[0] && soft_clocks < Latency;
+
+  c_short_soft_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) short_end && $past(in_valid, Latency));
 
 endmodule

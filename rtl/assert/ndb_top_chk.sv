@@ -9,7 +9,6 @@ module ndb_top_chk
     input logic                          clk,
     input logic                          rst_sync_n,
     input logic                          soft_rst,
-    input logic                          draining,
     input logic [ NumBeam*BeatWidth-1:0] m_axis_tdata,
     input logic [           NumBeam-1:0] m_axis_tvalid,
     input logic [           NumBeam-1:0] m_axis_tready,
@@ -19,17 +18,19 @@ module ndb_top_chk
     input logic [           AxiBits-1:0] axi_handshake
 );
 
-  // A soft reset closes the beam outputs for the combiner latency at most
-  localparam int unsigned DrainLimit = 64;
   localparam int unsigned TuserSpare = TuserWidth - TuserOverrange - SamplesPerClk;
 
-  logic [7:0] drain_clocks;
+  // Ingest output to beam port: equalizer 6, combiner 9 and the holding register
+  localparam int unsigned PipeClocks = 16;
+
+  // Soft reset in the clocks a beat now on a port spent in the datapath
+  logic [PipeClocks-1:0] soft_past;
 
   always_ff @(posedge clk) begin
-    if (!rst_sync_n || soft_rst || !draining) begin
-      drain_clocks <= '0;
-    end else if (drain_clocks != '1) begin
-      drain_clocks <= drain_clocks + 8'd1;
+    if (!rst_sync_n) begin
+      soft_past <= '0;
+    end else begin
+      soft_past <= {soft_past[PipeClocks-2:0], soft_rst};
     end
   end
 
@@ -54,6 +55,14 @@ module ndb_top_chk
     ))
     else $error("ndb_top_chk: beam %0d beat unknown", b);
 
+    // Only a beat held since before the soft reset may be on a port
+    a_no_beat_through_soft_reset :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        |soft_past && m_axis_tvalid[b] |-> $past(
+        m_axis_tvalid[b] && !m_axis_tready[b]
+    ))
+    else $error("ndb_top_chk: beam %0d beat from before a soft reset reached the port", b);
+
     a_tuser_spare_zero :
     assert property (@(posedge clk) disable iff (!rst_sync_n)
         m_axis_tvalid[b]
@@ -76,17 +85,9 @@ module ndb_top_chk
   ))
   else $error("ndb_top_chk: control output unknown");
 
-  // Beam outputs reopen after a soft reset
-  a_drain_bounded :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) 32'(drain_clocks) < DrainLimit)
-  else $error("ndb_top_chk: beam outputs still closed %0d clocks after soft reset", DrainLimit);
-
   // Every AXI4 valid and ready output is low in reset
   a_axi_reset :
   assert property (@(posedge clk) !rst_sync_n |-> axi_handshake == '0)
   else $error("ndb_top_chk: AXI4 valid or ready output high in reset");
-
-  c_soft_reset_drain :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) !soft_rst && draining);
 
 endmodule

@@ -3,8 +3,9 @@
 // weights for each sample arrive with the beat, so a bank swap on sample 1
 // changes only that sample. Products are registered and summed in three-term
 // adder trees, and the programmable shift, the rounding and the saturation
-// to 16 bits follow in their own stages. A soft reset cancels the capture
-// events in the sideband, like the equalizer does with every event.
+// to 16 bits follow in their own stages. A soft reset clears every beat in
+// flight, like the equalizer does, and a new-bank flag it clears goes with the
+// next valid beat instead.
 module ndb_combiner
   import ndb_pkg::*;
 #(
@@ -40,6 +41,16 @@ module ndb_combiner
     logic [NumBeam-1:0][BeamShiftWidth-1:0] shift;
   } sideband_t;
 
+  // Only the index and the shift run on through a soft reset
+  function automatic sideband_t cleared(input index_t index,
+                                        input logic [NumBeam-1:0][BeamShiftWidth-1:0] beam_shift);
+    sideband_t result;
+    result       = '0;
+    result.index = index;
+    result.shift = beam_shift;
+    return result;
+  endfunction
+
   // Sideband pipeline
   sideband_t sideband_in;
   sideband_t sideband_q  [Latency];
@@ -63,15 +74,36 @@ module ndb_combiner
         sideband_q[k] <= '0;
       end
     end else begin
-      sideband_q[0] <= sideband_in;
+      sideband_q[0] <= soft_rst ? cleared(sideband_in.index, sideband_in.shift) : sideband_in;
       for (int k = 1; k < Latency; k++) begin
-        sideband_q[k] <= sideband_q[k-1];
+        sideband_q[k] <= soft_rst ? cleared(sideband_q[k-1].index, sideband_q[k-1].shift) :
+            sideband_q[k-1];
       end
-      if (soft_rst) begin
-        for (int k = 0; k < Latency; k++) begin
-          sideband_q[k].ev_capture <= '0;
-        end
+    end
+  end
+
+  // New-bank flags cleared by a soft reset. The swaps behind them have acted,
+  // so the first valid beat after the soft reset is the first one formed with
+  // the new bank and carries the flag on sample 0.
+  logic [NumBeam-1:0] flag_in_flight;
+  logic [NumBeam-1:0] flag_carry_q;
+
+  always_comb begin
+    for (int b = 0; b < NumBeam; b++) begin
+      flag_in_flight[b] = |sideband_in.new_bank[b];
+      for (int k = 0; k < Latency; k++) begin
+        flag_in_flight[b] = flag_in_flight[b] || |sideband_q[k].new_bank[b];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flag_carry_q <= '0;
+    end else if (soft_rst) begin
+      flag_carry_q <= flag_carry_q | flag_in_flight;
+    end else if (out.valid) begin
+      flag_carry_q <= '0;
     end
   end
 
@@ -198,10 +230,16 @@ module ndb_combiner
   end
 
   // Output
-  assign out.valid = sideband_q[Latency-1].valid;
+  // Output, nothing leaves in a soft-reset clock
+  assign out.valid = sideband_q[Latency-1].valid && !soft_rst;
   assign out.index = sideband_q[Latency-1].index;
-  assign out.new_bank = sideband_q[Latency-1].new_bank;
-  assign out.overrange = sideband_q[Latency-1].overrange;
+  assign out.overrange = soft_rst ? '0 : sideband_q[Latency-1].overrange;
   assign out.ev_capture = soft_rst ? '0 : sideband_q[Latency-1].ev_capture;
+
+  for (genvar b = 0; b < NumBeam; b++) begin : g_new_bank
+    assign out.new_bank[b][0] = out.valid &&
+        (sideband_q[Latency-1].new_bank[b][0] || flag_carry_q[b]);
+    assign out.new_bank[b][1] = out.valid && sideband_q[Latency-1].new_bank[b][1];
+  end
 
 endmodule

@@ -3,7 +3,8 @@
 // Firmware writes the shadow through the memory window, and an equalizer swap
 // event copies every shadow into its active bank from the tagged sample on.
 // The sideband travels with the samples, so the output beat keeps its index.
-// A soft reset cancels the events in the sideband, and none acts in its clocks.
+// A soft reset clears every beat in flight down to its index, so no beat
+// that entered before the soft reset ends leaves after it.
 module ndb_equalizer
   import ndb_pkg::*;
   import ndb_regmap_pkg::*;
@@ -69,15 +70,11 @@ module ndb_equalizer
           engine_op: in.engine_op
       };
 
-  function automatic sideband_t without_events(input sideband_t value);
+  // Only the index runs on through a soft reset
+  function automatic sideband_t cleared(input index_t index);
     sideband_t result;
-    result            = value;
-    result.ev_bank    = '0;
-    result.ev_engine  = '0;
-    result.ev_eq      = '0;
-    result.ev_mask    = '0;
-    result.ev_capture = '0;
-    result.engine_op  = '0;
+    result       = '0;
+    result.index = index;
     return result;
   endfunction
 
@@ -87,9 +84,9 @@ module ndb_equalizer
         sideband_q[k] <= '0;
       end
     end else begin
-      sideband_q[0] <= soft_rst ? without_events(sideband_in) : sideband_in;
+      sideband_q[0] <= soft_rst ? cleared(sideband_in.index) : sideband_in;
       for (int k = 1; k < Latency; k++) begin
-        sideband_q[k] <= soft_rst ? without_events(sideband_q[k-1]) : sideband_q[k-1];
+        sideband_q[k] <= soft_rst ? cleared(sideband_q[k-1].index) : sideband_q[k-1];
       end
     end
   end
@@ -99,7 +96,7 @@ module ndb_equalizer
   sideband_t                     sideband_last;
 
   assign eq_event = soft_rst ? '0 : sideband_q[0].ev_eq;
-  assign sideband_last = soft_rst ? without_events(sideband_q[Latency-1]) : sideband_q[Latency-1];
+  assign sideband_last = soft_rst ? cleared(sideband_q[Latency-1].index) : sideband_q[Latency-1];
 
   // Window access
   logic [  AddrWidth-1:0] shadow_offset;

@@ -249,32 +249,6 @@ module ndb_top
       .out     (beams)
   );
 
-  // The equalizer and combiner drop only the events in flight on a soft
-  // reset, so beats that were in flight still leave the combiner after it
-  // ends. The beam outputs stay closed until the beat that was at the ingest
-  // output in the last soft-reset clock has passed them.
-  index_t drain_index_q;
-  logic   draining_q;
-  logic   beam_soft_rst;
-
-  always_ff @(posedge clk) begin
-    if (!rst_sync_n) begin
-      draining_q <= 1'b0;
-    end else if (soft_rst) begin
-      draining_q <= 1'b1;
-    end else if (beams.index == drain_index_q) begin
-      draining_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (soft_rst) begin
-      drain_index_q <= ingest_stat.index;
-    end
-  end
-
-  assign beam_soft_rst = soft_rst || draining_q;
-
   logic [NumBeam-1:0]      beam_drop;
   logic [NumBeam-1:0][1:0] beam_saturated;
 
@@ -283,7 +257,7 @@ module ndb_top
   ) u_beam_out (
       .clk          (clk),
       .rst_n        (rst_sync_n),
-      .soft_rst     (beam_soft_rst),
+      .soft_rst     (soft_rst),
       .in           (beams),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
