@@ -232,3 +232,17 @@ specification, and the test that covers it. A test named here runs in
        shape from captured rows, and measures the nulls on the RTL's beam
        output before and after.
      - ``uc4_cov_calibration``
+   * - RS-1
+     - A soft reset shorter than the equalizer latency (6 clocks) let beats
+       already in the equalizer leave it valid after the soft reset ended,
+       where the covariance unit, the snapshot former and the capture unit
+       could take them. Only the beam outputs were held closed until the old
+       beats had passed.
+     - high
+     - On a soft reset the equalizer and the combiner clear every beat in
+       flight down to its index, and a new-bank flag on a cleared beat goes
+       with the next valid beat. The specification already asked for this, so
+       only the RTL changed.
+     - RTL assertions in every top-level test (``ndb_sideband_chk`` in both
+       units, ``ndb_top_chk`` on the beam ports). No top-level test yet runs a
+       soft reset shorter than 6 clocks with a stream running.
