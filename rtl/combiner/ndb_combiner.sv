@@ -229,7 +229,6 @@ module ndb_combiner
     end
   end
 
-  // Output
   // Output, nothing leaves in a soft-reset clock
   assign out.valid = sideband_q[Latency-1].valid && !soft_rst;
   assign out.index = sideband_q[Latency-1].index;
