@@ -33,6 +33,7 @@ static int num_beam = 4;
 
 static int64_t cov_re[COV_ENTRIES];
 static int64_t cov_im[COV_ENTRIES];
+static int64_t cov_cleared = INT64_MIN;
 static uint32_t expected[CAP_WORDS];
 
 static ndb_model *play;
@@ -85,6 +86,7 @@ void ndb_cal_setup(int elems, int beams) {
   if (!history) history = (beat_t *)malloc(sizeof(beat_t) * HISTORY);
   for (int i = 0; i < HISTORY; i++) history[i].index = -1;
   traj_count = 0;
+  cov_cleared = INT64_MIN;
 }
 
 /*
@@ -203,6 +205,7 @@ int ndb_cal_cov_block(int source, int interval, int log2_block, int64_t last) {
   int64_t p_im[COV_ENTRIES];
   int64_t count = (int64_t)1 << log2_block;
   if (last % step != 0 || ((last / step) + 1) % count != 0) return -2;
+  if (last - (count - 1) * step < cov_cleared) return -3;
   memset(cov_re, 0, sizeof cov_re);
   memset(cov_im, 0, sizeof cov_im);
   for (int64_t k = 0; k < count; k++) {
@@ -229,6 +232,7 @@ int ndb_cal_cov_exp(int source, int interval, int shift, int64_t first, int64_t 
   int64_t p_re[COV_ENTRIES];
   int64_t p_im[COV_ENTRIES];
   if (first % step != 0 || last % step != 0 || last < first) return -2;
+  if (first < cov_cleared) return -3;
   for (int64_t n = first; n <= last; n += step) {
     const beat_t *b = find(n);
     if (!b) return -1;
@@ -243,6 +247,53 @@ int ndb_cal_cov_exp(int source, int interval, int shift, int64_t first, int64_t 
     cov_im[q] = sat32(rnd(a_im[q], 16));
   }
   return 0;
+}
+
+/*
+ * Soft reset in the clock in which sample index is at the ingest output. It
+ * clears the accumulation, so no result may use a snapshot below index.
+ */
+void ndb_cal_cov_clear(int64_t index) { cov_cleared = index; }
+
+/* First snapshot from sample from on that is recorded and not cleared, or -1 */
+static int64_t first_snapshot(int64_t step, int64_t from, int64_t last) {
+  if (from < cov_cleared) from = cov_cleared;
+  if (from < 0) from = 0;
+  for (int64_t n = (from + step - 1) / step * step; n <= last; n += step) {
+    if (find(n)) return n;
+  }
+  return -1;
+}
+
+/*
+ * Last snapshot of the first block from sample from on that the estimator
+ * can complete: every snapshot of it on a recorded (valid) beat and none
+ * cleared. Returns -1 when no such block ends by sample limit.
+ */
+int64_t ndb_cal_cov_first_block(int interval, int log2_block, int64_t from, int64_t limit) {
+  int64_t step = period(interval);
+  int64_t samples = step << log2_block;
+  if (from < cov_cleared) from = cov_cleared;
+  if (from < 0) from = 0;
+  for (int64_t start = (from + samples - 1) / samples * samples; start + samples - step <= limit;
+       start += samples) {
+    int whole = 1;
+    for (int64_t n = start; n < start + samples && whole; n += step) whole = find(n) != NULL;
+    if (whole) return start + samples - step;
+  }
+  return -1;
+}
+
+/*
+ * Exponential average since the last clear, latched at snapshot last. The
+ * average starts at the first recorded snapshot after the clear, and every
+ * snapshot from there to last must be recorded. Returns the first snapshot,
+ * or -1.
+ */
+int64_t ndb_cal_cov_exp_cleared(int source, int interval, int shift, int64_t last) {
+  int64_t first = first_snapshot(period(interval), cov_cleared, last);
+  if (first < 0) return -1;
+  return ndb_cal_cov_exp(source, interval, shift, first, last) == 0 ? first : -1;
 }
 
 /* WIN_COV word: 2q real, 2q + 1 imaginary */

@@ -2,6 +2,7 @@
 typedef class ndb_tests_adapt;
 typedef class ndb_tests_extra;
 typedef class ndb_tests_cov;
+typedef class ndb_tests_soft;
 
 class ndb_tests;
   ndb_env env;
@@ -47,6 +48,7 @@ class ndb_tests;
         adapt = new(env);
         adapt.run_adapt(name, found);
         if (!found) ndb_tests_cov::dispatch(env, name, found);
+        if (!found) ndb_tests_soft::dispatch(env, name, found);
         if (!found) ndb_log::error($sformatf("unknown test %s", name));
       end
     endcase

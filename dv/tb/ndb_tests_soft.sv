@@ -1,0 +1,406 @@
+// Top-level test of soft resets from the shortest the APB allows upward
+import "DPI-C" function void ndb_cal_cov_clear(longint index);
+import "DPI-C" function longint ndb_cal_cov_first_block(
+  int interval,
+  int log2_block,
+  longint from,
+  longint limit
+);
+import "DPI-C" function longint ndb_cal_cov_exp_cleared(
+  int source,
+  int interval,
+  int shift,
+  longint last
+);
+
+class ndb_tests_soft extends ndb_tests_cal;
+  localparam int Interval = 6;
+  localparam longint Step = 64'd1 << (Interval + 1);
+  localparam int Log2Block = 2;
+  localparam longint BlockSamples = Step << Log2Block;
+  localparam int ExpShift = 3;
+  localparam int FramePeriod = 64;
+  localparam int ReleaseDelay = 2;
+  localparam int IgnoreClocks = 16;
+  localparam int IrqAligned = 7;
+  localparam int IrqLaneError = 5;
+  localparam int ModeBlock = 0;
+  localparam int ModeExp = 1;
+
+  // The soft reset starts in clock S, so the last beat the beam output may
+  // take is the one offered in S - 1, which shows at the port in clock S
+  localparam int EndSlack = 0;
+
+  // Lane data kept off full scale around S, because the specification does
+  // not say whether the beats inside the datapath then count in OVR_CNT
+  localparam int QuietBefore = 40;
+  localparam int QuietAfter = 8;
+  localparam real QuietAmplitude = 1500.0;
+
+  // Clocks from S to the end of the clearing write, each case in turn
+  localparam int NumCases = 18;
+  localparam int Lengths[NumCases] = '{3, 3, 3, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 18, 20, 24, 32, 48};
+
+  int ctrl_waits;
+
+  // Port monitor, in testbench clocks
+  longint watch_from;
+  longint watch_to;
+  longint last_new[MaxBeam];
+  int stale_beats;
+  string case_name;
+
+  function new(ndb_env env);
+    super.new(env);
+  endfunction
+
+  static task automatic dispatch(input ndb_env env, input string name, output bit found);
+    ndb_tests_soft tests;
+    tests = new(env);
+    found = 1;
+    case (name)
+      "reset_soft_short": tests.reset_soft_short();
+      default: found = 0;
+    endcase
+  endtask
+
+  function longint index_at(longint clock);
+    return 2 * (clock - 4) + env.sb.index_offset;
+  endfunction
+
+  // A beat is new at the port when the register held none or its beat was
+  // accepted in the clock before
+  task automatic port_monitor();
+    bit prev_valid[MaxBeam];
+    bit prev_ready[MaxBeam];
+    foreach (prev_valid[b]) begin
+      prev_valid[b] = 0;
+      prev_ready[b] = 1;
+    end
+    forever begin
+      @(negedge env.lane_vif.clk);
+      #1;
+      for (int b = 0; b < env.num_beam; b++) begin
+        bit valid;
+        valid = env.axis_vif.tvalid[b];
+        if (valid && (!prev_valid[b] || prev_ready[b]) && watch_from >= 0 &&
+            ndb_log::cycle < watch_to) begin
+          last_new[b] = ndb_log::cycle;
+          if (ndb_log::cycle > watch_from) begin
+            stale_beats++;
+            ndb_log::error($sformatf(
+                           "%s: beam %0d shows a new beat in clock %0d (S + %0d), tdata %016h",
+                           case_name,
+                           b,
+                           ndb_log::cycle,
+                           ndb_log::cycle - (watch_from - EndSlack),
+                           env.axis_vif.tdata[64*b+:64]
+                           ));
+          end
+        end
+        prev_valid[b] = valid;
+        prev_ready[b] = env.axis_vif.tready[b];
+      end
+    end
+  endtask
+
+  // WIN_COV entries of the lanes this build has
+  function bit mapped(int q);
+    int n;
+    n = 0;
+    for (int i = 0; i < MaxElem; i++) begin
+      for (int j = i; j < MaxElem; j++) begin
+        if (n == q) return i < env.num_elem && j < env.num_elem;
+        n++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // The first read holds the copy, then COV_STATUS, COV_INDEX and the rest
+  task automatic read_cov_mapped(output logic [31:0] words[CovWords], output longint last);
+    logic [31:0] status;
+    foreach (words[w]) words[w] = '0;
+    env.apb.rd(WinCovBase, words[0]);
+    env.apb.rd(AddrCovStatus, status);
+    if (status[1:0] != 2'b11)
+      ndb_log::error(
+          $sformatf(
+          "COV_STATUS 0x%08h after the first WIN_COV read, expected HELD and VALID", status));
+    env.apb.rd64(AddrCovIndexLo, last);
+    for (int w = 1; w < CovWords; w++) begin
+      if (mapped(w / 2)) env.apb.rd(WinCovBase + 18'(4 * w), words[w]);
+    end
+    release_cov();
+  endtask
+
+  function int compare_mapped(logic [31:0] words[CovWords], string what);
+    int wrong;
+    wrong = 0;
+    for (int w = 0; w < CovWords; w++) begin
+      if (!mapped(w / 2) || words[w] == 32'(ndb_cal_cov_word(w))) continue;
+      wrong++;
+      if (wrong <= 4)
+        ndb_log::error($sformatf(
+                       "%s: WIN_COV word %0d (entry %0d %s) 0x%08h, model 0x%08h",
+                       what,
+                       w,
+                       w / 2,
+                       w % 2 ? "imag" : "real",
+                       words[w],
+                       ndb_cal_cov_word(
+                           w
+                       )
+                       ));
+    end
+    if (wrong > 0) ndb_log::error($sformatf("%s: %0d WIN_COV words differ", what, wrong));
+    return wrong;
+  endfunction
+
+  task automatic reset_soft_short();
+    longint pulse;
+    longint index;
+    int modes[NumCases];
+    int sources[NumCases];
+    int phases[NumCases];
+    bit holds[NumCases];
+    longint u_end;
+
+    env.drv.period = FramePeriod;
+    for (int l = 0; l < env.num_elem; l++) env.drv.skew[l] = env.rng.range(0, ReleaseDelay);
+    start(30000 + NumCases * 2500);
+    ndb_dpi_stim_amplitude(2048);
+    env.load_random_coefs(env.all_lanes());
+    env.load_random_weights(env.all_beams());
+    for (int b = 0; b < env.num_beam; b++) begin
+      shifts[b] = env.rng.range(16, 18);
+      env.set_shift(b, shifts[b]);
+    end
+    env.set_release_delay(ReleaseDelay);
+    env.apb.wr(AddrCovInterval, Interval);
+    env.align(pulse);
+    env.wait_aligned(pulse);
+    env.swap_eq(index);
+    env.swap_banks(env.all_beams(), index);
+    env.clocks(200);
+
+    watch_from = -1;
+    watch_to = 0;
+    stale_beats = 0;
+    fork
+      port_monitor();
+    join_none
+    env.apb.expect_read(AddrCtrl, ResetCtrl, "CTRL before the sweep");
+    env.apb.wr(AddrCtrl, ResetCtrl);
+    ctrl_waits = env.apb.last_waits;
+
+    // block and exponential mode, raw and calibrated, spread over the block
+    for (int n = 0; n < NumCases; n++) begin
+      modes[n] = n % 3 == 2 ? ModeExp : ModeBlock;
+      sources[n] = (n % 3 + n / 3) % 2;
+      phases[n] = (n * 71 + 13) % int'(BlockSamples / 2);
+      holds[n] = env.num_beam > 1 && n % 4 == 1;
+    end
+    for (int n = 0; n < NumCases; n++)
+      soft_case(n, Lengths[n], phases[n], modes[n], sources[n], holds[n]);
+
+    // counters and status after the sweep
+    env.quiesce(u_end);
+    env.check_datapath_counters();
+    for (int l = 0; l < env.num_elem; l++) begin
+      env.apb.expect_read(AddrMarkerErrCnt + 18'(4 * l), 0, $sformatf("MARKER_ERR_CNT[%0d]", l));
+      env.apb.expect_read(AddrValidErrCnt + 18'(4 * l), 0, $sformatf("VALID_ERR_CNT[%0d]", l));
+    end
+    env.apb.expect_read(AddrIrqStatus, 0, "IRQ_STATUS.LANE_ERROR after the sweep",
+                        32'(1) << IrqLaneError);
+    env.apb.expect_read(AddrEventCnt, 32'(ndb_dpi_count(CntEvent, 0)), "EVENT_CNT after the sweep");
+    env.apb.expect_read(AddrLateCmdCnt, 0, "LATE_CMD_CNT after the sweep");
+    env.apb.expect_read(AddrPushRejectCnt, 0, "PUSH_REJECT_CNT after the sweep");
+    env.apb.expect_read(AddrAlignCnt, 32'(NumCases + 1), "ALIGN_CNT after the sweep");
+    if (env.sb.alignments != NumCases + 1)
+      ndb_log::error($sformatf("%0d alignments gave beam output, expected %0d", env.sb.alignments,
+                               NumCases + 1));
+    if (env.sb.checked_beats == 0) ndb_log::error("no beam beat was checked");
+    ndb_log::info($sformatf("%0d soft resets, %0d beats per beam offered, %0d stale beats seen",
+                            NumCases, env.sb.offers, stale_beats));
+  endtask
+
+  task automatic soft_case(int n, int length, int phase, int mode, int source, bit hold);
+    logic [31:0] value;
+    logic [31:0] words[CovWords];
+    longint align_before;
+    longint cov_before;
+    longint plan;
+    longint u_start;
+    longint start_clock;
+    longint end_clock;
+    longint start_index;
+    longint first_beat;
+    longint pulse;
+    longint seen;
+    longint last;
+    longint expected;
+    longint first;
+    longint limit;
+    int block_clocks;
+    int margin;
+    int held;
+    int waited;
+    int last_rel;
+    string what;
+
+    block_clocks = int'(BlockSamples / 2);
+    held = env.num_beam - 1;
+
+    // covariance restarted well ahead, so the block under way holds old snapshots
+    env.apb.wr(AddrCovCfg, mode == ModeExp ? 32'(1 | 2 | (source << 2) | (ExpShift << 8)) :
+               32'(1 | (source << 2) | (Log2Block << 4)));
+    env.apb.rd(AddrAlignCnt, value);
+    align_before = longint'(value);
+    env.apb.wr(AddrIrqStatus, 32'(1) << IrqAligned);
+
+    // S at the planned place in the block
+    plan = ndb_log::cycle + 3 * block_clocks / 2;
+    plan += (longint'(phase) - (index_at(plan) % BlockSamples) / 2 + block_clocks) % block_clocks;
+    u_start = plan - 4 - ReleaseDelay;
+    ndb_dpi_stim_tone(u_start - QuietBefore, u_start + longint'(length + QuietAfter),
+                      env.rng.range(-60, 60), real'(env.rng.range(-300, 300)) * 1.0e6,
+                      QuietAmplitude);
+    if (hold) begin
+      env.clocks(int'(plan - 30 - ndb_log::cycle));
+      env.sink.set(held, SinkLow);
+    end
+    env.clocks(int'(plan - 1 - ctrl_waits - ndb_log::cycle));
+    foreach (last_new[b]) last_new[b] = -1;
+    watch_from = plan + EndSlack;
+    watch_to = longint'(1) << 62;
+    case_name = $sformatf("soft reset %0d", n);
+    env.sb.end_window = 1;
+    env.apb.wr(AddrCtrl, ResetCtrl | (32'(1) << CtrlSoftResetLsb));
+    start_clock = env.apb.last_done;
+    ctrl_waits = env.apb.last_waits;
+    start_index = index_at(start_clock);
+    if (start_clock != plan)
+      ndb_log::error($sformatf("soft reset %0d started in clock %0d, planned %0d", n, start_clock,
+                               plan));
+    watch_from = start_clock + EndSlack;
+    what = $sformatf(
+        "soft reset %0d (%0d clocks, S at clock %0d of the block, index %0d, %s %s)",
+        n,
+        length,
+        (start_index % BlockSamples) / 2,
+        start_index,
+        mode == ModeExp ? "exponential" : "block",
+        source == SourceCal ? "calibrated" : "raw"
+        );
+    case_name = what;
+
+    // frame pulses in the soft reset and in the 16 clocks after it are ignored
+    if (length >= 8) begin
+      env.apb.expect_read(AddrStatus, 32'h2, {what, ": STATUS in soft reset"}, 32'h3);
+      if (length >= 12) env.drv.schedule_pulse_at(ndb_log::cycle + 2);
+    end
+    env.drv.schedule_pulse_at(start_clock + length + 2 + env.rng.range(0, IgnoreClocks - 4));
+    if (start_clock + length - 2 > ndb_log::cycle)
+      env.clocks(int'(start_clock + length - 2 - ndb_log::cycle));
+    env.apb.wr(AddrCtrl, ResetCtrl);
+    end_clock = env.apb.last_done;
+    if (end_clock - start_clock != length)
+      ndb_log::error($sformatf("%s: lasted %0d clocks", what, end_clock - start_clock));
+
+    // the old stream must have ended by now
+    waited = 0;
+    while (env.sb.state == SbActive && waited < 60) begin
+      env.clocks(1);
+      waited++;
+    end
+    if (env.sb.state == SbActive)
+      ndb_log::error($sformatf("%s: stream still running %0d clocks after S", what,
+                               ndb_log::cycle - start_clock));
+    env.sb.end_window = 0;
+    ndb_dpi_soft_reset(start_index);
+    ndb_dpi_clear_pipeline();
+    ndb_cal_cov_clear(start_index);
+    env.apb.rd64(AddrCovIndexLo, cov_before);
+    env.apb.expect_read(AddrStatus, 0, {what, ": STATUS after soft reset"}, 32'h3);
+
+    // the first frame pulse after the 16 ignored clocks aligns
+    margin = int'(end_clock + IgnoreClocks + 4 - ndb_log::cycle);
+    env.align(pulse, (margin < 4 ? 4 : margin) + env.rng.range(0, FramePeriod - 1));
+    watch_to = pulse + ReleaseDelay + env.sb.release_latency + 1;
+    if (hold) begin
+      env.clocks(env.rng.range(0, 30));
+      env.sink.set(held, SinkReady);
+    end
+    env.wait_aligned(pulse);
+    first_beat = env.sb.first_index();
+    last_rel = -1000;
+    foreach (last_new[b]) if (last_new[b] >= 0 && last_new[b] - start_clock > last_rel)
+      last_rel = int'(last_new[b] - start_clock);
+    watch_from = -1;
+    ndb_log::info($sformatf("%s: last old beat at the port in clock S%s%0d, new stream from index %0d",
+                            what, last_rel < 0 ? "" : "+", last_rel, first_beat));
+    env.apb.expect_read(AddrStatus, 1, {what, ": STATUS after the new alignment"}, 32'h3);
+    env.apb.expect_read(AddrAlignCnt, 32'(align_before + 1), {what, ": ALIGN_CNT"});
+    env.apb.expect_read(AddrIrqStatus, 32'(1) << IrqAligned, {what, ": IRQ_STATUS.ALIGNED"},
+                        32'(1) << IrqAligned);
+    ndb_log::hit($sformatf("soft_reset_%0d_clocks", length));
+    if (hold) ndb_log::hit("soft_reset_with_held_beat");
+
+    // the first covariance result formed after the soft reset
+    if (cov_before >= start_index)
+      ndb_log::error($sformatf("%s: COV_INDEX %0d at the end of the soft reset", what, cov_before));
+    if (mode == ModeBlock) begin
+      waited = 0;
+      seen = cov_before;
+      while (seen < start_index && waited < 3 * block_clocks + 200) begin
+        env.apb.rd64(AddrCovIndexLo, seen);
+        waited += 6;
+      end
+      if (seen < start_index) begin
+        ndb_log::error($sformatf("%s: no covariance block latched after it", what));
+        return;
+      end
+      read_cov_mapped(words, last);
+      if (last != seen)
+        ndb_log::error($sformatf("%s: COV_INDEX %0d, then %0d once held", what, seen, last));
+      env.wait_u(env.sb.u_of(last) + 8);
+      limit = env.sb.index_of(env.sb.last_u);
+      expected = ndb_cal_cov_first_block(Interval, Log2Block, start_index, limit);
+      if (last != expected) begin
+        ndb_log::error($sformatf(
+                       "%s: first COV_INDEX after it %0d, model %0d (new stream from %0d)",
+                       what,
+                       last,
+                       expected,
+                       first_beat
+                       ));
+        return;
+      end
+      if (ndb_cal_cov_block(source, Interval, Log2Block, last) != 0) begin
+        ndb_log::error($sformatf("%s: the model cannot form the block ending at %0d", what, last));
+        return;
+      end
+      if (compare_mapped(words, what) == 0)
+        ndb_log::info($sformatf("%s: block ending at %0d matches the model", what, last));
+    end else begin
+      env.clocks(int'(4 * Step / 2));
+      clear_irq(IrqCovReady);
+      env.apb.wr(AddrCmd, 32'(1) << CmdCovLatchLsb);
+      wait_cov_ready(400);
+      read_cov_mapped(words, last);
+      env.wait_u(env.sb.u_of(last) + 8);
+      first = ndb_cal_cov_exp_cleared(source, Interval, ExpShift, last);
+      if (first < 0) begin
+        ndb_log::error($sformatf("%s: the model has no average up to COV_INDEX %0d", what, last));
+        return;
+      end
+      if (first < first_beat || first >= first_beat + Step)
+        ndb_log::error($sformatf("%s: the model average starts at %0d, new stream from %0d", what,
+                                 first, first_beat));
+      if (compare_mapped(words, what) == 0)
+        ndb_log::info($sformatf("%s: average of snapshots %0d to %0d matches the model", what,
+                                first, last));
+    end
+  endtask
+endclass
