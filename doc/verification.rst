@@ -249,25 +249,27 @@ Tests
        ``COV_MISSED_CNT`` at 0
      - Covariance, discarded blocks
    * - ``reset_soft_short``
-     - Eighteen soft resets in a running stream, set and cleared by two
+     - Eighteen soft resets in a running stream, each set and cleared by two
        ``CTRL`` writes from 3 clocks apart (back to back, the shortest the APB
-       allows) up to 48 clocks, which is longer than the full-rate path. Each
-       starts at another clock of the covariance block, with block mode
+       allows) up to 48 clocks, which is longer than the full-rate path. They
+       start at different clocks of the covariance block, in block mode
        (``COV_INTERVAL = 6``, ``N = 2``) or exponential mode (``a = 3``) on the
-       raw or calibrated stream, and every fourth one has a beam holding a
-       beat. Weights are fixed and no beam adapts. After clock ``S`` no beam
-       may show a new beat until the first beat of the next alignment, and
-       that stream is bit-exact with the model. ``STATUS`` in and after the
+       raw or calibrated stream. Each exponential case starts 1 to 14 clocks
+       after a snapshot sample left the ingest, and every fourth case has a
+       beam holding a beat. Weights are fixed and no beam adapts. From clock
+       ``S + 1`` on no beam may show a new beat until the first beat of the
+       next alignment, and that stream must be bit-exact with the model. The
+       first block result after the soft reset must be the model's first
+       complete block of the new stream (``COV_INDEX`` and every ``WIN_COV``
+       word of the build), and an exponential latch must equal the model's
+       average from the first new snapshot on. ``STATUS`` in and after the
        soft reset, ``ALIGN_CNT``, ``IRQ_STATUS.ALIGNED`` and ``FRAME_INDEX``
-       are checked, and frame pulses in the soft reset and in the 16 clocks
-       after it must be ignored. The first block after the soft reset must be
-       the model's first complete block of the new stream (``COV_INDEX`` and
-       every ``WIN_COV`` word of the build), and an exponential latch the
-       model's average from the first new snapshot on. The specification does
-       not say whether the beats inside the datapath at ``S`` count in
-       ``OVR_CNT``, so the lanes stay off full scale from 40 clocks before
-       ``S`` to 8 clocks after the soft reset, and the datapath counters must
-       then match the model exactly
+       are checked, and frame pulses in soft resets of 12 clocks or more and
+       in the 16 clocks after each soft reset must be ignored. The
+       specification does not say whether the beats inside the datapath at
+       ``S`` count in ``OVR_CNT``, so the lanes stay off full scale from 40
+       clocks before ``S`` to 8 clocks after the soft reset, and the datapath
+       counters must then match the model exactly
      - Reset rules, covariance
 
 Cover points

@@ -194,11 +194,14 @@ class ndb_tests_soft extends ndb_tests_cal;
     env.apb.wr(AddrCtrl, ResetCtrl);
     ctrl_waits = env.apb.last_waits;
 
-    // block and exponential mode, raw and calibrated, spread over the block
+    // Block and exponential mode, raw and calibrated, spread over the block.
+    // An exponential case starts 1 to 14 clocks after a snapshot sample has
+    // left the ingest, so that snapshot is still inside the datapath at S.
     for (int n = 0; n < NumCases; n++) begin
       modes[n] = n % 3 == 2 ? ModeExp : ModeBlock;
       sources[n] = (n % 3 + n / 3) % 2;
       phases[n] = (n * 71 + 13) % int'(BlockSamples / 2);
+      if (modes[n] == ModeExp) phases[n] = phases[n] - phases[n] % int'(Step / 2) + 1 + n % 14;
       holds[n] = env.num_beam > 1 && n % 4 == 1;
     end
     for (int n = 0; n < NumCases; n++)
