@@ -249,27 +249,29 @@ Tests
        ``COV_MISSED_CNT`` at 0
      - Covariance, discarded blocks
    * - ``reset_soft_short``
-     - Eighteen soft resets in a running stream, each set and cleared by two
+     - Thirty soft resets in a running stream, each set and cleared by two
        ``CTRL`` writes from 3 clocks apart (back to back, the shortest the APB
-       allows) up to 48 clocks, which is longer than the full-rate path. They
-       start at different clocks of the covariance block, in block mode
-       (``COV_INTERVAL = 6``, ``N = 2``) or exponential mode (``a = 3``) on the
-       raw or calibrated stream. Each exponential case starts 1 to 14 clocks
-       after a snapshot sample left the ingest, and every fourth case has a
-       beam holding a beat. Weights are fixed and no beam adapts. From clock
-       ``S + 1`` on no beam may show a new beat until the first beat of the
-       next alignment, and that stream must be bit-exact with the model. The
-       first block result after the soft reset must be the model's first
-       complete block of the new stream (``COV_INDEX`` and every ``WIN_COV``
-       word of the build), and an exponential latch must equal the model's
-       average from the first new snapshot on. ``STATUS`` in and after the
-       soft reset, ``ALIGN_CNT``, ``IRQ_STATUS.ALIGNED`` and ``FRAME_INDEX``
-       are checked, and frame pulses in soft resets of 12 clocks or more and
-       in the 16 clocks after each soft reset must be ignored. The
-       specification does not say whether the beats inside the datapath at
-       ``S`` count in ``OVR_CNT``, so the lanes stay off full scale from 40
-       clocks before ``S`` to 8 clocks after the soft reset, and the datapath
-       counters must then match the model exactly
+       allows) up to 48 clocks, which is longer than the full-rate path.
+       Eighteen of them start at clocks spread over the covariance block, in
+       block mode (``COV_INTERVAL = 6``, ``N = 2``) or exponential mode
+       (``a = 3``) on the raw or calibrated stream, and every fourth case has
+       a beam holding a beat. The other twelve last 3 to 5 clocks and start 1
+       to 5 clocks after a snapshot sample of the calibrated stream left the
+       ingest, so that its beat is still in the equalizer. Weights are fixed
+       and no beam adapts. From clock ``S + 1`` on no beam may show a new beat
+       until the first beat of the next alignment, and that stream must be
+       bit-exact with the model. The first block result after the soft reset
+       must be the model's first complete block of the new stream
+       (``COV_INDEX`` and every ``WIN_COV`` word of the build), and an
+       exponential latch must equal the model's average from the first new
+       snapshot on. ``STATUS`` in and after the soft reset, ``ALIGN_CNT``,
+       ``IRQ_STATUS.ALIGNED`` and ``FRAME_INDEX`` are checked, and frame
+       pulses in soft resets of 12 clocks or more and in the 16 clocks after
+       each soft reset must be ignored. The specification does not say
+       whether the beats inside the datapath at ``S`` count in ``OVR_CNT``,
+       so the lanes stay off full scale from 40 clocks before ``S`` to 8
+       clocks after the soft reset, and the datapath counters must then match
+       the model exactly
      - Reset rules, covariance
 
 Cover points

@@ -37,9 +37,18 @@ class ndb_tests_soft extends ndb_tests_cal;
   localparam int QuietAfter = 8;
   localparam real QuietAmplitude = 1500.0;
 
-  // Clocks from S to the end of the clearing write, each case in turn
-  localparam int NumCases = 18;
-  localparam int Lengths[NumCases] = '{3, 3, 3, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 18, 20, 24, 32, 48};
+  // Clocks from S to the end of the clearing write, each case in turn. The
+  // spread cases come first, then the short ones after a calibrated snapshot.
+  localparam int NumSpread = 18;
+  localparam int NumAfterSnap = 12;
+  localparam int NumCases = NumSpread + NumAfterSnap;
+  localparam int Lengths[NumCases] = '{
+      3, 3, 3, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 18, 20, 24, 32, 48,
+      3, 3, 3, 3, 3, 4, 4, 4, 5, 5, 3, 3
+  };
+
+  // Clocks from the snapshot sample at the ingest output to S
+  localparam int SnapToStart[NumAfterSnap] = '{1, 2, 3, 4, 5, 1, 2, 3, 1, 2, 1, 2};
 
   int ctrl_waits;
 
@@ -204,6 +213,16 @@ class ndb_tests_soft extends ndb_tests_cal;
       if (modes[n] == ModeExp) phases[n] = phases[n] - phases[n] % int'(Step / 2) + 1 + n % 14;
       holds[n] = env.num_beam > 1 && n % 4 == 1;
     end
+
+    // Soft resets of 3 to 5 clocks just after a snapshot sample of the
+    // calibrated stream, whose beat is then still in the equalizer.
+    // The exponential average shows any such beat that gets through.
+    for (int n = NumSpread; n < NumCases; n++) begin
+      modes[n] = n < NumCases - 2 ? ModeExp : ModeBlock;
+      sources[n] = SourceCal;
+      phases[n] = (n * 71 + 13) % int'(BlockSamples / 2);
+      phases[n] = phases[n] - phases[n] % int'(Step / 2) + SnapToStart[n-NumSpread];
+    end
     for (int n = 0; n < NumCases; n++)
       soft_case(n, Lengths[n], phases[n], modes[n], sources[n], holds[n]);
 
@@ -367,8 +386,10 @@ class ndb_tests_soft extends ndb_tests_cal;
       read_cov_mapped(words, last);
       if (last != seen)
         ndb_log::error($sformatf("%s: COV_INDEX %0d, then %0d once held", what, seen, last));
-      env.wait_u(env.sb.u_of(last) + 8);
-      limit = env.sb.index_of(env.sb.last_u);
+      // the model needs the beats up to the first block wholly on the new stream
+      limit = ((first_beat + BlockSamples - 1) / BlockSamples + 1) * BlockSamples;
+      if (last > limit) limit = last;
+      env.wait_u(env.sb.u_of(limit) + 8);
       expected = ndb_cal_cov_first_block(Interval, Log2Block, start_index, limit);
       if (last != expected) begin
         ndb_log::error($sformatf(
