@@ -320,9 +320,6 @@ them with the tests meant to hit them.
      - ``eq_swap_copy``
    * - ``push_rejected``, ``late_command``
      - ``sched_rules``
-   * - ``soft_reset_N_clocks``, a soft reset of ``N`` clocks from 3 to 48,
-       ``soft_reset_with_held_beat``
-     - ``reset_soft_short``
 
 Measured figures
 ----------------
