@@ -7,6 +7,9 @@ FIR, and forms every beam as a 4-tap space-time dot product. Each beam adapts
 on chip as a generalized sidelobe canceller in the folded form
 `w = wd − B·wa`, with normalized LMS on decimated snapshots.
 
+This is release 1.0. `doc/release.rst` lists every feature with the tests that
+check it and every measured figure with the make target that measured it.
+
 ```
  16 lanes ─► ingest ─► equalizer ─┬─► combiner ─► beam out ─► 4 × AXI4-Stream
  frame pulse  ▲  ▲         ▲      │      ▲
@@ -21,31 +24,44 @@ on chip as a generalized sidelobe canceller in the folded form
 - Per-lane 16-word elastic deskew to the SYSREF-aligned frame pulse, up to 8
   clocks of lane skew, marker and valid checks, automatic realignment, element
   masking, overrange flags, and a 64-bit sample index that nothing but the
-  clock moves.
-- 8-tap complex equalizer per element with shadow and active banks.
+  clock moves (`make test`: `skew_realign`, `late_lane_no_delay`,
+  `saturate_lane`, `regs`).
+- 8-tap complex equalizer per element with shadow and active banks
+  (`uc2_bitexact`, `eq_swap_copy`).
 - 512 complex multipliers in the combiner, exact sums, one rounding step and
-  saturation, with a programmable output shift per beam.
-- Shadow and active weight banks per beam, swapped at an exact sample index.
+  saturation, with a programmable output shift per beam (`uc2_bitexact`,
+  `null_depth`, `saturate_lane`).
+- Shadow and active weight banks per beam, swapped at an exact sample index
+  (`sched_swaps`, `adapt_sched_swap`, `shadow_readback`, and `make formal`).
 - Beam schedule: 32 time-tagged commands, one armed slot per target, bank
   swaps, equalizer swaps, mask changes, engine control and capture start on an
   exact sample, odd indices included. A soft reset cancels every timed event
-  that has not yet acted, on all of its targets.
+  that has not yet acted, on all of its targets, and clears every beat in
+  flight (`sched_swaps`, `sched_rules`, `resteer_slot`, `reset_soft`,
+  `reset_soft_short`, and `make formal`).
 - Adaptation engine: 64-lane complex MAC array, two constraint pages per beam
   in 16 RAM macros, NLMS with power-of-two step, leakage, acquisition and
   tracking settings, Newton-refined reciprocal, divergence guard that
   completes through a soft reset, per-beam freeze, commits every K updates in
   auto-swap or scheduled-swap mode, and `AD_SWAP_INDEX`, the sample from which
-  an engine commit is live.
+  an engine commit is live (`bitexact_wa`, `uc1_converge`, `update_rate`,
+  `guard_trip`, `guard_soft_reset`, `thaw_resume`, `adapt_autoswap`,
+  `distortionless`, `snap_drop`, and `make formal`).
 - Covariance estimator (16 × 16 Hermitian, block or exponential averaging)
   and a 1 Mbit capture buffer (elements, beams or weight trajectories) with
-  drain and fill over AXI4 and playback into the ingest.
+  drain and fill over AXI4 and playback into the ingest (`cov_block`,
+  `cov_exp`, `capture_sources`, `capture_trajectory`, `capture_full_buffer`,
+  `drain_fill`, `playback`, `uc4_calibration`, `uc4_cov_calibration`).
 - APB4 register file with a level interrupt and 32-bit saturating counters.
-  The C register header is `include/ndb_regs.h`.
+  The C register header is `include/ndb_regs.h` (`regs`, `backpressure`,
+  `staging_window`; the header is compiled as C and C++ in `make lint`).
 
 The specification is `doc/interface.rst`, with the design in
 `doc/architecture.rst`, the growth and rounding plan and the finite-precision
 study in `doc/precision.rst`, the test plan in `doc/verification.rst`, the
-proofs in `doc/formal.rst` and the review table in `doc/design_review.rst`.
+proofs in `doc/formal.rst`, the review table in `doc/design_review.rst` and
+the release note in `doc/release.rst`. The tests named above run in
+`make test`.
 
 ## Building and testing
 
@@ -58,13 +74,14 @@ for the tools, installs what is missing, and runs the make targets below.
 |---|---|
 | `make test` | SciPy cross-check of the double-precision model, top-level tests, engine tests |
 | `make coverage` | line, branch and cover-point coverage of the RTL over both testbenches, from the data files that `make test` leaves |
-| `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
+| `make lint` | Verilator `-Wall` and slang on the full and the reduced build, and the register header compiled as C and C++ |
+| `make xinit` | tests of `dv/tb/xinit_tests.txt` with three X-initialization seeds each, output and stimulus digests compared (CI runs it at full size on the test build) |
 | `make elab` | Yosys reads the whole design and fails on a latch, a loop, an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at small sizes, and a Verilator run of every property's SVA copy |
 | `make mutants-ci` | the mutant table (deliberate test bugs, each applied to a copy) of the units in `dv/mutants_ci.txt`, which now lists every unit with rows |
 | `make synth`, `make synth-reduced` | synthesis and slow-corner timing, outside CI |
 | `make pnr` | layout of each unit at a reduced size, outside CI |
-| `make gates` | gate-level checks on a flat netlist of the reduced build, outside CI |
+| `make gates` | gate-level checks on a netlist of the reduced build, outside CI |
 | `make -C dv/model precision` | the null-depth study tables |
 
 The reduced build is `NumElem=4 NumBeam=1` of the same RTL. It serves lint,
@@ -88,6 +105,9 @@ measured at full size unless the row says otherwise.
 | Interferer inside the main lobe, derivative constraints | | 1.3 dB below the constrained optimum after 383 updates | `make test` (`mainlobe_derivative`) |
 | Column commit wait while the engine runs | at most 80 clocks (specification) | 59 clocks | `make test` (`column_commit_running`) |
 | Committed weights against the distortionless constraint | within the stated bound | worst 0.131 of the bound over 240 commits | `make test` (`distortionless`) |
+| Snapshots dropped at a 64-clock interval, four beams at L = 56 | every drop counted (specification) | 58 of 82 dropped and counted exactly, 24 taken, 96 pass records bit-exact; 4 snapshots on invalid beats counted after a realignment | `make test` (`snap_drop`) |
+| Whole capture buffer: capture, drain and fill | all 256 rows (1 Mbit) | 256 rows bit-exact through a 512-burst drain, 256 filled rows read back exactly through `WIN_CAPTURE` | `make test` (`capture_full_buffer`) |
+| Soft resets of 3 to 48 clocks in a running stream | no beat or covariance term from before the soft reset (specification) | 30 of 30 cases, beam beats and `WIN_COV` bit-exact against the model | `make test` (`reset_soft_short`) |
 | Line coverage of the shipped RTL, both testbenches | at least 90% | 99.6% (1,508 of 1,514) | `make coverage` |
 | Branch coverage of the shipped RTL | at least 90% | 98.2% (715 of 728) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
@@ -167,9 +187,23 @@ weakness found, with its reason.
   doc/architecture.rst, which the specification does not fix.
 - The 2,048-sample bound of `AD_SWAP_INDEX` is argued from the pass and
   write-back times, not proved. The tests measured at most 488 samples.
-- A soft reset shorter than the equalizer latency (6 clocks) lets valid beats
-  already in the equalizer reach the covariance unit and the snapshot former
-  after it ends (found by reasoning, not tested).
+- `reset_soft_short` checks short soft resets on the beam outputs and the
+  covariance unit with fixed weights. With adapting beams the snapshot
+  former's side is checked only by the bound checkers. A covariance result
+  pass started before a soft reset can still update the readout copy about 20
+  clocks later, which the specification neither allows nor forbids (found by
+  reading the RTL, not tested).
+- `snap_drop` learns which snapshots were taken from the block's own
+  trajectory records, because the specification does not fix when the engine
+  frees a snapshot buffer. A drop while a buffer was free would only be caught
+  by the first-two-snapshots rule and the 2,848-sample bound. A dropped
+  snapshot carrying an engine-control event is not tested.
+- `make xinit` lists `capture_busy_window` as a known failure: the test drains
+  capture rows it never wrote, and the buffer is not cleared at reset, so the
+  AXI write data of those rows follows the initial values. The check compares
+  runs of one build, so a random draw that depends on the build options is
+  kept out only by the testbench rule that no draw is an operand of `||` or
+  `&&` (checked once across two builds for the engine testbench).
 - The element-stream section of the specification counts beat 0 from the
   first clock after `rst_n` is released, but the index reaches the ingest
   output one clock later. The alignment timing (index 2R + 8 in clock R + 4)
@@ -190,9 +224,6 @@ weakness found, with its reason.
   half of the sample index, a snapshot descriptor held while the engine is not
   ready, the acquisition count at saturation, and two engine-control events
   for one beam combined before the engine applies them.
-- Two full-size runs of the engine testbench with the same seed, one with
-  coverage counters in the testbench files and one without, reached different
-  event-combining paths in `ndb_adapt`. The cause is not found.
 - `regs`, `uc2_bitexact`, `reset_soft`, `shadow_readback` and several other
   top-level tests assume 16 elements and four beams and fail at the reduced
   size, so their mutants run at full size.
