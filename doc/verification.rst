@@ -937,12 +937,8 @@ over, most of it in ``capture_trajectory``.
      - 17 write bursts for the unaligned drain, 16 read bursts for the fill,
        at most 4 of each open, the SLVERR drain stopped after 4 bursts
    * - ``playback``
-     - known failure
-     - With seed 125 the RTL assertion ``a_addr_range`` of the RAM checker in
-       covariance lane 15 fires at the first clock edge, while ``rst_n`` is
-       low, before the test starts. The same assertion stops other tests
-       under other seeds (4 of the seeds 120 to 135). With seeds 7 and 8 the
-       test passes, 300 beats on four beams bit-exact
+     - pass
+     - 300 beats on four beams bit-exact, from a loop of 32 beats
    * - ``uc4_calibration``
      - pass
      - Worst null on beam 0 −22.5 dB before calibration, −69.2 dB after,
@@ -1242,8 +1238,7 @@ Measured figures
    * - Look-direction response of committed weights, relative error
      - within the bound
      - −76.1 dB at worst, and at most 0.131 of the bound, over 240 commits
-     - run by hand with ``+verilator+seed+213`` (``distortionless``, see
-       the open points)
+     - ``make -C dv/tb test`` (``distortionless``)
    * - SINR after 383 updates against the constrained optimum, main-lobe
        interferer
      - within 3 dB
@@ -1271,9 +1266,6 @@ Open points
 * ``freeze_write`` cannot see whether the lone freeze reached the engine while
   it still worked on the last snapshot. It checks that the commits of that
   snapshot were counted and that none of them overwrote the firmware's shadow.
-* With its listed seed, ``distortionless`` stops at the first clock edge on
-  an RTL assertion in the covariance unit (see ``dv/tb/known_fail.txt``), so
-  its figure above comes from a run by hand with another Verilator seed.
 * The distortionless bound is a worst case, and the deviations measured stay
   below 0.14 of it. On its own the check would miss an arithmetic error
   smaller than the bound, which the bit-exact tests catch instead.
