@@ -133,9 +133,9 @@ Features
      - ``make test``, ``make formal``
    * - Snapshot former: drop accounting
      - yes
-     - not tested. ``SNAP_DROP_CNT`` is compared with the model, but no test
-       makes the former drop a snapshot
-     - 
+     - ``snap_drop`` (drops while the engine is busy counted exactly, drops
+       on invalid beats after a realignment, ``IRQ_STATUS.SNAP_DROP``)
+     - ``make test``
    * - Engine: 64-lane MAC array, blocking-matrix SRAM, 1 to 8 constraints
        and up to 63 adaptive weights per beam, four beams time-multiplexed
      - yes
@@ -172,7 +172,8 @@ Features
      - yes
      - ``capture_sources``, ``capture_trajectory``, ``drain_fill``,
        ``capture_axi_mixed``, ``capture_stop``, ``capture_soft_reset``,
-       ``capture_busy_window``
+       ``capture_busy_window``, ``capture_full_buffer`` (all 256 rows
+       captured, drained, filled and read back)
      - ``make test``
    * - Playback into the ingest for self-test
      - yes
@@ -190,9 +191,10 @@ Features
      - ``make test``
    * - C register header ``include/ndb_regs.h``
      - yes
-     - not tested. It comes from ``scripts/regmap.py`` with the register
-       package that the tests use, and no test compiles it
-     - 
+     - compiled as C99 and C++11 with warnings as errors. It comes from
+       ``scripts/regmap.py`` with the register package that the tests use,
+       and no test reads registers through it
+     - ``make lint``
    * - Use case 1: adaptive interference nulling
      - yes
      - ``uc1_converge``, ``update_rate``, ``mu_sweep`` (engine testbench),
@@ -345,6 +347,26 @@ limit of the specification, if there is one.
      - within the stated quantization bound
      - worst 0.131 of the bound over 240 commits
      - ``make test`` (``distortionless``)
+   * - Snapshots dropped at a 64-clock interval, four beams at ``L = 56``
+     - none (the specification requires every drop to be counted)
+     - 58 of 82 dropped and counted exactly, 24 taken, 96 pass records
+       bit-exact, and 4 drops on invalid beats after a realignment
+     - ``make test`` (``snap_drop``)
+   * - Whole capture buffer: capture, drain and fill
+     - 1 Mbit of capture SRAM
+     - 256 rows bit-exact through a 512-burst drain, 256 filled rows read
+       back exactly
+     - ``make test`` (``capture_full_buffer``)
+   * - Soft resets of 3 to 48 clocks in a running stream
+     - none (the specification requires the pipelines and the covariance
+       accumulation to be cleared)
+     - 30 of 30 cases, no stale beat, every covariance result bit-exact
+     - ``make test`` (``reset_soft_short``)
+   * - Outputs under three X-initialization seeds, 21 tests
+     - none
+     - identical output digests in 20 tests, ``capture_busy_window`` listed
+       (it drains rows it never wrote)
+     - ``make xinit``
    * - Line coverage of the shipped RTL, both testbenches
      - at least 90%
      - 99.6% (1,508 of 1,514)
@@ -407,11 +429,10 @@ measurement, or only part of one at this revision.
 
 * Layout, full-size timing and the two gate-level checks have no figure yet
   (the pending rows above).
-* No test makes the snapshot former drop a snapshot, so ``SNAP_DROP_CNT`` and
-  ``IRQ_STATUS.SNAP_DROP`` are only seen at zero.
-* No test writes and reads back the whole 1 Mbit capture buffer. The largest
-  operation that runs to its end covers 64 of the 256 rows, and the 256-row
-  drains and fills are stopped after a few bursts.
+* ``snap_drop`` takes which snapshots were used from the block's own
+  trajectory records, because the specification does not fix when the engine
+  frees a snapshot buffer. A dropped snapshot carrying an engine-control
+  event is not tested.
 * The requirements ask each beam to hold a user against up to three moving
   interferers. The tests use at most two interferers, of which one moves in
   ``mu_sweep``. ``uc1_multiuser``, where each beam also sees the other three
@@ -419,7 +440,9 @@ measurement, or only part of one at this revision.
 * Calibration ahead of adaptation is tested in parts. The snapshot former
   runs on random equalizer coefficients, and the calibration tests measure
   fixed weights, but no test adapts after a calibration fit.
-* A soft reset shorter than the equalizer latency (6 clocks) is not tested.
+* Short soft resets (``reset_soft_short``) run with fixed weights. With
+  adapting beams the snapshot former's side is checked only by the bound
+  checkers.
 * Of the same-clock cases in the specification's table of requests that
   meet, the tests provoke a bank swap against a commit write
   (``adapt_sched_swap``) and an engine page read against ``PAGE_CMD``
@@ -438,6 +461,6 @@ measurement, or only part of one at this revision.
   at saturation are not reached in simulation. Only the schedule's ordering
   proof starts from a free index and so covers the carry there.
 * The beam output unit has no row in the mutant table.
-* The C register header is not compiled or used by any test.
+* The C register header is compiled in ``make lint`` but used by no test.
 * The finite-precision study runs with ``make -C dv/model precision`` only,
   outside ``make test`` and CI.
