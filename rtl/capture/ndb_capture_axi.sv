@@ -256,6 +256,7 @@ module ndb_capture_axi #(
       len_count_q <= '0;
       wbeat_q     <= '0;
       wvalid_q    <= 1'b0;
+      wlast_q     <= 1'b0;
     end else begin
       if (issue && write_q) begin
         len_wr_q <= len_wr_q + 1'b1;
@@ -273,6 +274,7 @@ module ndb_capture_axi #(
 
       if (w_load) begin
         wbeat_q <= w_last_beat ? '0 : wbeat_q + 1'b1;
+        wlast_q <= w_last_beat;
       end
 
       if (w_load) begin
@@ -289,7 +291,6 @@ module ndb_capture_axi #(
     end
     if (w_load) begin
       wdata_q <= wbeat_data;
-      wlast_q <= w_last_beat;
     end
   end
 
