@@ -1,4 +1,4 @@
-# Narmada-DBF gate-level checks on a flat netlist of the reduced build: make gates
+# Narmada-DBF gate-level checks on a netlist of the reduced build: make gates
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -92,7 +92,6 @@ $(NETLIST): $(CELL_LIBS) $(ROOT)/syn/gates.tcl $(shell sed -e 's|^|$(ROOT)/|' $(
 	  GATES_CELL_LIBS="$(CELL_LIBS) $(DFF_LIB)" \
 	  GATES_DFF_LIB=$(DFF_LIB) \
 	  GATES_MACRO_LIBS=$(MACRO_LIB) \
-	  GATES_PERIOD_PS=2713 \
 	  GATES_EXTRA_MAP=$(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
 	  /usr/bin/time -f '%e s, %M kB' -o $(@D)/gates.time \
 	  $(YOSYS) -q -l $(@D)/gates.log -c syn/gates.tcl
@@ -113,7 +112,8 @@ $(BUILD)/cobj/%.o: $(MODEL_DIR)/%.c
 $(SIM): $(SIM_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) $(TB) $(COBJ)
 	@mkdir -p $(@D)
 	@rm -f $@
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(PACKAGES) $(RAM_MODEL) $(SIM_NETLIST) \
+	cd $(ROOT) && /usr/bin/time -f '%e s, %M kB' -o $(BUILD)/tb/build.time \
+	  $(VERILATOR) $(VFLAGS) $(PACKAGES) $(RAM_MODEL) $(SIM_NETLIST) \
 	  $(GATES_DIR)/ndb_top_wrapper.sv $(TB) $(COBJ) > $(BUILD)/tb/build.log 2>&1 || \
 	  { tail -n 30 $(BUILD)/tb/build.log; exit 1; }
 
@@ -121,9 +121,11 @@ tb-run:
 	@mkdir -p $(BUILD)
 	@echo "FAIL gates-tb $(GATE_TEST) (did not finish)" > $(BUILD)/tb.result
 	$(MAKE) --no-print-directory $(SIM)
-	cd $(BUILD)/tb && timeout $(GATE_TIMEOUT) $(SIM) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) \
+	status=0; cd $(BUILD)/tb && /usr/bin/time -f '%e s, %M kB' -o $(BUILD)/tb/run.time \
+	  timeout $(GATE_TIMEOUT) $(SIM) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) \
 	  +UC2_CLOCKS=$(GATE_CLOCKS) +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
-	  > $(BUILD)/tb/$(GATE_TEST).log 2>&1; echo "simulator exit $$?" >> $(BUILD)/tb/$(GATE_TEST).log
+	  > $(BUILD)/tb/$(GATE_TEST).log 2>&1 || status=$$?; \
+	  echo "simulator exit $$status" >> $(BUILD)/tb/$(GATE_TEST).log
 	@if grep -q "^TEST $(GATE_TEST) PASSED$$" $(BUILD)/tb/$(GATE_TEST).log && \
 	  grep -q "^simulator exit 0$$" $(BUILD)/tb/$(GATE_TEST).log; then \
 	  echo "PASS gates-tb $(GATE_TEST) +UC2_CLOCKS=$(GATE_CLOCKS)" > $(BUILD)/tb.result; \
@@ -138,7 +140,8 @@ $(RESET_SIM): $(NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(GATES_DIR)/ndb_gates_
 	@mkdir -p $(@D)
 	@command -v $(IVERILOG) > /dev/null || { echo "gates: $(IVERILOG) not found" >&2; exit 1; }
 	@test -f $(CELL_VERILOG_DIR)/empty.v || { echo "gates: no cell models in $(CELL_VERILOG_DIR)" >&2; exit 1; }
-	$(IVERILOG) -g2012 $(SIZE_DEFINES) -s ndb_gates_reset_tb -o $@ \
+	/usr/bin/time -f '%e s, %M kB' -o $(@D)/build.time \
+	  $(IVERILOG) -g2012 $(SIZE_DEFINES) -s ndb_gates_reset_tb -o $@ \
 	  $(GATES_DIR)/ndb_gates_reset_tb.sv $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) \
 	  $(NETLIST) $(CELL_VERILOG) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
@@ -146,7 +149,8 @@ reset-run:
 	@mkdir -p $(BUILD)
 	@echo "FAIL gates-reset (did not finish)" > $(BUILD)/reset.result
 	$(MAKE) --no-print-directory $(RESET_SIM)
-	cd $(BUILD)/reset && $(VVP) -n $(RESET_SIM) > $(BUILD)/reset/reset.log 2>&1 || true
+	cd $(BUILD)/reset && /usr/bin/time -f '%e s, %M kB' -o $(BUILD)/reset/run.time \
+	  $(VVP) -n $(RESET_SIM) > $(BUILD)/reset/reset.log 2>&1 || true
 	@grep -E '^(PASS|FAIL) ' $(BUILD)/reset/reset.log | tail -n 1 > $(BUILD)/reset.result.new || true
 	@if [ -s $(BUILD)/reset.result.new ]; then mv $(BUILD)/reset.result.new $(BUILD)/reset.result; \
 	else rm -f $(BUILD)/reset.result.new; fi

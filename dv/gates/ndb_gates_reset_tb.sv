@@ -7,7 +7,7 @@ module ndb_gates_reset_tb;
   localparam int unsigned NumBeam = `NDB_GATES_NUM_BEAM;
   localparam int HalfPeriod = 1356;
   localparam int ResetClocks = 16;
-  localparam int SettleClocks = 4;
+  localparam int ResetCheckClocks = 4;
   localparam int CheckClocks = 64;
 
   logic clk = 1'b0;
@@ -173,35 +173,35 @@ module ndb_gates_reset_tb;
       names[9+beam] = $sformatf("m_axis_tvalid[%0d]", beam);
     end
 
-    repeat (ResetClocks) @(posedge clk);
-    #(HalfPeriod / 2) rst_n = 1'b1;
-    repeat (SettleClocks) @(posedge clk);
-
-    for (int cycle = 0; cycle < CheckClocks; cycle++) begin
+    // The check starts in the last clocks of reset and runs on past the
+    // release, so the reset synchronizer's two clocks are inside it
+    repeat (ResetClocks - ResetCheckClocks) @(posedge clk);
+    for (int cycle = -ResetCheckClocks; cycle < CheckClocks; cycle++) begin
       @(negedge clk);
       for (int bit_index = 0; bit_index < NumControls; bit_index++) begin
-        if (cycle == 0) begin
+        if (cycle == -ResetCheckClocks) begin
           $display("  %-20s %b", names[bit_index], controls[bit_index]);
+          checked++;
         end
         if (controls[bit_index] !== 1'b0 && controls[bit_index] !== 1'b1) begin
           if (unknown < 20) begin
-            $display("  unknown: %s is %b, %0d clocks after the reset synchronizer settled",
+            $display("  unknown: %s is %b at clock %0d from the release of rst_n",
                      names[bit_index], controls[bit_index], cycle);
           end
           unknown++;
         end
-        if (cycle == 0) checked++;
       end
+      if (cycle == -1) rst_n = 1'b1;
     end
 
     if (checked == 0) begin
       $display("FAIL gates-reset (no output was checked)");
     end else if (unknown > 0) begin
       $display("FAIL gates-reset (%0d unknown values on %0d outputs over %0d clocks)", unknown,
-               checked, CheckClocks);
+               checked, ResetCheckClocks + CheckClocks);
     end else begin
-      $display("PASS gates-reset (%0d control outputs known for %0d clocks after reset)", checked,
-               CheckClocks);
+      $display("PASS gates-reset (%0d control outputs known, %0d clocks in reset and %0d after)",
+               checked, ResetCheckClocks, CheckClocks);
     end
     $finish;
   end
