@@ -135,15 +135,25 @@ tb-run:
 	fi
 	@cat $(BUILD)/tb.result
 
-# Netlist with the ASAP7 cell models in Icarus, out of reset from X
-$(RESET_SIM): $(NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(GATES_DIR)/ndb_gates_reset_tb.sv $(RAM_MODEL)
+# Netlist in Icarus, out of reset from X. By default the cells are the
+# Liberty functions of the Verilator run. With the ASAP7 cell models
+# (RESET_CELL_MODELS=1) Icarus needs more memory than the build machine has
+# free.
+ifeq ($(RESET_CELL_MODELS),1)
+RESET_NETLIST = $(NETLIST) $(CELL_VERILOG)
+else
+RESET_NETLIST = $(SIM_NETLIST)
+endif
+
+$(RESET_SIM): $(NETLIST) $(SIM_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(GATES_DIR)/ndb_gates_reset_tb.sv \
+              $(RAM_MODEL)
 	@mkdir -p $(@D)
 	@command -v $(IVERILOG) > /dev/null || { echo "gates: $(IVERILOG) not found" >&2; exit 1; }
 	@test -f $(CELL_VERILOG_DIR)/empty.v || { echo "gates: no cell models in $(CELL_VERILOG_DIR)" >&2; exit 1; }
 	/usr/bin/time -f '%e s, %M kB' -o $(@D)/build.time \
 	  $(IVERILOG) -g2012 $(SIZE_DEFINES) -s ndb_gates_reset_tb -o $@ \
 	  $(GATES_DIR)/ndb_gates_reset_tb.sv $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) \
-	  $(NETLIST) $(CELL_VERILOG) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	  $(RESET_NETLIST) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 reset-run:
 	@mkdir -p $(BUILD)
