@@ -1411,3 +1411,127 @@ The runner prints one line per row (id, unit, test, build, result, time and a
 note) and the score of killed, proved equivalent and waived rows. It exits
 non-zero on a survivor that is not waived, a build error, a time-out, a line
 not found, a failing baseline, or a row of a CI unit without a test.
+
+Gate-level checks
+-----------------
+
+``make gates`` (``dv/gates/Makefile``) maps the reduced build
+(``NumElem=4 NumBeam=1``) of ``ndb_top`` to the ASAP7 RVT cells and runs two
+checks on that netlist. Like ``make synth``, it runs outside CI.
+
+The netlist is built by Yosys with ``syn/gates.tcl``. The front end writes a
+module for every instance, so we first merge the modules whose RTLIL is the
+same. The 96 complex multipliers of the reduced build become two modules,
+the 20 adder trees two and the four equalizer filters one
+(``build/gates/netlist/modules.txt`` lists the modules and their instance
+counts). The hierarchy is kept and ABC maps one module at a time, without a
+delay target. The netlist is therefore mapped to the RVT cells but is not
+timing-driven, and the timing of the design is the business of
+``make synth`` and ``make synth-reduced``. Mapped flat with the delay target,
+the reduced build reached about 1.4 million generic cells and was still in
+ABC after two hours.
+
+The RAM macro ``fakeram7_256x256`` stays a black box from its Liberty view,
+and both simulations use the behavioural model
+``dv/models/fakeram7_256x256.sv`` in its place, which is the usual practice
+for a hard macro. RAM contents and read timing therefore come from the model.
+The bound checkers of ``rtl/assert`` are not in the netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Check
+     - How it runs
+     - Passes when
+   * - ``gates-tb``
+     - The top testbench, built with ``-DNDB_GATES``, drives the netlist
+       through ``dv/gates/ndb_top_wrapper.sv`` under Verilator. Verilator
+       cannot run the ASAP7 cell models, so ``syn/gates_sim.tcl`` replaces
+       every cell by its Liberty function. The flops start at random values
+       (``+verilator+rand+reset+2``).
+     - ``uc2_bitexact`` with ``+UC2_CLOCKS=600`` (each of the three phases
+       cut to 600 clocks, at least 2,000 beats) prints ``TEST uc2_bitexact
+       PASSED`` and exits with 0. Every beam beat is compared with the C
+       reference model as in the RTL run.
+   * - ``gates-reset``
+     - ``dv/gates/ndb_gates_reset_tb.sv`` under Icarus, four-state, with every
+       flop starting at X. The inputs are idle and known, and ``rst_n`` is
+       low for 16 clocks. The cells are the same Liberty functions as in the
+       Verilator run (``RESET_CELL_MODELS=1`` takes the ASAP7 cell models
+       instead).
+     - Every control output is 0 or 1 at each of the last 4 clocks of reset
+       and the 64 clocks after its release. The outputs are
+       ``m_axis_tvalid``, ``pready``, ``pslverr``, ``irq``,
+       ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_wlast``,
+       ``m_axi_bready``, ``m_axi_arvalid`` and ``m_axi_rready``, and the test
+       prints each with its value.
+
+Each check writes one ``PASS`` or ``FAIL`` line, and the target fails unless
+both pass. A check that does not finish, including a missing netlist, a build
+error, a crash or the one-hour time-out of the Verilator run, is a ``FAIL``.
+Note that a Liberty function written as logic is more pessimistic about X
+than the cell's own model. A multiplexer with an unknown select and equal
+data inputs gives X here, so an unknown output in ``gates-reset`` must be
+traced before it is called a design fault.
+
+Results
+~~~~~~~
+
+Neither check has produced a result yet. The netlist builds, but on the
+build machine both simulations ran out of memory before they started, so
+no clock has been simulated, no beat compared and no output checked. Both
+checks therefore count as failed. The machine has 23 GB, shared with
+layout runs and a full-size synthesis, and had between 4 GB and 9 GB free
+when these runs started. The figures below come from the pieces of
+``make gates`` run one at a time (``make -C dv/gates netlist``, then the
+Verilator and Icarus builds), with the build folder ``build/gates_m``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Step
+     - Result
+     - Wall time
+     - Peak memory
+   * - Netlist (``syn/gates.tcl``)
+     - 904,727 cells, of which 84,098 flops and 18 RAM macros, in 78
+       modules that hold 519,905 cells. ``check -assert`` found no problem.
+     - 1,739 s
+     - 3.1 GB
+   * - Same, without merging (194 modules)
+     - 904,107 cells
+     - 3,017 s
+     - 4.4 GB
+   * - Cell functions (``syn/gates_sim.tcl``)
+     - 100 MB of Verilog, 1.5 million assignments
+     - about 4 min
+     - about 6 GB
+   * - ``gates-tb``, Verilator build
+     - Stopped by the kernel's out-of-memory handler while still in
+       Verilator. ``FAIL``, not run.
+     - about 7 min
+     - over 9.4 GB
+   * - ``gates-reset``, Icarus build
+     - Stopped by us when the free memory of the machine fell to 445 MB.
+       ``FAIL``, not run. With the ASAP7 cell models the build was stopped
+       the same way after 30 s at 2.9 GB.
+     - 877 s
+     - over 7.1 GB
+
+Wall times are on the loaded machine.
+
+Open points
+~~~~~~~~~~~
+
+* Both gate-level checks wait for a machine with more free memory. The
+  Verilator build was still growing at 9.4 GB, and the Icarus build had not
+  finished after 877 s at 7.1 GB.
+* Merging modules shortened the mapping, but not enough for the Verilator
+  build of the whole netlist. Verilator's hierarchical
+  mode, with the multipliers, adder trees and the larger engine blocks built
+  on their own, may bring the peak down. One try of it was stopped while
+  parsing, at 4.6 GB, when the machine ran short of memory.
+* The checks run at the reduced size only, and ``uc2_bitexact`` is the only
+  test run on the netlist.
