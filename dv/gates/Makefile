@@ -33,6 +33,8 @@ CELL_VERILOG = $(wildcard $(CELL_VERILOG_DIR)/*RVT*.v) $(CELL_VERILOG_DIR)/empty
 
 NETLIST := $(BUILD)/netlist/ndb_top_gates.v
 SIM_NETLIST := $(BUILD)/netlist/ndb_top_gates_sim.v
+COMPACT_NETLIST := $(BUILD)/netlist/ndb_top_gates_compact.v
+PYTHON ?= python3
 
 TB_DIR := $(ROOT)/dv/tb
 MODEL_DIR := $(ROOT)/dv/model
@@ -135,17 +137,24 @@ tb-run:
 	fi
 	@cat $(BUILD)/tb.result
 
-# Netlist in Icarus, out of reset from X. By default the cells are the
-# Liberty functions of the Verilator run. With the ASAP7 cell models
+# Netlist in Icarus, out of reset from X. By default every cell is written
+# as its Liberty function, one statement a cell, and each function used is
+# proved equal to its Liberty view first. With the ASAP7 cell models
 # (RESET_CELL_MODELS=1) Icarus needs more memory than the build machine has
 # free.
+$(COMPACT_NETLIST): $(NETLIST) $(CELL_LIBS) $(ROOT)/scripts/gates_compact.py
+	$(PYTHON) $(ROOT)/scripts/gates_compact.py $(NETLIST) $@.tmp $(CELL_LIBS) $(DFF_LIB) \
+	  --cells $(@D)/cell_check.v
+	cd $(ROOT) && TMPDIR=/tmp $(YOSYS) -q -l $(@D)/cell_check.log -s $(@D)/cell_check.ys > /dev/null
+	@mv $@.tmp $@
+
 ifeq ($(RESET_CELL_MODELS),1)
 RESET_NETLIST = $(NETLIST) $(CELL_VERILOG)
 else
-RESET_NETLIST = $(SIM_NETLIST)
+RESET_NETLIST = $(COMPACT_NETLIST)
 endif
 
-$(RESET_SIM): $(NETLIST) $(SIM_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(GATES_DIR)/ndb_gates_reset_tb.sv \
+$(RESET_SIM): $(RESET_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(GATES_DIR)/ndb_gates_reset_tb.sv \
               $(RAM_MODEL)
 	@mkdir -p $(@D)
 	@command -v $(IVERILOG) > /dev/null || { echo "gates: $(IVERILOG) not found" >&2; exit 1; }
