@@ -1457,9 +1457,11 @@ The bound checkers of ``rtl/assert`` are not in the netlist.
    * - ``gates-reset``
      - ``dv/gates/ndb_gates_reset_tb.sv`` under Icarus, four-state, with every
        flop starting at X. The inputs are idle and known, and ``rst_n`` is
-       low for 16 clocks. The cells are the same Liberty functions as in the
-       Verilator run (``RESET_CELL_MODELS=1`` takes the ASAP7 cell models
-       instead).
+       low for 16 clocks. ``scripts/gates_compact.py`` writes every cell as
+       its Liberty function, one statement a cell, and Yosys first proves
+       each combinational function it writes equal to the Liberty view (one
+       miter per cell type). ``RESET_CELL_MODELS=1`` takes the ASAP7 cell
+       models instead.
      - Every control output is 0 or 1 at each of the last 4 clocks of reset
        and the 64 clocks after its release. The outputs are
        ``m_axis_tvalid``, ``pready``, ``pslverr``, ``irq``,
@@ -1478,14 +1480,22 @@ traced before it is called a design fault.
 Results
 ~~~~~~~
 
-Neither check has produced a result yet. The netlist builds, but on the
-build machine both simulations ran out of memory before they started, so
-no clock has been simulated, no beat compared and no output checked. Both
-checks therefore count as failed. The machine has 23 GB, shared with
-layout runs and a full-size synthesis, and had between 4 GB and 9 GB free
-when these runs started. The figures below come from the pieces of
-``make gates`` run one at a time (``make -C dv/gates netlist``, then the
-Verilator and Icarus builds), with the build folder ``build/gates_m``.
+The netlist builds, and ``gates-reset`` has run and fails on one output.
+``gates-tb`` ran out of memory in the Verilator build, so no clock of
+``uc2_bitexact`` has been simulated on the netlist and no beat compared, and
+it counts as failed. The machine has 23 GB, shared with layout runs and a
+full-size synthesis, and had between 4 GB and 9 GB free when these runs
+started. The figures below come from the pieces of ``make gates`` run one at
+a time (``make -C dv/gates netlist``, the Verilator build and
+``make -C dv/gates reset-run``), with the build folder ``build/gates_m``.
+
+In ``gates-reset`` nine of the ten outputs are known in every one of the 68
+clocks. ``m_axi_wlast`` is X in all of them. It comes from ``wlast_q`` in
+``ndb_capture_axi``, a payload flop without reset that is loaded only with a
+write beat, so it stays X until the first write burst. ``m_axi_wvalid`` is
+low all the while, and AXI4 asks only the valid signals to be low in reset,
+so this is not an interface fault. It is listed as a known issue, because
+the check counts ``m_axi_wlast`` among the control outputs.
 
 .. list-table::
    :header-rows: 1
@@ -1513,21 +1523,42 @@ Verilator and Icarus builds), with the build folder ``build/gates_m``.
        Verilator. ``FAIL``, not run.
      - about 7 min
      - over 9.4 GB
-   * - ``gates-reset``, Icarus build
+   * - ``gates-reset``, Icarus build, Yosys cell functions
      - Stopped by us when the free memory of the machine fell to 445 MB.
-       ``FAIL``, not run. With the ASAP7 cell models the build was stopped
-       the same way after 30 s at 2.9 GB.
+       With the ASAP7 cell models the build was stopped the same way after
+       30 s at 2.9 GB.
      - 877 s
      - over 7.1 GB
+   * - Cell functions, one statement a cell (``scripts/gates_compact.py``)
+     - 52 MB of Verilog. The 40 combinational cell types used were each
+       proved equal to their Liberty view. The two flop types are written
+       from their ``ff`` groups and are not in the proof.
+     - 16 s
+     - not measured
+   * - ``gates-reset``, Icarus build, one statement a cell
+     - A first build was stopped by us at 6.1 GB after about 10 minutes,
+       when the free memory fell to 439 MB. The second build finished.
+     - 1,385 s
+     - 6.4 GB
+   * - ``gates-reset``, run
+     - 16 reset clocks, then 68 clocks checked (4 in reset, 64 after).
+       ``FAIL``, 68 unknown values, all on ``m_axi_wlast``.
+     - 93 s
+     - 2.2 GB
 
 Wall times are on the loaded machine.
 
 Open points
 ~~~~~~~~~~~
 
-* Both gate-level checks wait for a machine with more free memory. The
-  Verilator build was still growing at 9.4 GB, and the Icarus build had not
-  finished after 877 s at 7.1 GB.
+* ``gates-tb`` waits for a machine with more free memory. The Verilator
+  build was still growing at 9.4 GB.
+* ``m_axi_wlast`` is unknown after reset (see above). Giving ``wlast_q`` a
+  reset, or taking ``m_axi_wlast`` off the list, are the ways out, and
+  neither has been done.
+* The Verilator run still takes the Yosys flattening of the cell functions.
+  The one-statement netlist of ``scripts/gates_compact.py`` may suit it
+  as well, but has not been tried there.
 * Merging modules shortened the mapping, but not enough for the Verilator
   build of the whole netlist. Verilator's hierarchical
   mode, with the multipliers, adder trees and the larger engine blocks built
