@@ -1659,3 +1659,158 @@ run this way once at full size, with ``scripts/xinit.py`` on the build of
 ``make -C dv/tb build`` and all 37 tests in the list. All but
 ``capture_busy_window`` gave the same digests for the three X seeds, and it
 differed at the same clock and for the same reason.
+
+Gate-level checks
+-----------------
+
+``make gates`` (``dv/gates/Makefile``) maps the reduced build
+(``NumElem=4 NumBeam=1``) of ``ndb_top`` to the ASAP7 RVT cells and runs two
+checks on that netlist. Like ``make synth``, it runs outside CI.
+
+The netlist is built by Yosys with ``syn/gates.tcl``. The front end writes a
+module for every instance, so we first merge the modules whose RTLIL is the
+same. The 96 complex multipliers of the reduced build become two modules,
+the 20 adder trees two and the four equalizer filters one
+(``build/gates/netlist/modules.txt`` lists the modules and their instance
+counts). The hierarchy is kept and ABC maps one module at a time, without a
+delay target. The netlist is therefore mapped to the RVT cells but is not
+timing-driven, and the timing of the design is the business of
+``make synth`` and ``make synth-reduced``. Mapped flat with the delay target,
+the reduced build reached about 1.4 million generic cells and was still in
+ABC after two hours.
+
+The RAM macro ``fakeram7_256x256`` stays a black box from its Liberty view,
+and both simulations use the behavioural model
+``dv/models/fakeram7_256x256.sv`` in its place, which is the usual practice
+for a hard macro. RAM contents and read timing therefore come from the model.
+The bound checkers of ``rtl/assert`` are not in the netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Check
+     - How it runs
+     - Passes when
+   * - ``gates-tb``
+     - The top testbench, built with ``-DNDB_GATES``, drives the netlist
+       through ``dv/gates/ndb_top_wrapper.sv`` under Verilator. Verilator
+       cannot run the ASAP7 cell models, so ``syn/gates_sim.tcl`` replaces
+       every cell by its Liberty function. The flops start at random values
+       (``+verilator+rand+reset+2``).
+     - ``uc2_bitexact`` with ``+UC2_CLOCKS=600`` (each of the three phases
+       cut to 600 clocks, at least 2,000 beats) prints ``TEST uc2_bitexact
+       PASSED`` and exits with 0. Every beam beat is compared with the C
+       reference model as in the RTL run.
+   * - ``gates-reset``
+     - ``dv/gates/ndb_gates_reset_tb.sv`` under Icarus, four-state, with every
+       flop starting at X. The inputs are idle and known, and ``rst_n`` is
+       low for 16 clocks. ``scripts/gates_compact.py`` writes every cell as
+       its Liberty function, one statement a cell, and Yosys first proves
+       each combinational function it writes equal to the Liberty view (one
+       miter per cell type). ``RESET_CELL_MODELS=1`` takes the ASAP7 cell
+       models instead.
+     - Every control output is 0 or 1 at each of the last 4 clocks of reset
+       and the 64 clocks after its release. The outputs are
+       ``m_axis_tvalid``, ``pready``, ``pslverr``, ``irq``,
+       ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_wlast``,
+       ``m_axi_bready``, ``m_axi_arvalid`` and ``m_axi_rready``, and the test
+       prints each with its value.
+
+Each check writes one ``PASS`` or ``FAIL`` line, and the target fails unless
+both pass. A check that does not finish, including a missing netlist, a build
+error, a crash or the one-hour time-out of the Verilator run, is a ``FAIL``.
+Note that a Liberty function written as logic is more pessimistic about X
+than the cell's own model. A multiplexer with an unknown select and equal
+data inputs gives X here, so an unknown output in ``gates-reset`` must be
+traced before it is called a design fault.
+
+Results
+~~~~~~~
+
+The netlist builds, and ``gates-reset`` has run and fails on one output.
+``gates-tb`` ran out of memory in the Verilator build, so no clock of
+``uc2_bitexact`` has been simulated on the netlist and no beat compared, and
+it counts as failed. The machine has 23 GB, shared with layout runs and a
+full-size synthesis, and had between 4 GB and 9 GB free when these runs
+started. The figures below come from the pieces of ``make gates`` run one at
+a time (``make -C dv/gates netlist``, the Verilator build and
+``make -C dv/gates reset-run``), with the build folder ``build/gates_m``.
+
+In ``gates-reset`` nine of the ten outputs are known in every one of the 68
+clocks. ``m_axi_wlast`` is X in all of them. It comes from ``wlast_q`` in
+``ndb_capture_axi``, a payload flop without reset that is loaded only with a
+write beat, so it stays X until the first write burst. ``m_axi_wvalid`` is
+low all the while, and AXI4 asks only the valid signals to be low in reset,
+so this is not an interface fault. It is listed as a known issue, because
+the check counts ``m_axi_wlast`` among the control outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Step
+     - Result
+     - Wall time
+     - Peak memory
+   * - Netlist (``syn/gates.tcl``)
+     - 904,727 cells, of which 84,098 flops and 18 RAM macros, in 78
+       modules that hold 519,905 cells. ``check -assert`` found no problem.
+     - 1,739 s
+     - 3.1 GB
+   * - Same, without merging (194 modules)
+     - 904,107 cells
+     - 3,017 s
+     - 4.4 GB
+   * - Cell functions (``syn/gates_sim.tcl``)
+     - 100 MB of Verilog, 1.5 million assignments
+     - about 4 min
+     - about 6 GB
+   * - ``gates-tb``, Verilator build
+     - Stopped by the kernel's out-of-memory handler while still in
+       Verilator. ``FAIL``, not run.
+     - about 7 min
+     - over 9.4 GB
+   * - ``gates-reset``, Icarus build, Yosys cell functions
+     - Stopped by us when the free memory of the machine fell to 445 MB.
+       With the ASAP7 cell models the build was stopped the same way after
+       30 s at 2.9 GB.
+     - 877 s
+     - over 7.1 GB
+   * - Cell functions, one statement a cell (``scripts/gates_compact.py``)
+     - 52 MB of Verilog. The 40 combinational cell types used were each
+       proved equal to their Liberty view. The two flop types are written
+       from their ``ff`` groups and are not in the proof.
+     - 16 s
+     - not measured
+   * - ``gates-reset``, Icarus build, one statement a cell
+     - A first build was stopped by us at 6.1 GB after about 10 minutes,
+       when the free memory fell to 439 MB. The second build finished.
+     - 1,385 s
+     - 6.4 GB
+   * - ``gates-reset``, run
+     - 16 reset clocks, then 68 clocks checked (4 in reset, 64 after).
+       ``FAIL``, 68 unknown values, all on ``m_axi_wlast``.
+     - 93 s
+     - 2.2 GB
+
+Wall times are on the loaded machine.
+
+Open points
+~~~~~~~~~~~
+
+* ``gates-tb`` waits for a machine with more free memory. The Verilator
+  build was still growing at 9.4 GB.
+* ``m_axi_wlast`` is unknown after reset (see above). Giving ``wlast_q`` a
+  reset, or taking ``m_axi_wlast`` off the list, are the ways out, and
+  neither has been done.
+* The Verilator run still takes the Yosys flattening of the cell functions.
+  The one-statement netlist of ``scripts/gates_compact.py`` may suit it
+  as well, but has not been tried there.
+* Merging modules shortened the mapping, but not enough for the Verilator
+  build of the whole netlist. Verilator's hierarchical
+  mode, with the multipliers, adder trees and the larger engine blocks built
+  on their own, may bring the peak down. One try of it was stopped while
+  parsing, at 4.6 GB, when the machine ran short of memory.
+* The checks run at the reduced size only, and ``uc2_bitexact`` is the only
+  test run on the netlist.

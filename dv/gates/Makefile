@@ -1,4 +1,4 @@
-# Narmada-DBF gate-level checks on a flat netlist of the reduced build: make gates
+# Narmada-DBF gate-level checks on a netlist of the reduced build: make gates
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -33,6 +33,8 @@ CELL_VERILOG = $(wildcard $(CELL_VERILOG_DIR)/*RVT*.v) $(CELL_VERILOG_DIR)/empty
 
 NETLIST := $(BUILD)/netlist/ndb_top_gates.v
 SIM_NETLIST := $(BUILD)/netlist/ndb_top_gates_sim.v
+COMPACT_NETLIST := $(BUILD)/netlist/ndb_top_gates_compact.v
+PYTHON ?= python3
 
 TB_DIR := $(ROOT)/dv/tb
 MODEL_DIR := $(ROOT)/dv/model
@@ -92,7 +94,6 @@ $(NETLIST): $(CELL_LIBS) $(ROOT)/syn/gates.tcl $(shell sed -e 's|^|$(ROOT)/|' $(
 	  GATES_CELL_LIBS="$(CELL_LIBS) $(DFF_LIB)" \
 	  GATES_DFF_LIB=$(DFF_LIB) \
 	  GATES_MACRO_LIBS=$(MACRO_LIB) \
-	  GATES_PERIOD_PS=2713 \
 	  GATES_EXTRA_MAP=$(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
 	  /usr/bin/time -f '%e s, %M kB' -o $(@D)/gates.time \
 	  $(YOSYS) -q -l $(@D)/gates.log -c syn/gates.tcl
@@ -113,7 +114,8 @@ $(BUILD)/cobj/%.o: $(MODEL_DIR)/%.c
 $(SIM): $(SIM_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) $(TB) $(COBJ)
 	@mkdir -p $(@D)
 	@rm -f $@
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(PACKAGES) $(RAM_MODEL) $(SIM_NETLIST) \
+	cd $(ROOT) && /usr/bin/time -f '%e s, %M kB' -o $(BUILD)/tb/build.time \
+	  $(VERILATOR) $(VFLAGS) $(PACKAGES) $(RAM_MODEL) $(SIM_NETLIST) \
 	  $(GATES_DIR)/ndb_top_wrapper.sv $(TB) $(COBJ) > $(BUILD)/tb/build.log 2>&1 || \
 	  { tail -n 30 $(BUILD)/tb/build.log; exit 1; }
 
@@ -121,9 +123,11 @@ tb-run:
 	@mkdir -p $(BUILD)
 	@echo "FAIL gates-tb $(GATE_TEST) (did not finish)" > $(BUILD)/tb.result
 	$(MAKE) --no-print-directory $(SIM)
-	cd $(BUILD)/tb && timeout $(GATE_TIMEOUT) $(SIM) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) \
+	status=0; cd $(BUILD)/tb && /usr/bin/time -f '%e s, %M kB' -o $(BUILD)/tb/run.time \
+	  timeout $(GATE_TIMEOUT) $(SIM) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED) \
 	  +UC2_CLOCKS=$(GATE_CLOCKS) +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
-	  > $(BUILD)/tb/$(GATE_TEST).log 2>&1; echo "simulator exit $$?" >> $(BUILD)/tb/$(GATE_TEST).log
+	  > $(BUILD)/tb/$(GATE_TEST).log 2>&1 || status=$$?; \
+	  echo "simulator exit $$status" >> $(BUILD)/tb/$(GATE_TEST).log
 	@if grep -q "^TEST $(GATE_TEST) PASSED$$" $(BUILD)/tb/$(GATE_TEST).log && \
 	  grep -q "^simulator exit 0$$" $(BUILD)/tb/$(GATE_TEST).log; then \
 	  echo "PASS gates-tb $(GATE_TEST) +UC2_CLOCKS=$(GATE_CLOCKS)" > $(BUILD)/tb.result; \
@@ -133,20 +137,39 @@ tb-run:
 	fi
 	@cat $(BUILD)/tb.result
 
-# Netlist with the ASAP7 cell models in Icarus, out of reset from X
-$(RESET_SIM): $(NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(GATES_DIR)/ndb_gates_reset_tb.sv $(RAM_MODEL)
+# Netlist in Icarus, out of reset from X. By default every cell is written
+# as its Liberty function, one statement a cell, and each function used is
+# proved equal to its Liberty view first. With the ASAP7 cell models
+# (RESET_CELL_MODELS=1) Icarus needs more memory than the build machine has
+# free.
+$(COMPACT_NETLIST): $(NETLIST) $(CELL_LIBS) $(ROOT)/scripts/gates_compact.py
+	$(PYTHON) $(ROOT)/scripts/gates_compact.py $(NETLIST) $@.tmp $(CELL_LIBS) $(DFF_LIB) \
+	  --cells $(@D)/cell_check.v
+	cd $(ROOT) && TMPDIR=/tmp $(YOSYS) -q -l $(@D)/cell_check.log -s $(@D)/cell_check.ys > /dev/null
+	@mv $@.tmp $@
+
+ifeq ($(RESET_CELL_MODELS),1)
+RESET_NETLIST = $(NETLIST) $(CELL_VERILOG)
+else
+RESET_NETLIST = $(COMPACT_NETLIST)
+endif
+
+$(RESET_SIM): $(RESET_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(GATES_DIR)/ndb_gates_reset_tb.sv \
+              $(RAM_MODEL)
 	@mkdir -p $(@D)
 	@command -v $(IVERILOG) > /dev/null || { echo "gates: $(IVERILOG) not found" >&2; exit 1; }
 	@test -f $(CELL_VERILOG_DIR)/empty.v || { echo "gates: no cell models in $(CELL_VERILOG_DIR)" >&2; exit 1; }
-	$(IVERILOG) -g2012 $(SIZE_DEFINES) -s ndb_gates_reset_tb -o $@ \
+	/usr/bin/time -f '%e s, %M kB' -o $(@D)/build.time \
+	  $(IVERILOG) -g2012 $(SIZE_DEFINES) -s ndb_gates_reset_tb -o $@ \
 	  $(GATES_DIR)/ndb_gates_reset_tb.sv $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) \
-	  $(NETLIST) $(CELL_VERILOG) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	  $(RESET_NETLIST) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 reset-run:
 	@mkdir -p $(BUILD)
 	@echo "FAIL gates-reset (did not finish)" > $(BUILD)/reset.result
 	$(MAKE) --no-print-directory $(RESET_SIM)
-	cd $(BUILD)/reset && $(VVP) -n $(RESET_SIM) > $(BUILD)/reset/reset.log 2>&1 || true
+	cd $(BUILD)/reset && /usr/bin/time -f '%e s, %M kB' -o $(BUILD)/reset/run.time \
+	  $(VVP) -n $(RESET_SIM) > $(BUILD)/reset/reset.log 2>&1 || true
 	@grep -E '^(PASS|FAIL) ' $(BUILD)/reset/reset.log | tail -n 1 > $(BUILD)/reset.result.new || true
 	@if [ -s $(BUILD)/reset.result.new ]; then mv $(BUILD)/reset.result.new $(BUILD)/reset.result; \
 	else rm -f $(BUILD)/reset.result.new; fi
