@@ -32,7 +32,6 @@ MACRO_LIB := $(NLDM)/fakeram7_256x256.lib
 CELL_VERILOG = $(wildcard $(CELL_VERILOG_DIR)/*RVT*.v) $(CELL_VERILOG_DIR)/empty.v
 
 NETLIST := $(BUILD)/netlist/ndb_top_gates.v
-SIM_NETLIST := $(BUILD)/netlist/ndb_top_gates_sim.v
 COMPACT_NETLIST := $(BUILD)/netlist/ndb_top_gates_compact.v
 PYTHON ?= python3
 
@@ -59,14 +58,15 @@ RESET_SIM := $(BUILD)/reset/ndb_gates_reset_tb.vvp
 
 .PHONY: gates netlist tb-run reset-run clean
 
-# Both checks run side by side, and the target fails if either one did not
-# print PASS
+# The checks run one after the other, because each build can take several
+# GB, and the target fails if either one did not print PASS
 gates:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/tb.result $(BUILD)/reset.result
 	@echo "$(REVISION)" > $(BUILD)/revision
 	@$(MAKE) --no-print-directory netlist || true
-	@$(MAKE) --no-print-directory -k -j2 tb-run reset-run || true
+	@$(MAKE) --no-print-directory reset-run || true
+	@$(MAKE) --no-print-directory tb-run || true
 	@status=0; \
 	for check in tb reset; do \
 	  line=$$(grep -E '^(PASS|FAIL) ' $(BUILD)/$$check.result 2>/dev/null | tail -n 1 || true); \
@@ -76,7 +76,7 @@ gates:
 	done; \
 	exit $$status
 
-netlist: $(NETLIST) $(SIM_NETLIST)
+netlist: $(NETLIST) $(COMPACT_NETLIST)
 
 $(BUILD)/lib/%_RVT_SS.lib:
 	@mkdir -p $(@D)
@@ -98,24 +98,16 @@ $(NETLIST): $(CELL_LIBS) $(ROOT)/syn/gates.tcl $(shell sed -e 's|^|$(ROOT)/|' $(
 	  /usr/bin/time -f '%e s, %M kB' -o $(@D)/gates.time \
 	  $(YOSYS) -q -l $(@D)/gates.log -c syn/gates.tcl
 
-$(SIM_NETLIST): $(NETLIST) $(ROOT)/syn/gates_sim.tcl
-	cd $(ROOT) && TMPDIR=/tmp \
-	  GATES_NETLIST=$(NETLIST) \
-	  GATES_SIM_NETLIST=$@ \
-	  GATES_CELL_LIBS="$(CELL_LIBS) $(DFF_LIB)" \
-	  GATES_MACRO_LIBS=$(MACRO_LIB) \
-	  $(YOSYS) -q -l $(@D)/gates_sim.log -c syn/gates_sim.tcl
-
 # Top testbench against the netlist, checked by the C reference model
 $(BUILD)/cobj/%.o: $(MODEL_DIR)/%.c
 	@mkdir -p $(@D)
 	$(CC) $(CFLAGS_MODEL) -c $< -o $@
 
-$(SIM): $(SIM_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) $(TB) $(COBJ)
+$(SIM): $(COMPACT_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) $(TB) $(COBJ)
 	@mkdir -p $(@D)
 	@rm -f $@
 	cd $(ROOT) && /usr/bin/time -f '%e s, %M kB' -o $(BUILD)/tb/build.time \
-	  $(VERILATOR) $(VFLAGS) $(PACKAGES) $(RAM_MODEL) $(SIM_NETLIST) \
+	  $(VERILATOR) $(VFLAGS) $(PACKAGES) $(RAM_MODEL) $(COMPACT_NETLIST) \
 	  $(GATES_DIR)/ndb_top_wrapper.sv $(TB) $(COBJ) > $(BUILD)/tb/build.log 2>&1 || \
 	  { tail -n 30 $(BUILD)/tb/build.log; exit 1; }
 
