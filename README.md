@@ -116,7 +116,8 @@ measured at full size unless the row says otherwise.
 | CI wall time, 8 cores | under 30 minutes | 801 s (13.4 minutes from a clean clone, empty HOME, no other load) | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 1,915 s (32 minutes from a clean clone, empty HOME) | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
-| Worst setup slack at the slow corner, per unit at full size, before placement | no negative slack | +503 ps (engine) to +1,677 ps (beam out), every unit positive | `make synth` (syn/results.rst, earlier flow) |
+| Worst setup slack at the slow corner, whole block at full size in one timing run (11 units, 5.58 million cells, paths between units, top-level glue), before placement | no negative slack | +233 ps (synchronized reset to `m_axi_wvalid`), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
+| Worst setup slack at the slow corner, per unit at full size with 30% port budgets | no negative slack | +505 ps (covariance) to +1,677 ps (beam out), every unit positive | `make synth` (syn/results.rst) |
 | Layout of beam_out (4 beams, 1,681 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +964 ps, hold +49 ps, BC setup +1,029 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
@@ -153,14 +154,16 @@ weakness found, with its reason.
 - `make gates` has not produced a result. The flat netlist of the reduced
   build did not finish mapping (over two hours, stopped in ABC), so neither
   the netlist run of `uc2_bitexact` nor the reset check from X has run.
-- The whole block has been timed in one run only at the reduced size.
-  `make synth` at full size, with the flow that times the top level with every
-  unit, has not completed on this machine, and `syn/results.rst` still comes
-  from the earlier per-unit flow with 30% port budgets. In that flow units
-  elaborated on their own gave the raw element stream 16 bits instead of 12
-  (ingest, equalizer, covariance, capture). The reset exception in
-  `syn/ndb.sdc` does not take effect in the whole-block run, so its worst path
-  is the synchronized reset, still positive.
+- `syn/results.rst` (`make synth`) comes from revision `36a8978`, with the
+  units other than the equalizer, the combiner and the top glue mapped at
+  `bba9b1c`, whose RTL of those units is the same. The later reset of the
+  capture unit's `WLAST` flop is not in it. The multipliers and adder trees
+  are timed as models extracted from their own netlists, so the whole-block
+  run does not see their internal paths (they are in the unit tables). The
+  false path on the synchronized reset in `syn/ndb.sdc` does not take effect
+  in the whole-block run, so its worst paths are the unbuffered synchronized
+  reset, still positive. Clocks are ideal and there is no wire load before
+  placement.
 - At BC, OpenSTA cannot match some XOR, XNOR and half-adder arcs of the fast
   library to the slow library (STA-1111), so BC hold slack through these cells
   may be optimistic.
