@@ -399,13 +399,16 @@ limit of the specification, if there is one.
      - 1,915 s
      - ``bash .ci/run``
    * - Setup slack at the slow corner, whole block in one timing run,
-       reduced build
+       reduced build, before placement
      - no negative setup or hold slack at the slow and fast corners
-     - (pending)
+     - +833 ps worst setup, from an earlier revision (the file names it)
      - ``make synth-reduced`` (syn/results_reduced.rst)
-   * - Synthesis and timing of the full-size design
+   * - Synthesis and timing of the full-size design, whole block in one
+       timing run, before placement
      - synthesized and timed, failing paths fixed in the RTL
-     - (pending)
+     - 5.58 million cells, +233 ps worst setup at the slow corner
+       (synchronized reset to ``m_axi_wvalid``), no failing path, every
+       unit positive on its own (+505 ps to +1,677 ps)
      - ``make synth`` (syn/results.rst)
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
@@ -427,8 +430,8 @@ Not tested or not measured
 The following features and figures of the requirements have no test, no
 measurement, or only part of one at this revision.
 
-* Layout, full-size timing and the two gate-level checks have no figure yet
-  (the pending rows above).
+* Hold and the fast corner are checked only in the layout runs, after
+  clock tree synthesis.
 * ``snap_drop`` takes which snapshots were used from the block's own
   trajectory records, because the specification does not fix when the engine
   frees a snapshot buffer. A dropped snapshot carrying an engine-control
