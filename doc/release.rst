@@ -369,11 +369,11 @@ limit of the specification, if there is one.
      - ``make xinit``
    * - Line coverage of the shipped RTL, both testbenches
      - at least 90%
-     - 99.6% (1,508 of 1,514)
+     - 99.6% (1,511 of 1,517)
      - ``make coverage``
    * - Branch coverage of the shipped RTL
      - at least 90%
-     - 98.2% (715 of 728), a lower bound
+     - 98.2% (717 of 730), a lower bound
      - ``make coverage``
    * - Test-plan cover points
      - every cover point of the test plan

@@ -1514,11 +1514,11 @@ whether the tests reach them is not known.
      - Make target
    * - Lines of the shipped RTL reached
      - at least 90%
-     - 99.6% (1,508 of 1,514)
+     - 99.6% (1,511 of 1,517)
      - ``make coverage``
    * - Branch points of the shipped RTL reached
      - at least 90%
-     - 98.2% (715 of 728)
+     - 98.2% (717 of 730)
      - ``make coverage``
    * - Cover points of the test plan hit
      - all

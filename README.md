@@ -108,8 +108,8 @@ measured at full size unless the row says otherwise.
 | Snapshots dropped at a 64-clock interval, four beams at L = 56 | every drop counted (specification) | 58 of 82 dropped and counted exactly, 24 taken, 96 pass records bit-exact; 4 snapshots on invalid beats counted after a realignment | `make test` (`snap_drop`) |
 | Whole capture buffer: capture, drain and fill | all 256 rows (1 Mbit) | 256 rows bit-exact through a 512-burst drain, 256 filled rows read back exactly through `WIN_CAPTURE` | `make test` (`capture_full_buffer`) |
 | Soft resets of 3 to 48 clocks in a running stream | no beat or covariance term from before the soft reset (specification) | 30 of 30 cases, beam beats and `WIN_COV` bit-exact against the model | `make test` (`reset_soft_short`) |
-| Line coverage of the shipped RTL, both testbenches | at least 90% | 99.6% (1,508 of 1,514) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.2% (715 of 728) | `make coverage` |
+| Line coverage of the shipped RTL, both testbenches | at least 90% | 99.6% (1,511 of 1,517) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.2% (717 of 730) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 29 killed, 1 waived (M026), 0 survived | `make mutants-ci` |
 | Formal proofs | every task passes | 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), and the Verilator run of every SVA copy | `make formal` |
