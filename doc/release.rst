@@ -413,15 +413,17 @@ limit of the specification, if there is one.
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - (pending)
+     - met by beam_out and regs. The other units did not finish (the README's
+       known issues give the step each reached)
      - ``make pnr`` (syn/pnr_results.rst)
    * - Synthesized netlist against the model, one top-level test
      - passes
-     - (pending)
+     - not run, the Verilator build of the netlist ran out of memory
      - ``make gates``
    * - Netlist started from X in Icarus, control outputs after reset
      - every control output known
-     - (pending)
+     - 9 of 10 known, ``m_axi_wlast`` unknown, on the netlist of an earlier
+       revision. The RTL now resets that flop, and the rerun did not finish
      - ``make gates``
 
 Not tested or not measured
@@ -431,7 +433,9 @@ The following features and figures of the requirements have no test, no
 measurement, or only part of one at this revision.
 
 * Hold and the fast corner are checked only in the layout runs, after
-  clock tree synthesis.
+  clock tree synthesis, so only for beam_out and regs.
+* Layout closes for two of the eleven units, and neither gate-level check
+  passes yet.
 * ``snap_drop`` takes which snapshots were used from the block's own
   trajectory records, because the specification does not fix when the engine
   frees a snapshot buffer. A dropped snapshot carrying an engine-control

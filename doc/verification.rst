@@ -1695,8 +1695,8 @@ The bound checkers of ``rtl/assert`` are not in the netlist.
    * - ``gates-tb``
      - The top testbench, built with ``-DNDB_GATES``, drives the netlist
        through ``dv/gates/ndb_top_wrapper.sv`` under Verilator. Verilator
-       cannot run the ASAP7 cell models, so ``syn/gates_sim.tcl`` replaces
-       every cell by its Liberty function. The flops start at random values
+       cannot run the ASAP7 cell models, so it reads the same one-statement
+       netlist as the reset check. The flops start at random values
        (``+verilator+rand+reset+2``).
      - ``uc2_bitexact`` with ``+UC2_CLOCKS=600`` (each of the three phases
        cut to 600 clocks, at least 2,000 beats) prints ``TEST uc2_bitexact
@@ -1762,7 +1762,8 @@ the check counts ``m_axi_wlast`` among the control outputs.
      - 904,107 cells
      - 3,017 s
      - 4.4 GB
-   * - Cell functions (``syn/gates_sim.tcl``)
+   * - Cell functions flattened by Yosys (a script since replaced by
+       ``scripts/gates_compact.py``)
      - 100 MB of Verilog, 1.5 million assignments
      - about 4 min
      - about 6 GB
@@ -1801,12 +1802,12 @@ Open points
 
 * ``gates-tb`` waits for a machine with more free memory. The Verilator
   build was still growing at 9.4 GB.
-* ``m_axi_wlast`` is unknown after reset (see above). Giving ``wlast_q`` a
-  reset, or taking ``m_axi_wlast`` off the list, are the ways out, and
-  neither has been done.
-* The Verilator run still takes the Yosys flattening of the cell functions.
-  The one-statement netlist of ``scripts/gates_compact.py`` may suit it
-  as well, but has not been tried there.
+* ``m_axi_wlast`` was unknown after reset (see above). ``wlast_q`` now has
+  a reset, and the top-level tests pass with it, but the check has not been
+  run again on a netlist of that revision.
+* The Verilator build now reads the one-statement netlist of
+  ``scripts/gates_compact.py`` as well. One try of it on the shared machine
+  was killed by the out-of-memory handler at 6.8 GB, still inside Verilator.
 * Merging modules shortened the mapping, but not enough for the Verilator
   build of the whole netlist. Verilator's hierarchical
   mode, with the multipliers, adder trees and the larger engine blocks built

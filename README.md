@@ -113,12 +113,15 @@ measured at full size unless the row says otherwise.
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 29 killed, 1 waived (M026), 0 survived | `make mutants-ci` |
 | Formal proofs | every task passes | 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), and the Verilator run of every SVA copy | `make formal` |
-| CI wall time, 8 cores | under 30 minutes | 801 s (13.4 minutes from a clean clone, empty HOME, no other load) | `bash .ci/run` |
-| CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 1,915 s (32 minutes from a clean clone, empty HOME) | `bash .ci/run` |
+| CI wall time, 8 cores | under 30 minutes | 1,293 s (21.6 minutes from a clean clone, empty HOME, beside two layout runs and a gate netlist build); 801 s without other load at an earlier revision with fewer tests and no X-initialization step | `bash .ci/run` |
+| CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 1,915 s (32 minutes from a clean clone, empty HOME), at an earlier revision with fewer tests and no X-initialization step | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, whole block at full size in one timing run (11 units, 5.58 million cells, paths between units, top-level glue), before placement | no negative slack | +233 ps (synchronized reset to `m_axi_wvalid`), total negative slack 0 | `make synth` (syn/results.rst) |
 | Worst setup slack at the slow corner, per unit at full size with 30% port budgets | no negative slack | +505 ps (covariance) to +1,677 ps (beam out), every unit positive | `make synth` (syn/results.rst) |
-| Layout of beam_out (4 beams, 1,681 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +964 ps, hold +49 ps, BC setup +1,029 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
+| Layout of beam_out (4 beams, 1,680 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +955 ps, hold +51 ps, BC setup +1,024 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
+| Layout of regs (4 elements, 1 beam, 15,038 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +953 ps, hold +28 ps, BC setup +1,028 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
+| Gate-level reset from X, reduced netlist in Icarus | every control output known | 9 of 10 outputs known in all 68 clocks, `m_axi_wlast` unknown (netlist of `59f43d6`, before `WLAST` was given a reset) | `make gates` (doc/verification.rst) |
+| Gate-level `uc2_bitexact`, reduced netlist against the model | passes | not run, the Verilator build of the netlist ran out of memory | `make gates` (doc/verification.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
 interferer angular rate in degrees per update against the tracking step
@@ -136,24 +139,40 @@ The finite-precision study of null depth is in doc/precision.rst
 Layout runs unit by unit at the reduced sizes of `syn/pnr/units.txt`, from one
 flow configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/ndb_pnr.sdc`,
 separate minimum and maximum delays on every port), because the whole block is
-about 5.6 million cells.
+about 5.6 million cells. The sizes are beam_out at 4 beams; schedule, regs,
+snapshot and weight_bank at 4 elements and 1 beam; ingest, covariance and
+capture at 2 elements and 1 beam; engine, equalizer and combiner at 1 element
+and 1 beam.
 
 ## Known issues
 
 Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
-- Only beam_out has been laid out. schedule (8 elements, 2 beams) and regs
-  were stopped in detailed routing, covariance in detailed placement, and
-  snapshot, ingest, engine, capture, equalizer and combiner have not been run.
-  A unit laid out alone keeps full-width interface ports, because the flow's
-  front end sets only the top module's parameters, so weight_bank (19,700
-  port bits) fails pin placement. The combiner at one element and one beam is
-  67,573 cells, above one run's 60,000-cell limit, and the equalizer has no
-  smaller parameter either.
-- `make gates` has not produced a result. The flat netlist of the reduced
-  build did not finish mapping (over two hours, stopped in ABC), so neither
-  the netlist run of `uc2_bitexact` nor the reset check from X has run.
+- Layout closes for beam_out and regs only. Each unit is laid out through a
+  thin wrapper with ports at the reduced widths, at the sizes of
+  `syn/pnr/units.txt`, and every other run was stopped at the end
+  of the session or by the machine: schedule (4 elements, second attempt) in
+  detailed routing, the first attempt killed there by the out-of-memory
+  handler; ingest (2 elements) in detailed routing; covariance (2 elements,
+  33,081 cells) in global routing; combiner (1 element, 1 beam, 67,537 cells)
+  after global routing at +642 ps estimated WC setup; equalizer (1 element,
+  1 beam, 95,994 cells) after global routing, +331 ps after clock tree
+  synthesis; capture (2 elements, 79,450 cells and 16 macros) in detailed
+  placement, +307 ps after resizing; the engine (1 element, 1 beam) still in
+  synthesis after more than an hour. snapshot and weight_bank were not
+  reached. The combiner and the equalizer cannot be made smaller than one
+  element and one beam, so they stay above the 60,000-cell aim, and the
+  engine's smallest size is larger still (333,568 cells at 4 elements).
+  `syn/pnr_results.rst` gives the step each run reached.
+- `make gates` builds its netlist (904,727 cells, each distinct module mapped
+  once by ABC without a delay target, not timing-driven), but neither check
+  passes yet. The reset check from X ran in Icarus on the netlist of
+  `59f43d6` and failed only on `m_axi_wlast`, whose flop had no reset; the RTL
+  now resets it, and the rerun on the current netlist did not finish in the
+  session. `uc2_bitexact` has not run on the netlist, because its Verilator
+  build was killed out of memory (9.4 GB with the flattened cell functions,
+  6.8 GB with the one-statement netlist, on the shared machine).
 - `syn/results.rst` (`make synth`) comes from revision `36a8978`, with the
   units other than the equalizer, the combiner and the top glue mapped at
   `bba9b1c`, whose RTL of those units is the same. The later reset of the
