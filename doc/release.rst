@@ -413,7 +413,7 @@ limit of the specification, if there is one.
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - met by beam_out and regs. The other units did not finish (the README's
+     - met by beam_out, regs and ingest. The other units did not finish (the README's
        known issues give the step each reached)
      - ``make pnr`` (syn/pnr_results.rst)
    * - Synthesized netlist against the model, one top-level test
@@ -433,8 +433,8 @@ The following features and figures of the requirements have no test, no
 measurement, or only part of one at this revision.
 
 * Hold and the fast corner are checked only in the layout runs, after
-  clock tree synthesis, so only for beam_out and regs.
-* Layout closes for two of the eleven units, and neither gate-level check
+  clock tree synthesis, so only for beam_out, regs and ingest.
+* Layout closes for three of the eleven units, and neither gate-level check
   passes yet.
 * ``snap_drop`` takes which snapshots were used from the block's own
   trajectory records, because the specification does not fix when the engine

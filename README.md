@@ -120,6 +120,7 @@ measured at full size unless the row says otherwise.
 | Worst setup slack at the slow corner, per unit at full size with 30% port budgets | no negative slack | +505 ps (covariance) to +1,677 ps (beam out), every unit positive | `make synth` (syn/results.rst) |
 | Layout of beam_out (4 beams, 1,680 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +955 ps, hold +51 ps, BC setup +1,024 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
 | Layout of regs (4 elements, 1 beam, 15,038 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +953 ps, hold +28 ps, BC setup +1,028 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
+| Layout of ingest (2 elements, 1 beam, 12,977 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +713 ps, hold +23 ps, BC setup +917 ps, hold +42 ps | `make pnr` (syn/pnr_results.rst) |
 | Gate-level reset from X, reduced netlist in Icarus | every control output known | 9 of 10 outputs known in all 68 clocks, `m_axi_wlast` unknown (netlist of `59f43d6`, before `WLAST` was given a reset) | `make gates` (doc/verification.rst) |
 | Gate-level `uc2_bitexact`, reduced netlist against the model | passes | not run, the Verilator build of the netlist ran out of memory | `make gates` (doc/verification.rst) |
 
@@ -149,19 +150,19 @@ and 1 beam.
 Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
-- Layout closes for beam_out and regs only. Each unit is laid out through a
+- Layout closes for beam_out, regs and ingest only. Each unit is laid out through a
   thin wrapper with ports at the reduced widths, at the sizes of
   `syn/pnr/units.txt`, and every other run was stopped at the end
   of the session or by the machine: schedule (4 elements, second attempt) in
   detailed routing, the first attempt killed there by the out-of-memory
-  handler; ingest (2 elements) in detailed routing; covariance (2 elements,
+  handler; covariance (2 elements,
   33,081 cells) in global routing; combiner (1 element, 1 beam, 67,537 cells)
   after global routing at +642 ps estimated WC setup; equalizer (1 element,
   1 beam, 95,994 cells) after global routing, +331 ps after clock tree
   synthesis; capture (2 elements, 79,450 cells and 16 macros) in detailed
   placement, +307 ps after resizing; the engine (1 element, 1 beam) still in
-  synthesis after more than an hour. snapshot and weight_bank were not
-  reached. The combiner and the equalizer cannot be made smaller than one
+  synthesis after more than an hour. snapshot had just started and
+  weight_bank was not reached. The combiner and the equalizer cannot be made smaller than one
   element and one beam, so they stay above the 60,000-cell aim, and the
   engine's smallest size is larger still (333,568 cells at 4 elements).
   `syn/pnr_results.rst` gives the step each run reached.
