@@ -385,9 +385,15 @@ class ndb_tests_cal;
     end
   endtask
 
+  // WIN_COV entries that this class reads and compares
+  virtual function bit mapped(int entry);
+    return 1'b1;
+  endfunction
+
   // First WIN_COV read holds the copy; then COV_INDEX and the rest
   task automatic read_cov(output logic [31:0] words[CovWords], output longint last);
     logic [31:0] status;
+    foreach (words[w]) words[w] = '0;
     env.apb.rd(WinCovBase, words[0]);
     env.apb.rd(AddrCovStatus, status);
     if (status[1:0] != 2'b11)
@@ -395,14 +401,16 @@ class ndb_tests_cal;
           $sformatf(
           "COV_STATUS 0x%08h after the first WIN_COV read, expected HELD and VALID", status));
     env.apb.rd64(AddrCovIndexLo, last);
-    for (int w = 1; w < CovWords; w++) env.apb.rd(WinCovBase + 18'(4 * w), words[w]);
+    for (int w = 1; w < CovWords; w++) begin
+      if (mapped(w / 2)) env.apb.rd(WinCovBase + 18'(4 * w), words[w]);
+    end
   endtask
 
   function int compare_cov(logic [31:0] words[CovWords], string what, bit report = 1);
     int wrong;
     wrong = 0;
     for (int w = 0; w < CovWords; w++) begin
-      if (words[w] != 32'(ndb_cal_cov_word(w))) begin
+      if (mapped(w / 2) && words[w] != 32'(ndb_cal_cov_word(w))) begin
         wrong++;
         if (report && wrong <= 6)
           ndb_log::error($sformatf(

@@ -114,56 +114,16 @@ class ndb_tests_soft extends ndb_tests_cal;
   endtask
 
   // WIN_COV entries of the lanes this build has
-  function bit mapped(int q);
+  virtual function bit mapped(int entry);
     int n;
     n = 0;
     for (int i = 0; i < MaxElem; i++) begin
       for (int j = i; j < MaxElem; j++) begin
-        if (n == q) return i < env.num_elem && j < env.num_elem;
+        if (n == entry) return i < env.num_elem && j < env.num_elem;
         n++;
       end
     end
     return 0;
-  endfunction
-
-  // The first read holds the copy, then COV_STATUS, COV_INDEX and the rest
-  task automatic read_cov_mapped(output logic [31:0] words[CovWords], output longint last);
-    logic [31:0] status;
-    foreach (words[w]) words[w] = '0;
-    env.apb.rd(WinCovBase, words[0]);
-    env.apb.rd(AddrCovStatus, status);
-    if (status[1:0] != 2'b11)
-      ndb_log::error(
-          $sformatf(
-          "COV_STATUS 0x%08h after the first WIN_COV read, expected HELD and VALID", status));
-    env.apb.rd64(AddrCovIndexLo, last);
-    for (int w = 1; w < CovWords; w++) begin
-      if (mapped(w / 2)) env.apb.rd(WinCovBase + 18'(4 * w), words[w]);
-    end
-    release_cov();
-  endtask
-
-  function int compare_mapped(logic [31:0] words[CovWords], string what);
-    int wrong;
-    wrong = 0;
-    for (int w = 0; w < CovWords; w++) begin
-      if (!mapped(w / 2) || words[w] == 32'(ndb_cal_cov_word(w))) continue;
-      wrong++;
-      if (wrong <= 4)
-        ndb_log::error($sformatf(
-                       "%s: WIN_COV word %0d (entry %0d %s) 0x%08h, model 0x%08h",
-                       what,
-                       w,
-                       w / 2,
-                       w % 2 ? "imag" : "real",
-                       words[w],
-                       ndb_cal_cov_word(
-                           w
-                       )
-                       ));
-    end
-    if (wrong > 0) ndb_log::error($sformatf("%s: %0d WIN_COV words differ", what, wrong));
-    return wrong;
   endfunction
 
   task automatic reset_soft_short();
@@ -383,7 +343,8 @@ class ndb_tests_soft extends ndb_tests_cal;
         ndb_log::error($sformatf("%s: no covariance block latched after it", what));
         return;
       end
-      read_cov_mapped(words, last);
+      read_cov(words, last);
+      release_cov();
       if (last != seen)
         ndb_log::error($sformatf("%s: COV_INDEX %0d, then %0d once held", what, seen, last));
       // the model needs the beats up to the first block wholly on the new stream
@@ -405,14 +366,15 @@ class ndb_tests_soft extends ndb_tests_cal;
         ndb_log::error($sformatf("%s: the model cannot form the block ending at %0d", what, last));
         return;
       end
-      if (compare_mapped(words, what) == 0)
+      if (compare_cov(words, what) == 0)
         ndb_log::info($sformatf("%s: block ending at %0d matches the model", what, last));
     end else begin
       env.clocks(int'(4 * Step / 2));
       clear_irq(IrqCovReady);
       env.apb.wr(AddrCmd, 32'(1) << CmdCovLatchLsb);
       wait_cov_ready(400);
-      read_cov_mapped(words, last);
+      read_cov(words, last);
+      release_cov();
       env.wait_u(env.sb.u_of(last) + 8);
       first = ndb_cal_cov_exp_cleared(source, Interval, ExpShift, last);
       if (first < 0) begin
@@ -422,7 +384,7 @@ class ndb_tests_soft extends ndb_tests_cal;
       if (first < first_beat || first >= first_beat + Step)
         ndb_log::error($sformatf("%s: the model average starts at %0d, new stream from %0d", what,
                                  first, first_beat));
-      if (compare_mapped(words, what) == 0)
+      if (compare_cov(words, what) == 0)
         ndb_log::info($sformatf("%s: average of snapshots %0d to %0d matches the model", what,
                                 first, last));
     end
