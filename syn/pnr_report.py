@@ -137,19 +137,15 @@ def synth_problems(reports):
 
 
 def peak_memory(directory):
-    """Peak resident set in GB from /usr/bin/time, or None when the run has no record."""
-    path = os.path.join(directory, "peak_memory")
+    """Peak resident set in GB, from the kB that /usr/bin/time -f %M wrote, or None
+    for a run without that record."""
+    path = os.path.join(directory, "peak_kbytes")
     if not os.path.exists(path):
         return None
-
-    # Either the whole report of time -v or the bare figure of time -f %M, both in kB
-    text = read_text(path)
-    found = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
-    if not found:
-        found = re.fullmatch(r"\s*(\d+)\s*", text)
-    if not found or int(found.group(1)) == 0:
-        raise Missing(f"no peak memory in {path}")
-    return int(found.group(1)) * 1024 / 1e9
+    text = read_text(path).strip()
+    if not text.isdigit() or int(text) == 0:
+        raise Missing(f"no peak memory in {path}: {text!r}")
+    return int(text) * 1024 / 1e9
 
 
 def unit_figures(directory, unit):
