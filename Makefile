@@ -139,7 +139,7 @@ pnr:
 # The same flow on the reduced build, writes syn/results_reduced.rst
 synth-reduced:
 	SYNTH_BUILD=$(BUILD)/synth_reduced SYNTH_REPORT=syn/results_reduced.rst \
-	  SYNTH_TOP_PARAMS="$(REDUCED_PARAMS)" SYNTH_GATES_BUILD=$(BUILD)/gates \
+	  SYNTH_TOP_PARAMS="$(REDUCED_PARAMS)" \
 	  SYNTH_BACKGROUND_UNITS="engine combiner" bash syn/run_synth.sh
 
 # Gate-level checks on a flat netlist of the reduced build, outside CI

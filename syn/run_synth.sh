@@ -263,4 +263,4 @@ done
 # Report
 python3 syn/synth_report.py "$BUILD" "$REPORT" "${UNITS[*]}" "${skipped[*]}" "${failed[*]}" \
   "${SYNTH_REVISION:-$(git describe --always --dirty 2>/dev/null || echo unknown)}" \
-  "$TOP_PARAMS" "${SYNTH_GATES_BUILD:-build/gates}"
+  "$TOP_PARAMS"
