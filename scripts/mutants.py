@@ -152,26 +152,11 @@ def read_ci_units():
 
 def code_lines(path):
     """Yields (number, text, code) with comments removed from code."""
-    in_block = False
-    for number, text in enumerate(path.read_text().splitlines(), 1):
-        code = ""
-        rest = text
-        while rest:
-            if in_block:
-                end = rest.find("*/")
-                in_block = end < 0
-                rest = "" if in_block else rest[end + 2:]
-                continue
-            line_comment = rest.find("//")
-            block = rest.find("/*")
-            if block >= 0 and (line_comment < 0 or block < line_comment):
-                code += rest[:block]
-                in_block = True
-                rest = rest[block + 2:]
-            else:
-                code += rest if line_comment < 0 else rest[:line_comment]
-                rest = ""
-        yield number, text, code
+    # Each comment gives way to the line breaks it spans, so code keeps its line numbers
+    source = path.read_text()
+    code = re.sub(r"//[^\n]*|/\*.*?\*/", lambda match: "\n" * match.group().count("\n"),
+                  source, flags=re.DOTALL)
+    yield from zip(range(1, source.count("\n") + 2), source.splitlines(), code.splitlines())
 
 
 def count_words(code, word):
