@@ -1,35 +1,14 @@
 #!/usr/bin/env python3
 """Writes syn/pnr_results.rst from the layout runs of syn/run_pnr.sh."""
+import glob
 import json
 import os
 import re
 import sys
 
 UNIT_LIST = os.path.join(os.path.dirname(os.path.abspath(__file__)), "pnr", "units.txt")
-PLATFORM = "asap7"
-CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]
 PATH_COUNT = 10
-
-# Flow steps by log name, in order
-STEPS = [
-    ("1_2_yosys", "synthesis"),
-    ("2_1_floorplan", "floorplan"),
-    ("2_2_floorplan_macro", "macro placement"),
-    ("2_3_floorplan_tapcell", "tap cells"),
-    ("2_4_floorplan_pdn", "power grid"),
-    ("3_1_place_gp_skip_io", "global placement without pins"),
-    ("3_2_place_iop", "pin placement"),
-    ("3_3_place_gp", "global placement"),
-    ("3_4_place_resized", "resizing"),
-    ("3_5_place_dp", "detailed placement"),
-    ("4_1_cts", "clock tree synthesis"),
-    ("5_1_grt", "global routing"),
-    ("5_2_route", "detailed routing"),
-    ("5_3_fillcell", "fill cells"),
-    ("6_1_merge", "GDS merge"),
-    ("6_report", "final report"),
-]
 
 INTRO = """\
 Layout results
@@ -77,81 +56,26 @@ class Missing(Exception):
     pass
 
 
-def read_text(path):
+def read(path):
     if not os.path.isfile(path):
         raise Missing(f"missing {path}")
-    with open(path) as handle:
-        return handle.read()
+    try:
+        with open(path) as handle:
+            return handle.read()
+    except (OSError, UnicodeDecodeError) as error:
+        raise Missing(f"cannot read {path}: {error}") from None
 
 
 def metric(path, key):
-    metrics = json.loads(read_text(path))
-    if key not in metrics:
-        raise Missing(f"no {key} in {path}")
-    return metrics[key]
-
-
-def last_step(logs):
-    reached = "not started"
-    for stem, name in STEPS:
-        if any(os.path.isfile(os.path.join(logs, stem + suffix)) for suffix in (".log", ".tmp.log")):
-            reached = name
-    return reached
-
-
-def corner_paths(path):
-    paths = {(corner, check): [] for corner in CORNERS for check in CHECKS}
-    for number, line in enumerate(read_text(path).splitlines(), 1):
-        fields = line.split()
-        if len(fields) != 5 or (fields[0], fields[1]) not in paths:
-            raise Missing(f"{path} line {number} not understood: {line!r}")
-        paths[(fields[0], fields[1])].append((float(fields[2]), fields[3], fields[4]))
-    for (corner, check), found in paths.items():
-        if not found:
-            raise Missing(f"no {check} paths at {corner} in {path}")
-    return paths
-
-
-def unrouted_count(path):
-    lines = read_text(path).splitlines()
-    fields = lines[0].split() if lines else []
-    if len(fields) != 2 or fields[0] != "unrouted":
-        raise Missing(f"no unrouted count in {path}")
-    count = int(fields[1])
-    if len(lines) != count + 1:
-        raise Missing(f"{path} lists {len(lines) - 1} nets, expected {count}")
-    return count
-
-
-def synth_problems(reports):
-    check_file = os.path.join(reports, "synth_check.txt")
-    found = re.search(r"Found and reported (\d+) problems", read_text(check_file))
-    if not found:
-        raise Missing(f"no problem count in {check_file}")
-    latches = 0
-    for line in read_text(os.path.join(reports, "synth_stat.txt")).splitlines():
-        cell = re.match(r"\s*(\d+)\s+\S+\s+D[HL]Lx\w+$", line)
-        if cell:
-            latches += int(cell.group(1))
-    return int(found.group(1)), latches
-
-
-def peak_memory(directory):
-    """Peak resident set in GB, from the kB that /usr/bin/time -f %M wrote, or None
-    for a run without that record."""
-    path = os.path.join(directory, "peak_kbytes")
-    if not os.path.exists(path):
-        return None
-    text = read_text(path).strip()
-    if not text.isdigit() or int(text) == 0:
-        raise Missing(f"no peak memory in {path}: {text!r}")
-    return int(text) * 1024 / 1e9
+    try:
+        return json.loads(read(path))[key]
+    except (ValueError, KeyError, TypeError):
+        raise Missing(f"no {key} in {path}") from None
 
 
 def unit_figures(directory, unit):
-    flow = os.path.join(directory, "flow")
-    logs = os.path.join(flow, "logs", PLATFORM, unit, "base")
-    reports = os.path.join(flow, "reports", PLATFORM, unit, "base")
+    logs = os.path.join(directory, "flow", "logs", "asap7", unit, "base")
+    reports = os.path.join(directory, "flow", "reports", "asap7", unit, "base")
     final = os.path.join(logs, "6_report.json")
     figures = {
         "cells": metric(final, "finish__design__instance__count__stdcell"),
@@ -160,36 +84,55 @@ def unit_figures(directory, unit):
         "utilization": metric(os.path.join(logs, "2_1_floorplan.json"),
                               "floorplan__design__instance__utilization"),
         "drc": metric(os.path.join(logs, "5_2_route.json"), "detailedroute__route__drc_errors"),
-        "unrouted": unrouted_count(os.path.join(reports, "6_unrouted.rpt")),
-        "paths": corner_paths(os.path.join(reports, "6_corner_paths.rpt")),
-        "minutes": int(read_text(os.path.join(directory, "wall_seconds"))) / 60,
-        "memory": peak_memory(directory),
+        "minutes": int(read(os.path.join(directory, "wall_seconds"))) / 60,
+        "memory": None,
     }
-    figures["check"], figures["latches"] = synth_problems(reports)
-    return figures
 
-
-def unit_list():
-    units = []
-    for line in read_text(UNIT_LIST).splitlines():
+    # Ten worst paths per corner and check, one a line
+    path = os.path.join(reports, "6_corner_paths.rpt")
+    figures["paths"] = {key: [] for key in CHECKS}
+    for number, line in enumerate(read(path).splitlines(), 1):
         fields = line.split()
-        if not fields or fields[0].startswith("#"):
-            continue
-        if len(fields) != 3:
-            raise Missing(f"{UNIT_LIST} line not understood: {line!r}")
-        units.append((fields[0], fields[1].replace("=", " ").replace(",", " ").split()))
-    return units
+        if len(fields) != 5 or tuple(fields[:2]) not in figures["paths"]:
+            raise Missing(f"{path} line {number} not understood: {line!r}")
+        figures["paths"][tuple(fields[:2])].append((float(fields[2]), fields[3], fields[4]))
+    for (corner, check), found in figures["paths"].items():
+        if not found:
+            raise Missing(f"no {check} paths at {corner} in {path}")
 
+    # Unrouted count, then one net a line
+    path = os.path.join(reports, "6_unrouted.rpt")
+    lines = read(path).splitlines()
+    count = re.fullmatch(r"unrouted (\d+)", lines[0] if lines else "")
+    if not count or len(lines) != int(count.group(1)) + 1:
+        raise Missing(f"no unrouted count, or not that many nets, in {path}")
+    figures["unrouted"] = int(count.group(1))
 
-def pairs(params):
-    return ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2]))
+    # Yosys check problems and latches of the flow's synthesis
+    path = os.path.join(reports, "synth_check.txt")
+    problems = re.search(r"Found and reported (\d+) problems", read(path))
+    if not problems:
+        raise Missing(f"no problem count in {path}")
+    figures["check"] = int(problems.group(1))
+    figures["latches"] = sum(
+        int(count) for count in re.findall(r"^\s*(\d+)\s+\S+\s+D[HL]Lx\w+$",
+                                           read(os.path.join(reports, "synth_stat.txt")),
+                                           re.MULTILINE))
+
+    # Peak resident set in kB from /usr/bin/time -f %M, kept by runs that record it
+    path = os.path.join(directory, "peak_kbytes")
+    if os.path.exists(path):
+        text = read(path).strip()
+        if not text.isdigit() or int(text) == 0:
+            raise Missing(f"no peak memory in {path}: {text!r}")
+        figures["memory"] = int(text) * 1024 / 1e9
+    return figures
 
 
 def table(header, body, widths):
     lines = [".. list-table::", "   :header-rows: 1", f"   :widths: {widths}", ""]
     for row in [header] + body:
-        lines.append(f"   * - {row[0]}")
-        lines.extend(f"     - {cell}" for cell in row[1:])
+        lines += [f"   * - {row[0]}"] + [f"     - {cell}" for cell in row[1:]]
     return lines + [""]
 
 
@@ -197,28 +140,35 @@ def main():
     build, report = sys.argv[1:]
 
     # Runs
-    sizes = []
-    finished = []
-    unfinished = []
-    for unit, listed_params in unit_list():
-        directory = os.path.join(build, unit)
+    sizes, finished, unfinished = [], [], []
+    for line in read(UNIT_LIST).splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) != 3:
+            raise Missing(f"{UNIT_LIST} line not understood: {line!r}")
+        unit, directory = fields[0], os.path.join(build, fields[0])
         if not os.path.isdir(directory):
-            sizes.append([unit, f"``ndb_pnr_{unit}``", pairs(listed_params), "not run"])
+            sizes.append([unit, f"``ndb_pnr_{unit}``", fields[1].replace(",", ", "), "not run"])
             unfinished.append((unit, "not run"))
             continue
-        params = read_text(os.path.join(directory, "params.txt")).split()
-        revision = read_text(os.path.join(directory, "revision")).strip()
-        sizes.append([unit, f"``ndb_pnr_{unit}``", pairs(params), f"``{revision}``"])
+        params = read(os.path.join(directory, "params.txt")).split()
+        revision = read(os.path.join(directory, "revision")).strip()
+        sizes.append([unit, f"``ndb_pnr_{unit}``",
+                      ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2])),
+                      f"``{revision}``"])
+
+        # The flow's logs are named by step, and their names sort in flow order
+        logs = glob.glob(os.path.join(directory, "flow", "logs", "asap7", unit, "base", "*.log"))
+        step = max((os.path.basename(log).split(".")[0] for log in logs), default="none")
         status_file = os.path.join(directory, "status")
-        logs = os.path.join(directory, "flow", "logs", PLATFORM, unit, "base")
-        if not os.path.isfile(status_file):
-            unfinished.append((unit, f"no exit status, last step reached: {last_step(logs)}"))
-            continue
-        status = read_text(status_file).strip()
-        if status != "0":
-            unfinished.append((unit, f"flow stopped with status {status} in {last_step(logs)}"))
-            continue
-        finished.append((unit, unit_figures(directory, unit)))
+        status = read(status_file).strip() if os.path.isfile(status_file) else None
+        if status is None:
+            unfinished.append((unit, f"no exit status, last step reached: {step}"))
+        elif status != "0":
+            unfinished.append((unit, f"flow stopped with status {status} in {step}"))
+        else:
+            finished.append((unit, unit_figures(directory, unit)))
 
     # Sizes and results
     out = INTRO.splitlines() + [""]
@@ -226,13 +176,11 @@ def main():
     out += ["Results", "-------", ""]
     body = []
     for unit, figures in finished:
-        worst = [min(path[0] for path in figures["paths"][(corner, check)])
-                 for corner in CORNERS for check in CHECKS]
         memory = figures["memory"]
         body.append(
             [unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}", str(figures["macros"]),
              f"{100 * figures['utilization']:.0f}"]
-            + [f"{slack:.0f}" for slack in worst]
+            + [f"{min(path[0] for path in figures['paths'][key]):.0f}" for key in CHECKS]
             + [str(figures["drc"]), str(figures["unrouted"]), f"{figures['minutes']:.0f}",
                "not recorded" if memory is None else f"{memory:.1f}"])
     out += table(
@@ -246,22 +194,21 @@ def main():
     missed = []
     for unit, figures in finished:
         failing = [[f"{corner} {check}", f"{slack:.0f}", f"``{start}``", f"``{end}``"]
-                   for corner in CORNERS for check in CHECKS
+                   for corner, check in CHECKS
                    for slack, start, end in figures["paths"][(corner, check)] if slack < 0]
         if failing or figures["drc"] or figures["unrouted"] or figures["check"] or figures["latches"]:
-            missed.append((unit, failing[:PATH_COUNT * 4], figures))
-    if missed:
-        out += ["Targets missed", "--------------", ""]
-    for unit, failing, figures in missed:
-        out += [unit, "~" * len(unit), ""]
-        if figures["drc"] or figures["unrouted"]:
-            out += [f"The router left {figures['drc']} DRC violations and "
-                    f"{figures['unrouted']} unrouted nets.", ""]
-        if figures["check"] or figures["latches"]:
-            out += [f"Synthesis reported {figures['check']} problems (Yosys check, such as "
-                    f"combinational loops) and mapped {figures['latches']} latches.", ""]
-        if failing:
-            out += table(["Check", "Slack (ps)", "Start", "End"], failing, "14 10 38 38")
+            missed.append(unit)
+            out += ["Targets missed", "--------------", ""] if len(missed) == 1 else []
+            out += [unit, "~" * len(unit), ""]
+            if figures["drc"] or figures["unrouted"]:
+                out += [f"The router left {figures['drc']} DRC violations and "
+                        f"{figures['unrouted']} unrouted nets.", ""]
+            if figures["check"] or figures["latches"]:
+                out += [f"Synthesis reported {figures['check']} problems (Yosys check, such as "
+                        f"combinational loops) and mapped {figures['latches']} latches.", ""]
+            if failing:
+                out += table(["Check", "Slack (ps)", "Start", "End"], failing[:PATH_COUNT * 4],
+                             "14 10 38 38")
 
     out += ["Not finished", "------------", ""]
     out += [f"* {unit}: {reason}." for unit, reason in unfinished] or ["Every unit finished."]
@@ -271,7 +218,7 @@ def main():
     if unfinished:
         print("pnr: not finished: " + " ".join(unit for unit, _ in unfinished), file=sys.stderr)
     if missed:
-        print("pnr: targets missed in " + " ".join(unit for unit, _, _ in missed), file=sys.stderr)
+        print("pnr: targets missed in " + " ".join(missed), file=sys.stderr)
     return 1 if unfinished or missed else 0
 
 
