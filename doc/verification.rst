@@ -1552,20 +1552,20 @@ that should catch it, as ``DIR:TEST``.
 
 A row is killed when its test fails on the mutated copy. This includes the
 testbench's own cycle watchdog and a failed RTL assertion. A copy that does
-not build, or a test that outruns the runner's wall-clock limit (900 s by
-default), is no kill and fails the run. Before any mutant runs, each test must
-pass on its unmutated build, otherwise its rows are reported as ``baseline
-fails``.
+not build, or a test that outruns the runner's wall-clock limit (900 s), is
+no kill and fails the run. Before any mutant runs, each test must pass on
+its unmutated build, otherwise its rows are reported as ``baseline fails``.
 
 Each row also names its build. We run a row on the reduced build
 (``NumElem=4 NumBeam=1``) when its test passes unmutated there and kills the
 mutant there, and at full size otherwise. Many top-level tests assume four
 beams or 16 elements and fail on the reduced build. Some pass there but check
 less, so a mutant can survive the reduced build and still be killed at full
-size (M015 survives ``saturate_lane`` on the reduced build).
-``scripts/mutants.py builds`` runs every catching test of ``dv/tb`` on the
-unmutated reduced build, then each mutant whose test passed, and writes the
-column. The engine testbench has only its own size, so its rows are full.
+size (M015 survives ``saturate_lane`` on the reduced build). The column is
+set by hand. To try a row on the reduced build, we set its build to
+``reduced``, run it with ``--id``, and set it back to ``full`` if the mutant
+survives there. The engine testbench has only its own size, so its rows are
+full.
 Every figure in this document is measured at full size, and mutant runs give
 no figures.
 
@@ -1577,10 +1577,10 @@ recompiles only the generated files that its change touched.
 
 A row whose text is no longer at its line is looked for in the same file. If
 it is found exactly once, the row runs there and the table printed at the end
-says where it moved (``scripts/mutants.py relocate`` writes the new line
-numbers). Otherwise the row is reported as ``line not found``, which fails the
-run. Rows leave the table only when they do not build or their line is gone,
-and later draws only add rows.
+says where it moved, so that the line column can be updated by hand.
+Otherwise the row is reported as ``line not found``, which fails the run.
+Rows leave the table only when they do not build or their line is gone, and
+later draws only add rows.
 
 The last column may waive a surviving row with its reason (at most two rows),
 or name the proof under ``formal/`` that shows the mutant equivalent. An
@@ -1599,9 +1599,9 @@ equivalent row is not run, and its proof runs in ``make formal``.
      - one row
 
 The runner prints one line per row (id, unit, test, build, result, time and a
-note) and the score of killed, proved equivalent and waived rows. It exits
-non-zero on a survivor that is not waived, a build error, a time-out, a line
-not found, a failing baseline, or a row of a CI unit without a test.
+note) and the count of rows with each result. It exits non-zero on a survivor
+that is not waived, a build error, a time-out, a line not found, a failing
+baseline, a missing proof, or a row of a CI unit without a test.
 
 X-initialization check
 ----------------------
