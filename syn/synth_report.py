@@ -128,8 +128,8 @@ def measure(build, name):
     directory = os.path.join(build, name)
     blocks = {}
     paths = []
-    for line in read(os.path.join(directory, "blackboxes.txt")).splitlines():
-        block = line.split()[0]
+    for block in [line.split()[0] for line in
+                  read(os.path.join(directory, "blackboxes.txt")).splitlines() if line.strip()]:
         cells, flops, _, area, _ = cell_count(os.path.join(directory, block), {})
         blocks[block] = (cells, flops, area)
 
