@@ -154,9 +154,8 @@ def main():
             continue
         params = read(os.path.join(directory, "params.txt")).split()
         revision = read(os.path.join(directory, "revision")).strip()
-        sizes.append([unit, f"``ndb_pnr_{unit}``",
-                      ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2])),
-                      f"``{revision}``"])
+        pairs = ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2]))
+        sizes.append([unit, f"``ndb_pnr_{unit}``", pairs, f"``{revision}``"])
 
         # The flow's logs are named by step, and their names sort in flow order
         logs = glob.glob(os.path.join(directory, "flow", "logs", "asap7", unit, "base", "*.log"))
@@ -196,7 +195,7 @@ def main():
         failing = [[f"{corner} {check}", f"{slack:.0f}", f"``{start}``", f"``{end}``"]
                    for corner, check in CHECKS
                    for slack, start, end in figures["paths"][(corner, check)] if slack < 0]
-        if failing or figures["drc"] or figures["unrouted"] or figures["check"] or figures["latches"]:
+        if failing or any(figures[key] for key in ("drc", "unrouted", "check", "latches")):
             missed.append(unit)
             out += ["Targets missed", "--------------", ""] if len(missed) == 1 else []
             out += [unit, "~" * len(unit), ""]

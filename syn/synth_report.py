@@ -194,9 +194,9 @@ def main():
     # Introduction
     title = "Synthesis results, reduced build" if top_params else "Synthesis results"
     out = [title, "=" * len(title), ""]
-    out += prose(INTRO.format(
-        target="make synth-reduced" if top_params else "make synth", revision=revision,
-        size=f"the reduced size ({top_params})" if top_params else "full size (16 elements, 4 beams)"))
+    size = f"the reduced size ({top_params})" if top_params else "full size (16 elements, 4 beams)"
+    out += prose(INTRO.format(target="make synth-reduced" if top_params else "make synth",
+                              revision=revision, size=size))
 
     # Units
     out += ["Results", "-------", ""]
