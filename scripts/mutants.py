@@ -208,7 +208,8 @@ def draw(count, units):
 
             # One operator, then one of its places on the line, both from the seed
             digest = hashlib.sha256(f"{SEED}/{relative}/{number}/{old}".encode()).hexdigest()
-            names = sorted({name for name, _ in options}, key=[operator[0] for operator in OPERATORS].index)
+            names = sorted({name for name, _ in options},
+                           key=[operator[0] for operator in OPERATORS].index)
             name = names[int(digest[:16], 16) % len(names)]
             places = [new for option, new in options if option == name]
             new = places[int(digest[16:32], 16) % len(places)]
@@ -275,8 +276,10 @@ def run_step(command, cwd, log, timeout):
             return "timeout"
 
 
-def build_and_test(copy, directory, build, tests, jobs, reduced, timeout):
+def run_copy(copy, directory, build, tests, jobs, reduced, timeout, row=None):
     """Returns {test: 'passed', 'failed', 'build error', 'timeout' or 'no result'}."""
+    make_copy(copy, row)
+
     # The testbench's own wall-clock limit sits above ours, so a hang ends here as a
     # time-out and never as a FAIL line. A mutant's test runs for seconds, so its C++
     # is compiled without optimization and without coverage counters.
@@ -320,25 +323,16 @@ def build_and_test(copy, directory, build, tests, jobs, reduced, timeout):
     return outcomes
 
 
-def run_baseline(directory, build, tests, args):
-    copy = WORK / "base" / f"{directory.replace('/', '_')}-{build}"
-    make_copy(copy)
-    return build_and_test(copy, directory, build, tests, args.jobs, args.reduced,
-                          BASELINE_TIMEOUT)
-
-
 def run_mutant(row, build, args):
     """Returns (status, seconds)."""
     start = time.monotonic()
-    copy = WORK / row["id"]
-    make_copy(copy, row)
 
     # At most two compile jobs, for the mutants that reach the model's header and so
     # recompile most files
     directory, test = row["test"].split(":", 1)
-    outcome = build_and_test(copy, directory, build, [test], min(2, args.jobs), args.reduced,
-                             TIMEOUT)[test]
-    shutil.rmtree(copy / "build", ignore_errors=True)
+    outcome = run_copy(WORK / row["id"], directory, build, [test], min(2, args.jobs),
+                       args.reduced, TIMEOUT, row)[test]
+    shutil.rmtree(WORK / row["id"] / "build", ignore_errors=True)
     status = {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
     if status == "survived" and row["waived"].startswith("waived:"):
         status = "survived, waived"
@@ -386,10 +380,12 @@ def run(args):
     # Each group's baseline may use every job, as the cold full-size build is the long pole
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baselines = {pool.submit(run_baseline, directory, build,
-                                 sorted({row["test"].split(":", 1)[1] for row in members}),
-                                 args): (directory, build)
-                     for (directory, build), members in groups.items()}
+        baselines = {}
+        for (directory, build), members in groups.items():
+            tests = sorted({row["test"].split(":", 1)[1] for row in members})
+            copy = WORK / "base" / f"{directory.replace('/', '_')}-{build}"
+            baselines[pool.submit(run_copy, copy, directory, build, tests, args.jobs,
+                                  args.reduced, BASELINE_TIMEOUT)] = (directory, build)
         mutants = {}
         for future in concurrent.futures.as_completed(baselines):
             directory, build = baselines[future]
