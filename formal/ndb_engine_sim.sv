@@ -114,7 +114,6 @@ module ndb_engine_sim
     pending_page <= NumBeam'($urandom);
 
     // Beam settings now and then
-    cfg.clear_tripped <= ($urandom_range(99) == 0) ? MaxBeam'($urandom) : '0;
     if ($urandom_range(499) == 0 || clock_count < 2) begin
       for (int b = 0; b < MaxBeam; b++) begin
         cfg.beam[b].num_aux       <= 6'($urandom_range(5));

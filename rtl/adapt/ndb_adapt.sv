@@ -442,10 +442,6 @@ module ndb_adapt
     end else begin
       trip_pulse <= '0;
       for (int beam = 0; beam < NumBeam; beam++) begin
-        if (cfg.clear_tripped[beam]) begin
-          tripped[beam] <= 1'b0;
-        end
-
         // Pass start
         if (start_pass && pick_beam == 2'(beam)) begin
           busy[beam] <= 1'b1;

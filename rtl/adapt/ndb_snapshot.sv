@@ -318,6 +318,6 @@ module ndb_snapshot
 
   logic unused_in;
   assign unused_in = ^{in.frame, in.overrange, in.ev_bank, in.ev_eq, in.ev_mask, in.ev_capture,
-                       cfg.traj_per_update, cfg.clear_tripped, cfg.beam};
+                       cfg.traj_per_update, cfg.beam};
 
 endmodule

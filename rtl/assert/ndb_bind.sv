@@ -286,9 +286,12 @@ bind ndb_engine ndb_adapt_chk #(
     .mem_done      (mem.done)
 );
 
-bind ndb_covariance ndb_covariance_chk u_covariance_chk (
+bind ndb_covariance ndb_covariance_chk #(
+    .Rows(Rows)
+) u_covariance_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .soft_rst    (soft_rst),
     .take        (take),
     .snap_pending(snap_pending_q),
     .issuing     (issuing_q && !pass_q.hold),
@@ -302,7 +305,8 @@ bind ndb_covariance ndb_covariance_chk u_covariance_chk (
     .held        (stat.held),
     .valid       (stat.valid),
     .ready       (stat.ready),
-    .missed      (stat.missed)
+    .missed      (stat.missed),
+    .index       (stat.index)
 );
 
 bind ndb_capture ndb_capture_chk u_capture_chk (

@@ -1,7 +1,10 @@
 // Checks on ndb_covariance: snapshot timing, accumulator port, hold and window
-module ndb_covariance_chk (
+module ndb_covariance_chk #(
+    parameter int unsigned Rows = 9
+) (
     input logic clk,
     input logic rst_n,
+    input logic soft_rst,
     input logic take,
     input logic snap_pending,
     input logic issuing,  // rows of a snapshot pass
@@ -15,10 +18,15 @@ module ndb_covariance_chk (
     input logic held,
     input logic valid,
     input logic ready,
-    input logic missed
+    input logic missed,
+    input logic [63:0] index
 );
 
   localparam int unsigned WindowBound = 3;
+
+  // A pass that starts in the clock after a soft reset swaps the banks no
+  // earlier than Rows + 12 clocks after it
+  localparam int unsigned PassClocks = Rows + 12;
 
   // A snapshot is taken only once the previous one has started its pass, and
   // never while a snapshot pass issues rows from the snapshot register. A latch
@@ -57,6 +65,34 @@ module ndb_covariance_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ready |-> valid)
   else $error("ndb_covariance_chk: ready without VALID");
 
+  // Soft reset aborts every pass in flight, result passes included
+  int unsigned since_soft_rst;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_soft_rst <= PassClocks;
+    end else if (soft_rst) begin
+      since_soft_rst <= 0;
+    end else if (since_soft_rst < PassClocks) begin
+      since_soft_rst <= since_soft_rst + 1;
+    end
+  end
+
+  a_soft_reset_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) flip |-> !soft_rst && since_soft_rst >= PassClocks)
+  else $error("ndb_covariance_chk: result of a pass in flight at a soft reset");
+
+  // The readout changes only through a swap
+  a_result_by_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      valid
+  ) || $changed(
+      index
+  ) || ready |-> $past(
+      flip
+  ))
+  else $error("ndb_covariance_chk: readout changed without a result swap");
+
   // Window answers within the bound
   int unsigned window_wait;
 
@@ -81,6 +117,9 @@ module ndb_covariance_chk (
 
   c_missed :
   cover property (@(posedge clk) disable iff (!rst_n) missed);
+
+  c_soft_reset_in_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_rst && issuing);
 
   c_swap_against_read :
   cover property (@(posedge clk) disable iff (!rst_n) flip && read_issue);

@@ -5,7 +5,8 @@
 // every lane reads, updates and writes back its accumulator for the row. A
 // block end or latch request rounds the result into the back bank of the
 // readout copy, and the banks swap at the end of the pass unless a window read
-// holds the front bank.
+// holds the front bank. A soft reset aborts every pass in flight, so a result
+// pass that has not swapped the banks by then leaves no trace.
 module ndb_covariance #(
     parameter int unsigned NumElem = 16
 ) (
@@ -202,8 +203,10 @@ module ndb_covariance #(
     end
   end
 
-  assign start_snap  = !issuing_q && snap_pending_q && !acc_busy && !(snap_result_q && copy_busy);
-  assign start_latch = !issuing_q && !snap_pending_q && latch_pending_q && !acc_busy && !copy_busy;
+  assign start_snap = !soft_rst && !issuing_q && snap_pending_q && !acc_busy
+      && !(snap_result_q && copy_busy);
+  assign start_latch = !soft_rst && !issuing_q && !snap_pending_q && latch_pending_q && !acc_busy
+      && !copy_busy;
 
   always_comb begin
     issue = pass_q;
@@ -230,7 +233,7 @@ module ndb_covariance #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || soft_rst) begin
       issuing_q   <= 1'b0;
       issue_row_q <= '0;
     end else if (issue.valid) begin
@@ -255,6 +258,13 @@ module ndb_covariance #(
       for (int unsigned k = 1; k < Stages; k++) begin
         ctl_q[k] <= ctl_q[k-1];
       end
+
+      // Soft reset, drop every row in flight
+      if (soft_rst) begin
+        for (int unsigned k = 0; k < Stages; k++) begin
+          ctl_q[k].valid <= 1'b0;
+        end
+      end
     end
   end
 
@@ -272,7 +282,8 @@ module ndb_covariance #(
   // Exponential state and latch requests
   logic latch_missed;
 
-  assign latch_missed = cfg.latch && mode_q && held_q;
+  // A latch request during soft reset has no estimate to latch and is dropped
+  assign latch_missed = cfg.latch && mode_q && held_q && !soft_rst;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -285,7 +296,9 @@ module ndb_covariance #(
         fresh_q <= 1'b0;
       end
 
-      if (cfg.latch && mode_q && !held_q) begin
+      if (soft_rst) begin
+        latch_pending_q <= 1'b0;
+      end else if (cfg.latch && mode_q && !held_q) begin
         latch_pending_q <= 1'b1;
       end else if (start_latch) begin
         latch_pending_q <= 1'b0;
@@ -391,7 +404,8 @@ module ndb_covariance #(
   logic   missed_extra_q;
   index_t index_q;
 
-  assign flip = ctl_q[CopyStage].valid && ctl_q[CopyStage].copy_write && ctl_q[CopyStage].last;
+  assign flip = ctl_q[CopyStage].valid && ctl_q[CopyStage].copy_write && ctl_q[CopyStage].last
+      && !soft_rst;
   assign flip_missed = flip && (held_q || read_issue);
 
   always_ff @(posedge clk) begin

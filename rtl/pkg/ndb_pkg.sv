@@ -169,7 +169,6 @@ package ndb_pkg;
     logic [15:0] snap_interval;
     index_t snap_next;
     logic snap_next_write;  // pulse, SNAP_NEXT_HI written
-    logic [MaxBeam-1:0] clear_tripped;  // pulse, W1C of AD_STATUS.TRIPPED
     beam_adapt_cfg_t [MaxBeam-1:0] beam;
   } adapt_cfg_t;
 

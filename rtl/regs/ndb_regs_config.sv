@@ -296,7 +296,6 @@ module ndb_regs_config
   assign adapt_cfg.snap_interval = snap_interval_q;
   assign adapt_cfg.snap_next = {snap_next_hi_q, snap_next_lo_q};
   assign adapt_cfg.snap_next_write = snap_next_write_q;
-  assign adapt_cfg.clear_tripped = '0;
   assign adapt_cfg.beam = beam_adapt_q;
 
   assign cov_cfg.enable = cov_cfg_q[CovCfgEnableLsb];
