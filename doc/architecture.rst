@@ -128,13 +128,15 @@ snapshots and are applied only after the engine has finished every earlier
 snapshot, commit writes included. That is what makes a freeze hand the
 shadow bank to firmware safely.
 
-A ``PAGE_CMD`` write waits for a clock in which the engine does not read the
-page store and checks the page locks of the clock before it. With the engine
-idle it writes the RAM two clocks after the store takes the request, so an
-event that becomes pending in the clock after the request still blocks it. A
-page is locked from the first clock in which the snapshot former reports an
-event for it, and the engine holds the former's report for one more clock to
-cover the hand-over. A guard trip that the engine has counted survives a soft
+The page store is one single-port RAM shared by the engine and ``PAGE_CMD``,
+and the engine always wins. A ``PAGE_CMD`` waits in the store, sampling the
+lock of its page every clock, and decides with the sample of the clock before
+its own RAM access. The lock of a page collects the unfrozen beam that uses
+it, the events the engine holds and the events that the snapshot former
+reports as not yet handed over. The engine keeps the former's report for one
+more clock, because an event leaves the former one clock before the engine
+shows it as held. The timing that firmware sees is given in doc/interface.rst
+(Pages). A guard trip that the engine has counted survives a soft
 reset. The beam stays busy and unfrozen, and its guard pass is asked for again
 so that ``wd`` still goes live.
 

@@ -226,10 +226,14 @@ of this.
 Element stream and sample index
 -------------------------------
 
-The ingest output carries one beat per clock. Beat ``c`` (counting the clocks
-from the first clock after ``rst_n`` is released as ``c = 0``) has index
-``n = 2c`` for sample 0 and ``2c + 1`` for sample 1, whether it is valid or not.
-Nothing else moves the index. ``INDEX_LO`` and ``INDEX_HI`` read it.
+The ingest output carries one beat per clock. The beat in clock ``c`` has
+index ``n = 2c`` for sample 0 and ``2c + 1`` for sample 1, whether it is valid
+or not. Clock ``c = 0`` is the second clock after ``rst_n`` is released, where
+the first one begins with the first rising edge of ``clk`` at which ``rst_n``
+is high. Every clock named in this page (``P``, ``R``, ``S``, ``c``) is
+counted this way, so the sample with index ``n`` is at the ingest output in
+clock ``floor(n / 2)``. Nothing else moves the index. ``INDEX_LO`` and
+``INDEX_HI`` read it.
 
 Every downstream unit sees the beat with its index, so a sample keeps its
 index through the equalizer, combiner and beam outputs. The beam outputs carry
@@ -445,10 +449,32 @@ Each beam has two pages of 64 words, each word 64 complex 16-bit entries
 clamped to ``4·NumElem − 1``, and 0 is taken as 1). Firmware fills the
 staging window ``WIN_STAGING`` and writes ``PAGE_CMD`` with ``READ = 0`` to
 copy it into one word, or with ``READ = 1`` to load the staging window from a
-word. PREADY stays
-low until the copy is done, at most 80 clocks. A write to a page that an
-unfrozen beam uses, or that a pending engine-control event will select,
-completes with PSLVERR and writes nothing.
+word. PREADY stays low until the copy is done. The page store serves the
+engine first, so a ``PAGE_CMD`` waits for a clock in which the engine does not
+read a page. The engine leaves such a clock between passes, so the wait ends
+within 80 clocks.
+
+Let ``W`` be the clock in which a ``PAGE_CMD`` completes (PREADY high). A
+command with ``READ = 0`` writes its word in clock ``W − 2``. It completes
+with PSLVERR and writes nothing when its page is locked in clock ``W − 3``.
+A command with ``READ = 1`` reads its word in clock ``W − 3`` and is never
+refused for a lock. With the engine idle, a write takes six clocks and a read
+seven, counting the APB setup clock as the first. Page ``p`` of beam ``b`` is
+locked in a clock when either of these holds:
+
+* beam ``b`` is not frozen and uses page ``p``;
+* an engine-control event for beam ``b`` with ``PAGE = p`` is pending. It is
+  pending from clock ``c + 8``, where ``c`` is the clock in which its sample
+  is at the ingest output, through the clock in which the engine applies it
+  (``AD_STATUS`` shows the change from the next clock on). A soft reset
+  clears the event, and the lock then ends after clock ``S + 1``.
+
+A command that is still in the schedule queue or in an armed slot locks
+nothing. So a ``PAGE_CMD`` write to the page of an event that is not yet
+applied is refused when it completes in clock ``c + 11`` or later, and one
+that completes in clock ``c + 10`` or earlier is not refused on that event's
+account. Firmware should therefore fill a page before it pushes the event that
+selects it.
 
 Pass arithmetic
 ~~~~~~~~~~~~~~~
@@ -579,6 +605,22 @@ a soft reset meets:
 
 A guard commit written in the first clock of a soft reset is not repeated.
 
+So from 16 clocks after the soft reset ends, a beam whose trip was counted
+before the soft reset reads exactly as after a trip without one:
+
+* its active and shadow banks (``WIN_WEIGHT_ACTIVE``, ``WIN_WEIGHT_SHADOW``)
+  hold the guard commit ``w[k] = c_0[k]`` of its page, because ``wa = 0``;
+* ``AD_STATUS`` has ``FROZEN`` and ``TRIPPED`` set, and ``PAGE`` is unchanged;
+* the pass that tripped has counted once in ``AD_UPDATE_CNT``, the guard
+  commit once in ``AD_COMMIT_CNT`` and the trip once in ``AD_TRIP_CNT``, also
+  when the guard pass was repeated;
+* ``IRQ_STATUS.GUARD_TRIP[b]`` is set and ``AD_SWAP_INDEX`` holds the index of
+  the guard swap;
+* the new-bank flag of the guard swap goes with the first valid beat formed
+  with the new bank. When the swap came too late for that beat to reach the
+  beam output before the soft reset, that is sample 0 of the first valid beat
+  after it (see Reset).
+
 Update rate
 ~~~~~~~~~~~
 
@@ -618,6 +660,45 @@ records in ``COV_INDEX`` the index of its last snapshot. ``WIN_COV`` reads entry
 readout copy (``COV_STATUS.HELD``) until ``CMD.COV_RELEASE``. While it is held,
 blocks that complete and latch requests are counted in ``COV_MISSED_CNT`` and
 not latched.
+
+Each snapshot starts a pass over the accumulators, and a block's last snapshot
+or a latch request starts a result pass that also writes the readout copy. A
+result pass ends in clock ``F``. Unless the copy is held, the result is
+latched then. ``WIN_COV``, ``COV_STATUS.VALID`` and ``COV_INDEX`` show it from
+clock ``F + 1`` on, and ``IRQ_STATUS.COV_READY`` is set from clock ``F + 2``
+on. While the copy is held, ``COV_MISSED_CNT`` has counted the result from
+clock ``F + 2`` on instead. The passes end as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Its pass ends in clock ``F``
+   * - Block
+     - ``t + NumElem/2 + 13`` (``t + 21`` at full size), where ``t`` is the
+       clock in which the block's last snapshot is at the estimator input:
+       ``c`` for the raw source and ``c + 6`` for the calibrated source, with
+       ``c`` the clock in which the sample is at the ingest output
+   * - Latch
+     - ``W + NumElem/2 + 13``, where ``W`` is the clock in which the ``CMD``
+       write completes (PREADY high). A snapshot pass under way delays it by
+       at most ``NumElem/2 + 10`` clocks, and an earlier latch pass under way
+       until that one has ended. A latch request while the copy is held
+       starts no pass and has counted in ``COV_MISSED_CNT`` from clock
+       ``W + 2`` on
+
+A soft reset aborts every covariance pass that has not ended by clock
+``S − 1``, snapshot passes and result passes alike. A block or latch whose
+result pass is aborted is not produced. It changes neither the readout copy
+nor ``COV_STATUS.VALID``, ``COV_INDEX``, ``IRQ_STATUS.COV_READY`` or
+``COV_MISSED_CNT``, and it is not counted as missed. A result whose pass ended
+in clock ``S − 1`` or earlier is kept, and its ``COV_READY`` or missed count
+follows as usual. With ``I = 2S`` at full size, a complete block is therefore
+kept when the index of its last snapshot is at most ``I − 44`` for the raw
+source (``I − 56`` for the calibrated source) and lost when it is higher. A
+``CMD.COV_LATCH`` written during a soft reset is ignored and not counted as
+missed. After the soft reset the estimate starts over as it does when
+``ENABLE`` is set.
 
 Capture and playback
 --------------------
@@ -673,6 +754,30 @@ PSLVERR. A soft reset waits for outstanding AXI transactions, then returns the
 state machine to idle without setting ``DONE``, and a start written during a
 soft reset is ignored.
 
+Capture and fill write the buffer in whole rows, so a stop never leaves a row
+partly written. A capture stopped by ``CAP_START = 2`` or by a soft reset
+writes the rows completed before the stop and leaves the row in progress, and
+every row after it, as they were. Let ``T`` be the clock in which the stopping
+``CAP_START`` write completes, or ``S`` for a soft reset. An element or beam
+row is complete when the beat that carries its last word was at the capture
+input in clock ``T − 3`` or earlier. The capture input sees the beat of sample
+index ``n`` in clock ``c`` for the raw source, ``c + 6`` for the calibrated
+source and ``c + 15`` for the beams. A trajectory row is complete when its
+record was offered in clock ``T − 1`` or earlier.
+
+A fill writes a row once all 32 of its beats have arrived with an OKAY or
+EXOKAY response. A stop by ``CAP_START = 2`` or a soft reset issues no further
+burst, but the beats of the bursts already issued are still taken, so every
+row whose beats all arrive is written. After the first SLVERR or DECERR
+response no beat is taken, so the rows written are those whose beats all
+arrived before it. A row that received only some of its beats keeps its old
+content, and so does every row after it.
+
+No register counts the rows written, and ``CAP_LENGTH`` keeps the value that
+firmware wrote. Firmware that needs to know how far a stopped capture or fill
+got can write a known pattern into the rows first and read them back through
+``WIN_CAPTURE``.
+
 Registers
 ---------
 
@@ -697,19 +802,27 @@ Reset
 two clocks after its release, PREADY is low, every ``m_axis_tvalid`` and every
 AXI valid and ready output is low, and lane words are not taken. After it,
 registers hold their reset values, both weight banks are zero, both equalizer
-banks are unity, pages are not cleared, and every beam is frozen on page 0.
+banks are unity, and every beam is frozen on page 0. The pages and the
+capture buffer are not cleared, so their content after ``rst_n`` is
+unspecified. Firmware must write every page word that a beam will use, and a
+capture buffer row (by a capture, a fill or through ``WIN_CAPTURE``) before
+it drains, plays back or reads that row.
 
 ``CTRL.SOFT_RESET`` holds the datapath in soft reset while it is 1. It clears
 the lane FIFOs and alignment, the equalizer and combiner pipelines, the
 snapshot former (except its next snapshot index), the engine-control events not
 yet applied, the engine's ``wa``, ``p`` and countdowns, the schedule queue,
-slots and last index, the covariance accumulation and the capture state. It
-keeps configuration, both weight and equalizer banks, pages, counters, each
+slots and last index, the covariance accumulation and passes in flight (see
+Covariance) and the capture state. It keeps configuration, both weight and equalizer banks, pages, counters, each
 beam's page and freeze state, the covariance readout copy and the sample
 index. APB accesses work as usual during soft reset, except that pushes and
 immediate events are rejected. A beat held in a beam output stays
 valid until it is accepted. No new beat is taken until the soft reset ends, and
 the first beat after it is the first valid beat of the next alignment.
+
+A soft reset loses no new-bank flag. A flag whose beat has not reached its
+beam output by clock ``S − 1`` (defined below), and the flag of a swap during
+the soft reset, go with sample 0 of the first valid beat after the soft reset.
 
 Timed events at a soft reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -795,4 +908,10 @@ When requests meet
    * - ``CMD.SCHED_FLUSH`` and a late head
      - The flush empties the queue, and the head is not counted as late
    * - Engine page read and ``PAGE_CMD`` on one page macro
-     - The engine goes first and ``PAGE_CMD`` waits, at most 80 clocks
+     - The engine goes first and ``PAGE_CMD`` waits, at most 80 clocks. The
+       write then takes place in clock ``W − 2`` and checks the page locks
+       of clock ``W − 3`` (see Pages)
+   * - ``PAGE_CMD`` write and an engine-control event for its page
+     - The write is refused when the event is pending in clock ``W − 3``, so
+       an event that becomes pending in the clock before the write still
+       blocks it
