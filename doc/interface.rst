@@ -230,9 +230,8 @@ The ingest output carries one beat per clock. The beat in clock ``c`` has
 index ``n = 2c`` for sample 0 and ``2c + 1`` for sample 1, whether it is valid
 or not. Clock ``c = 0`` is the second clock after ``rst_n`` is released, where
 the first one begins with the first rising edge of ``clk`` at which ``rst_n``
-is high. Every clock named in this page (``P``, ``R``, ``S``, ``c``) is
-counted this way, so the sample with index ``n`` is at the ingest output in
-clock ``floor(n / 2)``. Nothing else moves the index. ``INDEX_LO`` and
+is high. Every clock named in this page is counted this way, so the sample
+with index ``n`` is at the ingest output in clock ``floor(n / 2)``. Nothing else moves the index. ``INDEX_LO`` and
 ``INDEX_HI`` read it.
 
 Every downstream unit sees the beat with its index, so a sample keeps its
@@ -873,7 +872,9 @@ at least 64 before it sets ``SOFT_RESET``, and then read ``AD_STATUS`` for
 engine control.
 
 A soft reset aborts the engine's passes in flight, but a guard trip that has
-already been counted still completes (see the divergence guard).
+already been counted still completes (see the divergence guard). It also
+aborts every covariance pass that has not ended by clock ``S − 1`` (see
+Covariance).
 
 When requests meet
 ------------------
