@@ -24,8 +24,8 @@ module ndb_covariance_chk #(
 
   localparam int unsigned WindowBound = 3;
 
-  // A pass that starts in the clock after a soft reset swaps the banks no
-  // earlier than Rows + 12 clocks after it
+  // A pass started after a soft reset swaps the banks at least Rows + 12
+  // clocks after the last soft-reset clock
   localparam int unsigned PassClocks = Rows + 12;
 
   // A snapshot is taken only once the previous one has started its pass, and
