@@ -1,9 +1,14 @@
-// Checks on ndb_capture: AXI4 master rules, window response and playback
+// Checks on ndb_capture: AXI4 master rules, window response, whole rows and playback
 module ndb_capture_chk (
     input logic         clk,
     input logic         rst_n,
     input logic         soft_rst,
     input logic         busy,
+    input logic         stop,
+    input logic         capturing,
+    input logic         row_captured,
+    input logic         row_filled,
+    input logic         row_write,
     input logic         soft_rst_ready,
     input logic         mem_req,
     input logic         mem_done,
@@ -213,11 +218,26 @@ module ndb_capture_chk (
   ) |=> mem_done && mem_error)
   else $error("ndb_capture_chk: window access while busy not refused at once");
 
+  // Capture and fill write whole rows only, and a stop or soft reset drops the
+  // capture row that completes in its clock
+  a_whole_row :
+  assert property (@(posedge clk) disable iff (!rst_n) row_write |-> $past(
+      row_filled || (capturing && row_captured && !stop && !soft_rst)
+  ))
+  else $error("ndb_capture_chk: buffer row written without a whole row");
+
+  a_stop_row :
+  assert property (@(posedge clk) disable iff (!rst_n) capturing && (stop || soft_rst) |=> !row_write)
+  else $error("ndb_capture_chk: row in progress written after a stop");
+
   // The ingest takes a playback beat in every clock
   a_playback_take :
   assert property (@(posedge clk) disable iff (!rst_n)
       playback_active && !soft_rst |-> playback_take)
   else $error("ndb_capture_chk: playback beat not taken");
+
+  c_stop_on_row_end :
+  cover property (@(posedge clk) disable iff (!rst_n) capturing && row_captured && stop);
 
   c_full_burst :
   cover property (@(posedge clk) disable iff (!rst_n) aw_done && m_axi_awlen == 8'd15);
