@@ -231,8 +231,8 @@ index ``n = 2c`` for sample 0 and ``2c + 1`` for sample 1, whether it is valid
 or not. Clock ``c = 0`` is the second clock after ``rst_n`` is released, where
 the first one begins with the first rising edge of ``clk`` at which ``rst_n``
 is high. Every clock named in this page is counted this way, so the sample
-with index ``n`` is at the ingest output in clock ``floor(n / 2)``. Nothing else moves the index. ``INDEX_LO`` and
-``INDEX_HI`` read it.
+with index ``n`` is at the ingest output in clock ``floor(n / 2)``. Nothing
+else moves the index. ``INDEX_LO`` and ``INDEX_HI`` read it.
 
 Every downstream unit sees the beat with its index, so a sample keeps its
 index through the equalizer, combiner and beam outputs. The beam outputs carry
@@ -812,7 +812,8 @@ the lane FIFOs and alignment, the equalizer and combiner pipelines, the
 snapshot former (except its next snapshot index), the engine-control events not
 yet applied, the engine's ``wa``, ``p`` and countdowns, the schedule queue,
 slots and last index, the covariance accumulation and passes in flight (see
-Covariance) and the capture state. It keeps configuration, both weight and equalizer banks, pages, counters, each
+Covariance) and the capture state. It
+keeps configuration, both weight and equalizer banks, pages, counters, each
 beam's page and freeze state, the covariance readout copy and the sample
 index. APB accesses work as usual during soft reset, except that pushes and
 immediate events are rejected. A beat held in a beam output stays
