@@ -16,6 +16,8 @@ module ndb_adapt
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic rst_sync_n,
+    input logic soft_rst_early,
 
     input adapt_cfg_t cfg,
 
@@ -671,6 +673,8 @@ module ndb_adapt
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (soft_rst),
+      .rst_sync_n  (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
       .ctx_write   (tail_ctx_write),
       .ctx_slot    (tail_ctx_slot),
       .ctx_beam    (tail_ctx_beam),

@@ -17,6 +17,8 @@ module ndb_adapt_tail
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic rst_sync_n,
+    input logic soft_rst_early,
 
     // Pass context, written when the pass is issued
     input logic        ctx_write,
@@ -472,6 +474,8 @@ module ndb_adapt_tail
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
       .result_valid  (g_valid[3]),
       .result_slot   (g_slot[3]),
       .result_in_gain(g4_gain),

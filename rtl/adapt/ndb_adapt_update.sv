@@ -16,6 +16,8 @@ module ndb_adapt_update
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic rst_sync_n,
+    input logic soft_rst_early,
 
     // g and h of a finished pass
     input logic          result_valid,
@@ -355,10 +357,26 @@ module ndb_adapt_update
   assign done_beam  = u15_beam;
   assign done_trip  = u15_trip;
 
+  // Reset stages of the wa store, one per beam. They act in the same clock
+  // as rst_n and flush, which come through the engine's own stage.
+  logic [NumBeam-1:0] wa_rst_n;
+  logic [NumBeam-1:0] wa_flush;
+
+  for (genvar beam = 0; beam < NumBeam; beam++) begin : g_wa_reset
+    ndb_reset_stage u_reset (
+        .clk           (clk),
+        .rst_sync_n    (rst_sync_n),
+        .soft_rst_early(soft_rst_early),
+        .rst_n         (wa_rst_n[beam]),
+        .soft_rst      (wa_flush[beam])
+    );
+  end
+
   // wa write-back and clears
   always_ff @(posedge clk) begin
     for (int beam = 0; beam < NumBeam; beam++) begin
-      if (!rst_n || flush || clear_wa[beam] || (u15_done && u15_trip && u15_beam == 2'(beam))) begin
+      if (!wa_rst_n[beam] || wa_flush[beam] || clear_wa[beam]
+          || (u15_done && u15_trip && u15_beam == 2'(beam))) begin
         wa_mem[beam] <= '0;
       end else if (u_valid[8] && u_tag[8].beam == 2'(beam)) begin
         wa_mem[beam][u_tag[8].entry].re <= sat24(64'(u8_sum_re));

@@ -11,8 +11,8 @@ module ndb_engine
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
-    input logic rst_n,
-    input logic soft_rst,
+    input logic rst_sync_n,
+    input logic soft_rst_early,
 
     input  adapt_cfg_t  cfg,
     output adapt_stat_t stat,
@@ -33,6 +33,19 @@ module ndb_engine
 
   localparam int unsigned Entries = NumElem * StTaps;
   localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
+
+  // Reset stage of the sequencer, MAC array, tail, constraint store and
+  // commit path. The wa store of each beam has its own in ndb_adapt_update.
+  logic rst_n;
+  logic soft_rst;
+
+  ndb_reset_stage u_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst)
+  );
 
   ndb_page_if #(
       .NumElem(NumElem),
@@ -73,6 +86,8 @@ module ndb_engine
       .clk              (clk),
       .rst_n            (rst_n),
       .soft_rst         (soft_rst),
+      .rst_sync_n       (rst_sync_n),
+      .soft_rst_early   (soft_rst_early),
       .cfg              (cfg),
       .snap             (snap),
       .rd_en            (rd_en),

@@ -217,22 +217,83 @@ bind ndb_regs ndb_regs_chk u_regs_chk (
     .imm_reject(sched_stat.imm_reject),
     .irq_status(irq_status),
     .irq_enable(irq_enable),
-    .irq(irq)
+    .irq(irq),
+    .soft_rst_early(soft_rst),
+    .ctrl_soft_rst(ctrl[CtrlSoftResetLsb])
 );
 
 bind ndb_top ndb_top_chk #(
     .NumBeam(NumBeam)
 ) u_top_chk (
-    .clk          (clk),
-    .rst_sync_n   (rst_sync_n),
-    .soft_rst     (soft_rst),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tuser (m_axis_tuser),
-    .pready       (pready),
-    .irq          (irq),
-    .axi_handshake({m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready})
+    .clk             (clk),
+    .rst_sync_n      (rst_sync_n),
+    .soft_rst        (ingest_soft_rst),
+    .m_axis_tdata    (m_axis_tdata),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tready   (m_axis_tready),
+    .m_axis_tuser    (m_axis_tuser),
+    .pready          (pready),
+    .irq             (irq),
+    .axi_handshake   ({m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready}),
+    .soft_rst_early  (soft_rst_early),
+    .staged_rst_all  (&{
+      regs_rst_n,
+      ingest_rst_n,
+      schedule_rst_n,
+      beam_out_rst_n,
+      snapshot_rst_n,
+      capture_rst_n,
+      u_equalizer.rst_n,
+      u_equalizer.bank_rst_n,
+      u_combiner.rst_n,
+      u_weight_bank.rst_n,
+      u_weight_bank.bank_rst_n,
+      u_engine.rst_n,
+      u_engine.u_adapt.u_tail.u_update.wa_rst_n,
+      u_covariance.rst_n
+    }),
+    .staged_rst_any  (|{
+      regs_rst_n,
+      ingest_rst_n,
+      schedule_rst_n,
+      beam_out_rst_n,
+      snapshot_rst_n,
+      capture_rst_n,
+      u_equalizer.rst_n,
+      u_equalizer.bank_rst_n,
+      u_combiner.rst_n,
+      u_weight_bank.rst_n,
+      u_weight_bank.bank_rst_n,
+      u_engine.rst_n,
+      u_engine.u_adapt.u_tail.u_update.wa_rst_n,
+      u_covariance.rst_n
+    }),
+    .staged_soft_all (&{
+      ingest_soft_rst,
+      schedule_soft_rst,
+      beam_out_soft_rst,
+      snapshot_soft_rst,
+      u_equalizer.soft_rst,
+      u_combiner.soft_rst,
+      u_engine.soft_rst,
+      u_engine.u_adapt.u_tail.u_update.wa_flush,
+      u_covariance.soft_rst
+    }),
+    .staged_soft_any (|{
+      ingest_soft_rst,
+      schedule_soft_rst,
+      beam_out_soft_rst,
+      snapshot_soft_rst,
+      u_equalizer.soft_rst,
+      u_combiner.soft_rst,
+      u_engine.soft_rst,
+      u_engine.u_adapt.u_tail.u_update.wa_flush,
+      u_covariance.soft_rst
+    }),
+    .regs_rst_n      (regs_rst_n),
+    .beam_out_rst_n  (beam_out_rst_n),
+    .capture_rst_n   (capture_rst_n),
+    .capture_soft_rst(capture_soft_rst)
 );
 
 bind ndb_snapshot ndb_snapshot_chk #(
@@ -349,4 +410,7 @@ bind ndb_capture ndb_capture_chk u_capture_chk (
     .m_axi_rvalid   (m_axi_rvalid),
     .m_axi_rready   (m_axi_rready)
 );
-bind ndb_top ndb_cover #(.NumElem(NumElem), .NumBeam(NumBeam)) u_cover (.*);
+bind ndb_top ndb_cover #(.NumElem(NumElem), .NumBeam(NumBeam)) u_cover (
+    .*,
+    .soft_rst(ingest_soft_rst)
+);

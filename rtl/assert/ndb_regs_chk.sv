@@ -30,7 +30,9 @@ module ndb_regs_chk
     input logic                 imm_reject,
     input logic [         15:0] irq_status,
     input logic [         15:0] irq_enable,
-    input logic                 irq
+    input logic                 irq,
+    input logic                 soft_rst_early,
+    input logic                 ctrl_soft_rst
 );
 
   // Wait bounds in access-phase clocks
@@ -181,5 +183,13 @@ module ndb_regs_chk
 
   c_push_reject :
   cover property (@(posedge clk) disable iff (!rst_n) push_reject);
+
+  // The soft-reset output runs one clock ahead of CTRL.SOFT_RESET, so that
+  // the units' stages line it up with CTRL again
+  a_soft_rst_ahead_of_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> ctrl_soft_rst == $past(soft_rst_early))
+  else $error("ndb_regs_chk: CTRL.SOFT_RESET %0d is not the soft-reset output of the clock before",
+              ctrl_soft_rst);
 
 endmodule

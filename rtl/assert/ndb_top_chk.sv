@@ -1,4 +1,5 @@
-// Checks on the ports of ndb_top: AXI4-Stream beats, reset, AXI4 master in reset
+// Checks on the ports of ndb_top: AXI4-Stream beats, reset, AXI4 master in
+// reset, and the reset stages of the units
 module ndb_top_chk
   import ndb_pkg::*;
 #(
@@ -15,7 +16,16 @@ module ndb_top_chk
     input logic [NumBeam*TuserWidth-1:0] m_axis_tuser,
     input logic                          pready,
     input logic                          irq,
-    input logic [           AxiBits-1:0] axi_handshake
+    input logic [           AxiBits-1:0] axi_handshake,
+    input logic                          soft_rst_early,
+    input logic                          staged_rst_all,
+    input logic                          staged_rst_any,
+    input logic                          staged_soft_all,
+    input logic                          staged_soft_any,
+    input logic                          regs_rst_n,
+    input logic                          beam_out_rst_n,
+    input logic                          capture_rst_n,
+    input logic                          capture_soft_rst
 );
 
   localparam int unsigned TuserSpare = TuserWidth - TuserOverrange - SamplesPerClk;
@@ -89,5 +99,40 @@ module ndb_top_chk
   a_axi_reset :
   assert property (@(posedge clk) !rst_sync_n |-> axi_handshake == '0)
   else $error("ndb_top_chk: AXI4 valid or ready output high in reset");
+
+  // Reset stages
+  // Every unit's copy of each reset is its source one clock later, so all
+  // units act on a reset in the same clock. The capture unit's soft reset
+  // may stay on longer, until its AXI4 bursts are in.
+  // The first clock has no past to compare with
+  /* verilator lint_off PROCASSINIT */
+  logic started = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  a_reset_stage_latency :
+  assert property (@(posedge clk) disable iff (!started)
+      staged_rst_all == $past(rst_sync_n) && staged_rst_any == $past(rst_sync_n))
+  else $error("ndb_top_chk: a unit's reset does not follow the synchronizer by one clock");
+
+  a_soft_stage_latency :
+  assert property (@(posedge clk) disable iff (!started || !rst_sync_n)
+      staged_soft_all == $past(soft_rst_early) && staged_soft_any == $past(soft_rst_early))
+  else $error("ndb_top_chk: a unit's soft reset does not follow the register file by one clock");
+
+  a_capture_soft_stage_latency :
+  assert property (@(posedge clk) disable iff (!started || !rst_sync_n)
+      $past(soft_rst_early) |-> capture_soft_rst)
+  else $error("ndb_top_chk: capture soft reset missing a clock after the register file's");
+
+  // Ports stay closed while the unit behind them is in reset
+  a_ports_closed_in_unit_reset :
+  assert property (@(posedge clk) (!regs_rst_n |-> !pready)
+      and (!beam_out_rst_n |-> m_axis_tvalid == '0)
+      and (!capture_rst_n |-> axi_handshake == '0))
+  else $error("ndb_top_chk: a port is open while the unit behind it is in reset");
 
 endmodule

@@ -13,8 +13,8 @@ module ndb_combiner
     parameter int unsigned NumBeam = 4
 ) (
     input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    soft_rst,
+    input logic                                                    rst_sync_n,
+    input logic                                                    soft_rst_early,
           ndb_elem_if.sink                                         in,
           ndb_weight_if.combiner                                   weights,
     input logic                  [NumBeam-1:0][BeamShiftWidth-1:0] shift,
@@ -50,6 +50,19 @@ module ndb_combiner
     result.shift = beam_shift;
     return result;
   endfunction
+
+  // Reset stage. Only the sideband and the new-bank flags are reset, under a
+  // thousand flops at full size, so one stage serves the whole unit.
+  logic rst_n;
+  logic soft_rst;
+
+  ndb_reset_stage u_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst)
+  );
 
   // Sideband pipeline
   sideband_t sideband_in;

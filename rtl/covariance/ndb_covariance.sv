@@ -10,8 +10,8 @@ module ndb_covariance #(
     parameter int unsigned NumElem = 16
 ) (
     input  logic               clk,
-    input  logic               rst_n,
-    input  logic               soft_rst,
+    input  logic               rst_sync_n,
+    input  logic               soft_rst_early,
            ndb_elem_if.sink    raw,
            ndb_elem_if.sink    cal,
     input  ndb_pkg::cov_cfg_t  cfg,
@@ -55,6 +55,20 @@ module ndb_covariance #(
     logic [3:0]          exp_shift;
     logic [4:0]          round;
   } stage_t;
+
+  // Reset stage. The pass sequencer and the readout hold the unit's few
+  // hundred reset flops, and the lanes use reset only to gate their RAMs, so
+  // one stage serves the whole unit.
+  logic rst_n;
+  logic soft_rst;
+
+  ndb_reset_stage u_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst)
+  );
 
   // Configuration, one clock behind the register file
   logic       enable_q;

@@ -13,8 +13,8 @@ module ndb_equalizer
     parameter int unsigned NumBeam = 4
 ) (
     input  logic              clk,
-    input  logic              rst_n,
-    input  logic              soft_rst,
+    input  logic              rst_sync_n,
+    input  logic              soft_rst_early,
            ndb_elem_if.sink   in,
            ndb_elem_if.source out,
            ndb_mem_if.unit    mem,
@@ -52,6 +52,32 @@ module ndb_equalizer
     logic [SamplesPerClk-1:0] ev_capture;
     ectl_t [NumBeam-1:0] engine_op;
   } sideband_t;
+
+  // Reset stages
+  // The coefficient banks hold most of the unit's reset flops, so each
+  // element's banks get a stage of their own beside the one for the sideband.
+  logic               rst_n;
+  logic               soft_rst;
+  logic [NumElem-1:0] bank_rst_n;
+  logic [NumElem-1:0] unused_bank_soft_rst;
+
+  ndb_reset_stage u_unit_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst)
+  );
+
+  for (genvar e = 0; e < NumElem; e++) begin : g_bank_reset
+    ndb_reset_stage u_bank_reset (
+        .clk           (clk),
+        .rst_sync_n    (rst_sync_n),
+        .soft_rst_early(soft_rst_early),
+        .rst_n         (bank_rst_n[e]),
+        .soft_rst      (unused_bank_soft_rst[e])
+    );
+  end
 
   // Sideband pipeline
   sideband_t sideband_in;
@@ -136,19 +162,17 @@ module ndb_equalizer
 
   assign swap = |eq_event;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int e = 0; e < NumElem; e++) begin
+  for (genvar e = 0; e < NumElem; e++) begin : g_bank
+    always_ff @(posedge clk) begin
+      if (!bank_rst_n[e]) begin
         for (int t = 0; t < EqTaps; t++) begin
           shadow[e][t] <= (t == 0) ? CoefUnity : CoefZero;
           active[e][t] <= (t == 0) ? CoefUnity : CoefZero;
         end
-      end
-    end else begin
-      if (swap) begin
-        active <= shadow;
-      end
-      for (int e = 0; e < NumElem; e++) begin
+      end else begin
+        if (swap) begin
+          active[e] <= shadow[e];
+        end
         for (int t = 0; t < EqTaps; t++) begin
           if (shadow_write && word_elem == ElemBits'(e) && word_tap == TapBits'(t)) begin
             shadow[e][t] <= mem.wdata;

@@ -255,7 +255,23 @@ module ndb_regs
       .cap_cfg   (cap_cfg)
   );
 
-  assign soft_rst = ctrl[CtrlSoftResetLsb];
+  // Soft reset, one clock ahead of CTRL
+  // A CTRL write goes from its first clock through ApbAccess to ApbResp
+  // without a wait, so its SOFT_RESET bit is taken here in the first clock.
+  // The unit reset stages delay it by one clock, and the units then act on
+  // it in the clock in which CTRL changes.
+  logic ctrl_write_now;
+
+  assign ctrl_write_now = (state_q == ApbIdle) && psel && pwrite && !fail_now
+      && (decode_now.target == RegCtrl);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_rst <= ResetCtrl[CtrlSoftResetLsb];
+    end else if (ctrl_write_now) begin
+      soft_rst <= pwdata[CtrlSoftResetLsb];
+    end
+  end
 
   // Status registers and interrupt
   logic [        31:0] status_value;
@@ -273,7 +289,7 @@ module ndb_regs
       .target       (decode_q.target),
       .beam         (decode_q.beam),
       .wdata        (wdata_q),
-      .soft_rst     (soft_rst),
+      .soft_rst     (ctrl[CtrlSoftResetLsb]),
       .counter_value(counter_value),
       .ingest_stat  (ingest_stat),
       .beam_stat    (beam_stat),

@@ -74,8 +74,85 @@ module ndb_top
       .rst_sync_n(rst_sync_n)
   );
 
+  // Reset stages
+  // Every unit sees both resets through one registered stage. The small
+  // units get theirs here, and the combiner, equalizer, engine, covariance
+  // estimator and weight bank hold their own, with a copy per element or beam
+  // where the reset flops are many. The register file raises soft_rst_early
+  // one clock ahead of CTRL.SOFT_RESET, so the staged soft reset acts in the
+  // same clock as CTRL.
+  logic soft_rst_early;
+  logic regs_rst_n;
+  logic regs_soft_rst;
+  logic ingest_rst_n;
+  logic ingest_soft_rst;
+  logic schedule_rst_n;
+  logic schedule_soft_rst;
+  logic beam_out_rst_n;
+  logic beam_out_soft_rst;
+  logic snapshot_rst_n;
+  logic snapshot_soft_rst;
+  logic capture_rst_n;
+  logic capture_soft_rst;
+  logic capture_soft_next;
+
+  ndb_reset_stage u_regs_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
+      .rst_n         (regs_rst_n),
+      .soft_rst      (regs_soft_rst)
+  );
+
+  ndb_reset_stage u_ingest_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
+      .rst_n         (ingest_rst_n),
+      .soft_rst      (ingest_soft_rst)
+  );
+
+  ndb_reset_stage u_schedule_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
+      .rst_n         (schedule_rst_n),
+      .soft_rst      (schedule_soft_rst)
+  );
+
+  ndb_reset_stage u_beam_out_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
+      .rst_n         (beam_out_rst_n),
+      .soft_rst      (beam_out_soft_rst)
+  );
+
+  ndb_reset_stage u_snapshot_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
+      .rst_n         (snapshot_rst_n),
+      .soft_rst      (snapshot_soft_rst)
+  );
+
+  // The capture unit's soft reset is held on after CTRL.SOFT_RESET clears
+  // until no AXI burst is outstanding, so a start cannot be taken while an
+  // aborted drain or fill still waits for its responses. The hold goes
+  // through the unit's own stage.
+  logic capture_ready;
+
+  assign capture_soft_next = soft_rst_early || (capture_soft_rst && !capture_ready && rst_sync_n);
+
+  ndb_reset_stage u_capture_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(capture_soft_next),
+      .rst_n         (capture_rst_n),
+      .soft_rst      (capture_soft_rst)
+  );
+
   // Unit connections
-  logic         soft_rst;
   ingest_cfg_t  ingest_cfg;
   ingest_stat_t ingest_stat;
   beam_cfg_t    beam_cfg;
@@ -137,12 +214,14 @@ module ndb_top
   ndb_mem_if mem_capture ();
 
   // Register file
+  logic regs_pready;
+
   ndb_regs #(
       .NumElem(NumElem),
       .NumBeam(NumBeam)
   ) u_regs (
       .clk        (clk),
-      .rst_n      (rst_sync_n),
+      .rst_n      (regs_rst_n),
       .paddr      (paddr),
       .psel       (psel),
       .penable    (penable),
@@ -151,9 +230,9 @@ module ndb_top
       .pstrb      (pstrb),
       .pprot      (pprot),
       .prdata     (prdata),
-      .pready     (pready),
+      .pready     (regs_pready),
       .pslverr    (pslverr),
-      .soft_rst   (soft_rst),
+      .soft_rst   (soft_rst_early),
       .ingest_cfg (ingest_cfg),
       .ingest_stat(ingest_stat),
       .beam_cfg   (beam_cfg),
@@ -180,8 +259,8 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_ingest (
       .clk        (clk),
-      .rst_n      (rst_sync_n),
-      .soft_rst   (soft_rst),
+      .rst_n      (ingest_rst_n),
+      .soft_rst   (ingest_soft_rst),
       .lane_data  (lane_data),
       .lane_valid (lane_valid),
       .lane_marker(lane_marker),
@@ -198,8 +277,8 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_schedule (
       .clk     (clk),
-      .rst_n   (rst_sync_n),
-      .soft_rst(soft_rst),
+      .rst_n   (schedule_rst_n),
+      .soft_rst(schedule_soft_rst),
       .cfg     (sched_cfg),
       .stat    (sched_stat),
       .events  (events)
@@ -213,8 +292,8 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_equalizer (
       .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .soft_rst (soft_rst),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
       .in       (raw_stream),
       .out      (cal_stream),
       .mem      (mem_eq),
@@ -228,7 +307,7 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_weight_bank (
       .clk           (clk),
-      .rst_n         (rst_sync_n),
+      .rst_sync_n    (rst_sync_n),
       .in            (cal_stream),
       .weights       (weights),
       .commit        (commit),
@@ -241,14 +320,15 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_combiner (
       .clk     (clk),
-      .rst_n   (rst_sync_n),
-      .soft_rst(soft_rst),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
       .in      (cal_stream),
       .weights (weights),
       .shift   (beam_cfg.shift[NumBeam-1:0]),
       .out     (beams)
   );
 
+  logic [NumBeam-1:0]      beam_tvalid;
   logic [NumBeam-1:0]      beam_drop;
   logic [NumBeam-1:0][1:0] beam_saturated;
 
@@ -256,11 +336,11 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_beam_out (
       .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .soft_rst     (soft_rst),
+      .rst_n        (beam_out_rst_n),
+      .soft_rst     (beam_out_soft_rst),
       .in           (beams),
       .m_axis_tdata (m_axis_tdata),
-      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tvalid(beam_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tuser (m_axis_tuser),
       .drop         (beam_drop),
@@ -292,8 +372,8 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_snapshot (
       .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .soft_rst     (soft_rst),
+      .rst_n        (snapshot_rst_n),
+      .soft_rst     (snapshot_soft_rst),
       .in           (cal_stream),
       .cfg          (adapt_cfg),
       .drop         (snap_drop),
@@ -307,8 +387,8 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_engine (
       .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .soft_rst     (soft_rst),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
       .cfg          (adapt_cfg),
       .stat         (engine_stat),
       .snap         (snaps),
@@ -334,8 +414,8 @@ module ndb_top
       .NumElem(NumElem)
   ) u_covariance (
       .clk     (clk),
-      .rst_n   (rst_sync_n),
-      .soft_rst(soft_rst),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
       .raw     (raw_stream),
       .cal     (cal_stream),
       .cfg     (cov_cfg),
@@ -343,34 +423,19 @@ module ndb_top
       .mem     (mem_cov)
   );
 
-  // Capture unit. Its soft reset is held on after CTRL.SOFT_RESET clears
-  // until no AXI burst is outstanding, so a start cannot be taken while an
-  // aborted drain or fill still waits for its responses.
-  logic capture_soft_rst;
-  logic capture_ready;
-  logic capture_hold_q;
+  // Capture unit
   logic capture_awvalid;
   logic capture_wvalid;
   logic capture_bready;
   logic capture_arvalid;
   logic capture_rready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_sync_n) begin
-      capture_hold_q <= 1'b0;
-    end else begin
-      capture_hold_q <= capture_soft_rst && !capture_ready;
-    end
-  end
-
-  assign capture_soft_rst = soft_rst || capture_hold_q;
-
   ndb_capture #(
       .NumElem(NumElem),
       .NumBeam(NumBeam)
   ) u_capture (
       .clk           (clk),
-      .rst_n         (rst_sync_n),
+      .rst_n         (capture_rst_n),
       .soft_rst      (capture_soft_rst),
       .raw           (raw_stream),
       .cal           (cal_stream),
@@ -420,17 +485,27 @@ module ndb_top
       .m_axi_rready  (capture_rready)
   );
 
-  // AXI4 valid and ready outputs drop with the synchronized reset, before the
-  // first reset edge clears the capture unit's flops
-  assign m_axi_awvalid = capture_awvalid && rst_sync_n;
-  assign m_axi_wvalid  = capture_wvalid && rst_sync_n;
-  assign m_axi_bready  = capture_bready && rst_sync_n;
-  assign m_axi_arvalid = capture_arvalid && rst_sync_n;
-  assign m_axi_rready  = capture_rready && rst_sync_n;
+  // Port handshakes
+  // Each port opens with the staged reset of the unit behind it, and closes
+  // as soon as the synchronizer asserts reset, a clock before that stage does.
+  logic capture_open;
+
+  assign capture_open  = capture_rst_n && rst_sync_n;
+  assign m_axi_awvalid = capture_awvalid && capture_open;
+  assign m_axi_wvalid  = capture_wvalid && capture_open;
+  assign m_axi_bready  = capture_bready && capture_open;
+  assign m_axi_arvalid = capture_arvalid && capture_open;
+  assign m_axi_rready  = capture_rready && capture_open;
+  assign pready        = regs_pready && regs_rst_n && rst_sync_n;
+  assign m_axis_tvalid = beam_tvalid & {NumBeam{beam_out_rst_n && rst_sync_n}};
 
   // The engine's per-update wa has no reader at the top, and the engine
   // leaves snapshot drops to the former.
   logic unused;
   assign unused = ^{beam_cfg.shift, engine_stat.snap_drop, update_valid, update_beam, update_wa};
+
+  // The register file keeps its state through a soft reset
+  logic unused_soft_rst;
+  assign unused_soft_rst = regs_soft_rst;
 
 endmodule

@@ -14,7 +14,7 @@ module ndb_weight_bank
     parameter int unsigned NumBeam = 4
 ) (
     input logic              clk,
-    input logic              rst_n,
+    input logic              rst_sync_n,
           ndb_elem_if.sink   in,
           ndb_weight_if.bank weights,
           ndb_commit_if.bank commit,
@@ -38,6 +38,31 @@ module ndb_weight_bank
       WinWeightActiveBase[AddrWidth-1:WindowByteBits];
 
   typedef logic [Entries-1:0][WordWidth-1:0] bank_t;
+
+  // Reset stages. The banks are most of the unit's reset flops, so each
+  // beam's banks get a stage of their own beside the one for the control flops.
+  // The weight bank keeps its state through a soft reset.
+  logic               rst_n;
+  logic [NumBeam-1:0] bank_rst_n;
+  logic [NumBeam:0]   unused_soft_rst;
+
+  ndb_reset_stage u_unit_reset (
+      .clk           (clk),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(1'b0),
+      .rst_n         (rst_n),
+      .soft_rst      (unused_soft_rst[NumBeam])
+  );
+
+  for (genvar b = 0; b < NumBeam; b++) begin : g_bank_reset
+    ndb_reset_stage u_bank_reset (
+        .clk           (clk),
+        .rst_sync_n    (rst_sync_n),
+        .soft_rst_early(1'b0),
+        .rst_n         (bank_rst_n[b]),
+        .soft_rst      (unused_soft_rst[b])
+    );
+  end
 
   bank_t [NumBeam-1:0] active_q;
   bank_t [NumBeam-1:0] shadow_q;
@@ -137,12 +162,12 @@ module ndb_weight_bank
   assign mem.rdata = rdata_q;
 
   // Banks. A swap copies the shadow as it was before any write in the same clock.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active_q <= '0;
-      shadow_q <= '0;
-    end else begin
-      for (int unsigned b = 0; b < NumBeam; b++) begin
+  for (genvar b = 0; b < NumBeam; b++) begin : g_bank
+    always_ff @(posedge clk) begin
+      if (!bank_rst_n[b]) begin
+        active_q[b] <= '0;
+        shadow_q[b] <= '0;
+      end else begin
         if (swap_any[b]) begin
           active_q[b] <= shadow_q[b];
         end

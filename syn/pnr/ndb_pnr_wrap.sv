@@ -334,7 +334,7 @@ module ndb_pnr_weight_bank
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic rst_sync_n,
     `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, CalWidth),
     `NDB_PNR_WEIGHT_PORTS(weights, output, NumElem, NumBeam),
     `NDB_PNR_COMMIT_PORTS(commit, input, NumElem, NumBeam),
@@ -463,8 +463,8 @@ module ndb_pnr_covariance
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
-    input logic rst_n,
-    input logic soft_rst,
+    input logic rst_sync_n,
+    input logic soft_rst_early,
     `NDB_PNR_ELEM_PORTS(raw, input, NumElem, NumBeam, RawWidth),
     `NDB_PNR_ELEM_PORTS(cal, input, NumElem, NumBeam, CalWidth),
     input cov_cfg_t cfg,
@@ -490,8 +490,8 @@ module ndb_pnr_engine
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
-    input logic rst_n,
-    input logic soft_rst,
+    input logic rst_sync_n,
+    input logic soft_rst_early,
     input adapt_cfg_t cfg,
     output adapt_stat_t stat,
     `NDB_PNR_SNAP_PORTS(snap, input, output, NumElem, NumBeam),
@@ -526,8 +526,8 @@ module ndb_pnr_equalizer
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
-    input logic rst_n,
-    input logic soft_rst,
+    input logic rst_sync_n,
+    input logic soft_rst_early,
     `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, RawWidth),
     `NDB_PNR_ELEM_PORTS(out, output, NumElem, NumBeam, CalWidth),
     `NDB_PNR_MEM_PORTS(mem, input, output),
@@ -552,8 +552,8 @@ module ndb_pnr_combiner
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
-    input logic rst_n,
-    input logic soft_rst,
+    input logic rst_sync_n,
+    input logic soft_rst_early,
     `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, CalWidth),
     `NDB_PNR_WEIGHT_PORTS(weights, input, NumElem, NumBeam),
     input logic [NumBeam-1:0][BeamShiftWidth-1:0] shift,
