@@ -24,21 +24,16 @@ set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max $data_outputs
 set_output_delay -clock clk -min $output_min $data_outputs
 
+# Port drive and load
+# A neighbour's output is taken to be a BUFx2, a small buffer such as a
+# converter or interconnect output stage would use. Outputs carry the
+# platform's default mapping load (ABC_LOAD_IN_FF of the ASAP7 platform).
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 $data_outputs
 
-# Resets before placement
-# The reset port, the synchronized reset and the soft reset reach every
-# control flop through one unbuffered net until placement buffers them. We
-# leave them untimed in synthesis (ndb_pre_placement set), and the layout
-# flow times them once they are buffered.
-if {[info exists ::ndb_pre_placement] && $::ndb_pre_placement} {
-  set reset_ports [get_ports -quiet {rst_n soft_rst}]
-  if {[llength $reset_ports] > 0} {
-    set_false_path -from $reset_ports
-  }
-  set reset_nets [get_nets -quiet {rst_sync_n soft_rst}]
-  if {[llength $reset_nets] > 0} {
-    set_false_path -through $reset_nets
-  }
-}
+# Resets
+# rst_n reaches only the synchronizer, whose flops it clears asynchronously.
+# Inside the block every reset is synchronous. The synchronizer and the
+# register file drive one reset stage flop per unit, and per element or beam
+# in the units with many reset flops, so no stage drives more than a few
+# thousand flops. These are ordinary register paths and have no exception.

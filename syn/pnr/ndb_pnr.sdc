@@ -27,6 +27,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 $data_outputs
 
 # Resets
-# Reset is synchronous. rst_n comes from the top level's reset synchronizer
-# flop and soft_rst from the register block, so both are ordinary data inputs
-# here and get the same budgets as any other port. They have no exception.
+# Reset is synchronous. A unit's rst_n and soft_rst come from its reset stage
+# flop at the top level. The units with their own stages take rst_sync_n from
+# the reset synchronizer flop and soft_rst_early from the register block. All
+# of them are ordinary data inputs here and get the same budgets as any other
+# port. They have no exception.
