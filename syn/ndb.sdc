@@ -32,8 +32,9 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 $data_outputs
 
 # Resets
-# rst_n reaches only the synchronizer, whose flops it clears asynchronously.
-# Inside the block every reset is synchronous. The synchronizer and the
-# register file drive one reset stage flop per unit, and per element or beam
-# in the units with many reset flops, so no stage drives more than a few
-# thousand flops. These are ordinary register paths and have no exception.
+# rst_n goes only to the asynchronous clears of the synchronizer and the reset
+# stages, where it is timed for recovery and removal like any input. Inside
+# the block every reset is synchronous. The synchronizer and the register file
+# drive one reset stage flop per unit, and per element or beam in the units
+# with many reset flops, so no stage drives more than a few thousand flops.
+# These are ordinary register paths and have no exception.

@@ -16,6 +16,7 @@ module ndb_adapt
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
 
@@ -673,6 +674,7 @@ module ndb_adapt
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (soft_rst),
+      .rst_async_n (rst_async_n),
       .rst_sync_n  (rst_sync_n),
       .soft_rst_early(soft_rst_early),
       .ctx_write   (tail_ctx_write),

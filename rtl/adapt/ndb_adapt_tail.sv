@@ -17,6 +17,7 @@ module ndb_adapt_tail
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
 
@@ -474,6 +475,7 @@ module ndb_adapt_tail
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
+      .rst_async_n   (rst_async_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
       .result_valid  (g_valid[3]),

@@ -16,6 +16,7 @@ module ndb_adapt_update
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
 
@@ -365,10 +366,11 @@ module ndb_adapt_update
   for (genvar beam = 0; beam < NumBeam; beam++) begin : g_wa_reset
     ndb_reset_stage u_reset (
         .clk           (clk),
+        .rst_n         (rst_async_n),
         .rst_sync_n    (rst_sync_n),
         .soft_rst_early(soft_rst_early),
-        .rst_n         (wa_rst_n[beam]),
-        .soft_rst      (wa_flush[beam])
+        .stage_rst_n   (wa_rst_n[beam]),
+        .stage_soft_rst(wa_flush[beam])
     );
   end
 

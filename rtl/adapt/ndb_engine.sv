@@ -11,6 +11,7 @@ module ndb_engine
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
+    input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
 
@@ -41,10 +42,11 @@ module ndb_engine
 
   ndb_reset_stage u_reset (
       .clk           (clk),
+      .rst_n         (rst_async_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
-      .rst_n         (rst_n),
-      .soft_rst      (soft_rst)
+      .stage_rst_n   (rst_n),
+      .stage_soft_rst(soft_rst)
   );
 
   ndb_page_if #(
@@ -86,6 +88,7 @@ module ndb_engine
       .clk              (clk),
       .rst_n            (rst_n),
       .soft_rst         (soft_rst),
+      .rst_async_n      (rst_async_n),
       .rst_sync_n       (rst_sync_n),
       .soft_rst_early   (soft_rst_early),
       .cfg              (cfg),

@@ -102,8 +102,9 @@ module ndb_top_chk
 
   // Reset stages
   // Every unit's copy of each reset is its source one clock later, so all
-  // units act on a reset in the same clock. The capture unit's soft reset
-  // may stay on longer, until its AXI4 bursts are in.
+  // units act on a reset in the same clock. rst_n also clears the stages at
+  // once, together with the synchronizer. The capture unit's soft reset may
+  // stay on longer, until its AXI4 bursts are in.
   // The first clock has no past to compare with
   /* verilator lint_off PROCASSINIT */
   logic started = 1'b0;
@@ -115,7 +116,8 @@ module ndb_top_chk
 
   a_reset_stage_latency :
   assert property (@(posedge clk) disable iff (!started)
-      staged_rst_all == $past(rst_sync_n) && staged_rst_any == $past(rst_sync_n))
+      staged_rst_all == ($past(rst_sync_n) && rst_sync_n)
+      && staged_rst_any == ($past(rst_sync_n) && rst_sync_n))
   else $error("ndb_top_chk: a unit's reset does not follow the synchronizer by one clock");
 
   a_soft_stage_latency :

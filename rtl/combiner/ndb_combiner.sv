@@ -13,6 +13,7 @@ module ndb_combiner
     parameter int unsigned NumBeam = 4
 ) (
     input logic                                                    clk,
+    input logic                                                    rst_async_n,
     input logic                                                    rst_sync_n,
     input logic                                                    soft_rst_early,
           ndb_elem_if.sink                                         in,
@@ -58,10 +59,11 @@ module ndb_combiner
 
   ndb_reset_stage u_reset (
       .clk           (clk),
+      .rst_n         (rst_async_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
-      .rst_n         (rst_n),
-      .soft_rst      (soft_rst)
+      .stage_rst_n   (rst_n),
+      .stage_soft_rst(soft_rst)
   );
 
   // Sideband pipeline

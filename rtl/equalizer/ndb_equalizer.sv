@@ -13,6 +13,7 @@ module ndb_equalizer
     parameter int unsigned NumBeam = 4
 ) (
     input  logic              clk,
+    input  logic              rst_async_n,
     input  logic              rst_sync_n,
     input  logic              soft_rst_early,
            ndb_elem_if.sink   in,
@@ -63,19 +64,21 @@ module ndb_equalizer
 
   ndb_reset_stage u_unit_reset (
       .clk           (clk),
+      .rst_n         (rst_async_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
-      .rst_n         (rst_n),
-      .soft_rst      (soft_rst)
+      .stage_rst_n   (rst_n),
+      .stage_soft_rst(soft_rst)
   );
 
   for (genvar e = 0; e < NumElem; e++) begin : g_bank_reset
     ndb_reset_stage u_bank_reset (
         .clk           (clk),
+        .rst_n         (rst_async_n),
         .rst_sync_n    (rst_sync_n),
         .soft_rst_early(soft_rst_early),
-        .rst_n         (bank_rst_n[e]),
-        .soft_rst      (unused_bank_soft_rst[e])
+        .stage_rst_n   (bank_rst_n[e]),
+        .stage_soft_rst(unused_bank_soft_rst[e])
     );
   end
 

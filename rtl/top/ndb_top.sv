@@ -75,12 +75,12 @@ module ndb_top
   );
 
   // Reset stages
-  // Every unit sees both resets through one registered stage. The small
-  // units get theirs here, and the combiner, equalizer, engine, covariance
-  // estimator and weight bank hold their own, with a copy per element or beam
-  // where the reset flops are many. The register file raises soft_rst_early
-  // one clock ahead of CTRL.SOFT_RESET, so the staged soft reset acts in the
-  // same clock as CTRL.
+  // Every unit sees both resets through one registered stage, which rst_n
+  // also clears at once. The small units get theirs here, and the combiner,
+  // equalizer, engine, covariance estimator and weight bank hold their own,
+  // with a copy per element or beam where the reset flops are many. The
+  // register file raises soft_rst_early one clock ahead of CTRL.SOFT_RESET,
+  // so the staged soft reset acts in the same clock as CTRL.
   logic soft_rst_early;
   logic regs_rst_n;
   logic regs_soft_rst;
@@ -98,42 +98,47 @@ module ndb_top
 
   ndb_reset_stage u_regs_reset (
       .clk           (clk),
+      .rst_n         (rst_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
-      .rst_n         (regs_rst_n),
-      .soft_rst      (regs_soft_rst)
+      .stage_rst_n   (regs_rst_n),
+      .stage_soft_rst(regs_soft_rst)
   );
 
   ndb_reset_stage u_ingest_reset (
       .clk           (clk),
+      .rst_n         (rst_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
-      .rst_n         (ingest_rst_n),
-      .soft_rst      (ingest_soft_rst)
+      .stage_rst_n   (ingest_rst_n),
+      .stage_soft_rst(ingest_soft_rst)
   );
 
   ndb_reset_stage u_schedule_reset (
       .clk           (clk),
+      .rst_n         (rst_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
-      .rst_n         (schedule_rst_n),
-      .soft_rst      (schedule_soft_rst)
+      .stage_rst_n   (schedule_rst_n),
+      .stage_soft_rst(schedule_soft_rst)
   );
 
   ndb_reset_stage u_beam_out_reset (
       .clk           (clk),
+      .rst_n         (rst_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
-      .rst_n         (beam_out_rst_n),
-      .soft_rst      (beam_out_soft_rst)
+      .stage_rst_n   (beam_out_rst_n),
+      .stage_soft_rst(beam_out_soft_rst)
   );
 
   ndb_reset_stage u_snapshot_reset (
       .clk           (clk),
+      .rst_n         (rst_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
-      .rst_n         (snapshot_rst_n),
-      .soft_rst      (snapshot_soft_rst)
+      .stage_rst_n   (snapshot_rst_n),
+      .stage_soft_rst(snapshot_soft_rst)
   );
 
   // The capture unit's soft reset is held on after CTRL.SOFT_RESET clears
@@ -146,10 +151,11 @@ module ndb_top
 
   ndb_reset_stage u_capture_reset (
       .clk           (clk),
+      .rst_n         (rst_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(capture_soft_next),
-      .rst_n         (capture_rst_n),
-      .soft_rst      (capture_soft_rst)
+      .stage_rst_n   (capture_rst_n),
+      .stage_soft_rst(capture_soft_rst)
   );
 
   // Unit connections
@@ -214,8 +220,6 @@ module ndb_top
   ndb_mem_if mem_capture ();
 
   // Register file
-  logic regs_pready;
-
   ndb_regs #(
       .NumElem(NumElem),
       .NumBeam(NumBeam)
@@ -230,7 +234,7 @@ module ndb_top
       .pstrb      (pstrb),
       .pprot      (pprot),
       .prdata     (prdata),
-      .pready     (regs_pready),
+      .pready     (pready),
       .pslverr    (pslverr),
       .soft_rst   (soft_rst_early),
       .ingest_cfg (ingest_cfg),
@@ -292,6 +296,7 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_equalizer (
       .clk      (clk),
+      .rst_async_n   (rst_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
       .in       (raw_stream),
@@ -307,6 +312,7 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_weight_bank (
       .clk           (clk),
+      .rst_async_n   (rst_n),
       .rst_sync_n    (rst_sync_n),
       .in            (cal_stream),
       .weights       (weights),
@@ -320,6 +326,7 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_combiner (
       .clk     (clk),
+      .rst_async_n   (rst_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
       .in      (cal_stream),
@@ -328,7 +335,6 @@ module ndb_top
       .out     (beams)
   );
 
-  logic [NumBeam-1:0]      beam_tvalid;
   logic [NumBeam-1:0]      beam_drop;
   logic [NumBeam-1:0][1:0] beam_saturated;
 
@@ -340,7 +346,7 @@ module ndb_top
       .soft_rst     (beam_out_soft_rst),
       .in           (beams),
       .m_axis_tdata (m_axis_tdata),
-      .m_axis_tvalid(beam_tvalid),
+      .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tuser (m_axis_tuser),
       .drop         (beam_drop),
@@ -387,6 +393,7 @@ module ndb_top
       .NumBeam(NumBeam)
   ) u_engine (
       .clk          (clk),
+      .rst_async_n   (rst_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
       .cfg          (adapt_cfg),
@@ -414,6 +421,7 @@ module ndb_top
       .NumElem(NumElem)
   ) u_covariance (
       .clk     (clk),
+      .rst_async_n   (rst_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
       .raw     (raw_stream),
@@ -485,19 +493,13 @@ module ndb_top
       .m_axi_rready  (capture_rready)
   );
 
-  // Port handshakes
-  // Each port opens with the staged reset of the unit behind it, and closes
-  // as soon as the synchronizer asserts reset, a clock before that stage does.
-  logic capture_open;
-
-  assign capture_open  = capture_rst_n && rst_sync_n;
-  assign m_axi_awvalid = capture_awvalid && capture_open;
-  assign m_axi_wvalid  = capture_wvalid && capture_open;
-  assign m_axi_bready  = capture_bready && capture_open;
-  assign m_axi_arvalid = capture_arvalid && capture_open;
-  assign m_axi_rready  = capture_rready && capture_open;
-  assign pready        = regs_pready && regs_rst_n && rst_sync_n;
-  assign m_axis_tvalid = beam_tvalid & {NumBeam{beam_out_rst_n && rst_sync_n}};
+  // AXI4 valid and ready outputs follow the capture unit's reset stage, which
+  // rst_n clears at once, before the first reset edge clears the unit's flops
+  assign m_axi_awvalid = capture_awvalid && capture_rst_n;
+  assign m_axi_wvalid  = capture_wvalid && capture_rst_n;
+  assign m_axi_bready  = capture_bready && capture_rst_n;
+  assign m_axi_arvalid = capture_arvalid && capture_rst_n;
+  assign m_axi_rready  = capture_rready && capture_rst_n;
 
   // The engine's per-update wa has no reader at the top, and the engine
   // leaves snapshot drops to the former.

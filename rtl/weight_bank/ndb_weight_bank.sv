@@ -14,6 +14,7 @@ module ndb_weight_bank
     parameter int unsigned NumBeam = 4
 ) (
     input logic              clk,
+    input logic              rst_async_n,
     input logic              rst_sync_n,
           ndb_elem_if.sink   in,
           ndb_weight_if.bank weights,
@@ -48,19 +49,21 @@ module ndb_weight_bank
 
   ndb_reset_stage u_unit_reset (
       .clk           (clk),
+      .rst_n         (rst_async_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(1'b0),
-      .rst_n         (rst_n),
-      .soft_rst      (unused_soft_rst[NumBeam])
+      .stage_rst_n   (rst_n),
+      .stage_soft_rst(unused_soft_rst[NumBeam])
   );
 
   for (genvar b = 0; b < NumBeam; b++) begin : g_bank_reset
     ndb_reset_stage u_bank_reset (
         .clk           (clk),
+        .rst_n         (rst_async_n),
         .rst_sync_n    (rst_sync_n),
         .soft_rst_early(1'b0),
-        .rst_n         (bank_rst_n[b]),
-        .soft_rst      (unused_soft_rst[b])
+        .stage_rst_n   (bank_rst_n[b]),
+        .stage_soft_rst(unused_soft_rst[b])
     );
   end
 

@@ -334,6 +334,7 @@ module ndb_pnr_weight_bank
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
+    input logic rst_async_n,
     input logic rst_sync_n,
     `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, CalWidth),
     `NDB_PNR_WEIGHT_PORTS(weights, output, NumElem, NumBeam),
@@ -463,6 +464,7 @@ module ndb_pnr_covariance
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
+    input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
     `NDB_PNR_ELEM_PORTS(raw, input, NumElem, NumBeam, RawWidth),
@@ -490,6 +492,7 @@ module ndb_pnr_engine
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
+    input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
     input adapt_cfg_t cfg,
@@ -526,6 +529,7 @@ module ndb_pnr_equalizer
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
+    input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
     `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, RawWidth),
@@ -552,6 +556,7 @@ module ndb_pnr_combiner
     parameter int unsigned NumBeam = 4
 ) (
     input logic clk,
+    input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
     `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, CalWidth),
