@@ -14,8 +14,8 @@ module ndb_engine_prop
     localparam int unsigned SampleWidth = 2 * CalWidth
 ) (
     input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic                                                     soft_rst,
+    input logic                                                     rst_sync_n,
+    input logic                                                     soft_rst_early,
     input adapt_cfg_t                                               cfg,
     input logic                                                     snap_valid,
     input logic                                                     snap_has_data,
@@ -79,10 +79,11 @@ module ndb_engine_prop
       .NumElem(NumElem),
       .NumBeam(NumBeam)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .soft_rst     (soft_rst),
-      .cfg          (cfg),
+      .clk           (clk),
+      .rst_async_n   (rst_sync_n),
+      .rst_sync_n    (rst_sync_n),
+      .soft_rst_early(soft_rst_early),
+      .cfg           (cfg),
       .stat         (stat),
       .snap         (snap),
       .pending_valid(pending_valid),
@@ -94,6 +95,15 @@ module ndb_engine_prop
       .update_beam  (update_beam),
       .update_wa    (update_wa)
   );
+
+  // Resets as the engine acts on them. The reset port clears the engine's
+  // stage at once and releases it a clock later, and the soft reset acts a
+  // clock after its port.
+  logic rst_n;
+  logic soft_rst;
+
+  assign rst_n    = dut.rst_n;
+  assign soft_rst = dut.soft_rst;
 
   // Sequencer and tail signals
   logic       live;

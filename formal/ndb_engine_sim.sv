@@ -17,8 +17,8 @@ module ndb_engine_sim
   localparam int unsigned SampleWidth = 2 * CalWidth;
 
   logic                                                     clk = 1'b0;
-  logic                                                     rst_n = 1'b0;
-  logic                                                     soft_rst = 1'b0;
+  logic                                                     rst_sync_n = 1'b0;
+  logic                                                     soft_rst_early = 1'b0;
   adapt_cfg_t                                               cfg = '0;
   logic                                                     snap_valid = 1'b0;
   logic                                                     snap_has_data = 1'b0;
@@ -40,8 +40,8 @@ module ndb_engine_sim
       .NumBeam(NumBeam)
   ) u_prop (
       .clk             (clk),
-      .rst_n           (rst_n),
-      .soft_rst        (soft_rst),
+      .rst_sync_n      (rst_sync_n),
+      .soft_rst_early  (soft_rst_early),
       .cfg             (cfg),
       .snap_valid      (snap_valid),
       .snap_has_data   (snap_has_data),
@@ -67,12 +67,12 @@ module ndb_engine_sim
 
   always @(negedge clk) begin
     clock_count <= clock_count + 1;
-    rst_n       <= clock_count >= 2 && $urandom_range(4999) != 0;
-    soft_rst    <= $urandom_range(2999) == 0;
+    rst_sync_n     <= clock_count >= 2 && $urandom_range(4999) != 0;
+    soft_rst_early <= $urandom_range(2999) == 0;
     pick        <= $urandom_range(3) == 0;
 
     // Descriptors, held until taken
-    if (!snap_valid || u_prop.snap.ready || !rst_n || soft_rst) begin
+    if (!snap_valid || u_prop.snap.ready || !u_prop.rst_n || u_prop.soft_rst) begin
       snap_valid    <= $urandom_range(5) == 0;
       snap_has_data <= $urandom_range(3) != 0;
       snap_buffer   <= 1'($urandom);
@@ -140,7 +140,7 @@ module ndb_engine_sim
   int unsigned trips;
 
   always @(posedge clk) begin
-    if (rst_n && !soft_rst) begin
+    if (u_prop.rst_n && !u_prop.soft_rst) begin
       if (u_prop.token_start) applied++;
       if (u_prop.token_active && u_prop.commit.valid && !u_prop.commit_old) new_writes++;
       if (u_prop.commit.valid && u_prop.dut.commit_done_guard) begin

@@ -14,7 +14,7 @@ module ndb_weight_bank_prop
     localparam int unsigned WordWidth = 2 * WeightWidth
 ) (
     input logic                                    clk,
-    input logic                                    rst_n,
+    input logic                                    rst_sync_n,
     input logic                                    in_valid,
     input logic [SamplesPerClk-1:0][  NumBeam-1:0] ev_bank,
     input logic                                    commit_valid,
@@ -74,13 +74,21 @@ module ndb_weight_bank_prop
       .NumElem(NumElem),
       .NumBeam(NumBeam)
   ) dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .in     (elem),
-      .weights(weights),
-      .commit (commit),
-      .mem    (mem)
+      .clk        (clk),
+      .rst_async_n(rst_sync_n),
+      .rst_sync_n (rst_sync_n),
+      .in         (elem),
+      .weights    (weights),
+      .commit     (commit),
+      .mem        (mem)
   );
+
+  // Reset as the bank acts on it. The port clears the bank's stages at once
+  // and releases them a clock later. The bank stages of the beams follow the
+  // same port, so they equal this one.
+  logic rst_n;
+
+  assign rst_n = dut.rst_n;
 
   // Swap requests seen from the ports. An auto-swap acts one clock after its commit.
   logic [NumBeam-1:0] commit_hit;
@@ -137,7 +145,9 @@ module ndb_weight_bank_prop
   always_comb begin
     if (!started) begin
       assume (!rst_n);
+      assume (dut.bank_rst_n == '0);
     end
+    a_bank_reset_same : assert (dut.bank_rst_n == {NumBeam{rst_n}});
   end
 
   for (genvar b = 0; b < NumBeam; b++) begin : g_prove

@@ -16,7 +16,7 @@ module ndb_weight_bank_sim
   localparam int unsigned WordWidth = 2 * WeightWidth;
 
   logic                                    clk = 1'b0;
-  logic                                    rst_n;
+  logic                                    rst_sync_n;
   logic                                    in_valid;
   logic [SamplesPerClk-1:0][  NumBeam-1:0] ev_bank;
   logic                                    commit_valid;
@@ -35,7 +35,7 @@ module ndb_weight_bank_sim
       .NumBeam(NumBeam)
   ) u_prop (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_sync_n   (rst_sync_n),
       .in_valid     (in_valid),
       .ev_bank      (ev_bank),
       .commit_valid (commit_valid),
@@ -62,7 +62,7 @@ module ndb_weight_bank_sim
 
   always @(negedge clk) begin
     clock_count <= clock_count + 1;
-    rst_n <= clock_count >= 2 && ($urandom_range(999) != 0);
+    rst_sync_n <= clock_count >= 2 && ($urandom_range(999) != 0);
     in_valid <= $urandom_range(3) != 0;
     for (int s = 0; s < SamplesPerClk; s++) begin
       for (int b = 0; b < NumBeam; b++) begin
@@ -90,7 +90,7 @@ module ndb_weight_bank_sim
   end
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (u_prop.rst_n) begin
       for (int b = 0; b < NumBeam; b++) begin
         if (u_prop.swap[b] && u_prop.commit_hit[b]) swaps_with_commit++;
         if (u_prop.commit_hit[b] && commit_swap) commit_swaps++;
