@@ -147,6 +147,50 @@ multiplier output is registered, adder trees take two or three operands per
 stage, and every 64-bit compare or add on the index is split over two clocks.
 The latency budget from the latest lane to the beam output is 48 clocks.
 
+Reset
+-----
+
+``rst_n`` is synchronized once at the top (``ndb_reset_sync``), and the
+register file drives the soft reset. Neither net goes to the flops of a unit
+directly. Each unit takes both through a reset stage (``ndb_reset_stage``), a
+flop for each reset, and the stage output is the net that fans out inside the
+unit. ``rst_n`` clears the stage flops at once, as it clears the synchronizer,
+and they release one clock after the synchronizer. Their input is still low
+when ``rst_n`` is released, so a release near a clock edge cannot upset them.
+
+The ingest, schedule, beam output, snapshot former, capture unit and register
+file get their stage at the top. The equalizer, combiner, weight bank, engine
+and covariance estimator take ``rst_n``, the synchronizer output and the
+register file's soft reset as ports and hold their own stages. Where a unit
+has many reset flops the stage is replicated, so that no stage drives more
+than 4,096 flops at full size:
+
+* equalizer: one stage per element for its two coefficient banks (512 flops),
+  and one for the sideband pipeline and window response;
+* weight bank: one stage per beam for its two weight banks (4,096 flops), and
+  one for the swap and window control;
+* engine: one stage per beam for that beam's ``wa`` store (3,024 flops), and
+  one for the sequencer, MAC array, tail, constraint store and commit path;
+* combiner and covariance estimator: one stage each, because only the
+  sideband pipeline or the pass control is reset (under a thousand flops).
+
+Every stage is one clock, so all units still act on a reset in the same clock.
+The soft reset would then act a clock after ``CTRL.SOFT_RESET`` is written, so
+the register file raises its soft-reset output one clock early. A ``CTRL``
+write always goes from its first APB clock to PREADY in two clocks, and the
+register file takes the new ``SOFT_RESET`` bit in the first one. The staged
+soft reset therefore acts in the clock in which ``CTRL`` changes, and the
+soft-reset timing of doc/interface.rst is unchanged. The release of ``rst_n``
+has no such early copy and comes one clock later than the synchronizer alone
+would make it.
+
+Each port opens and closes with the stage of the unit behind it (PREADY with
+the register file's, the AXI4 handshakes with the capture unit's,
+``m_axis_tvalid`` with the beam output's), so it closes as soon as ``rst_n``
+is asserted. ``ndb_top_chk`` checks that every stage output follows its source
+one clock later, and ``ndb_regs_chk`` that ``CTRL.SOFT_RESET`` equals the
+soft-reset output of the clock before.
+
 Memories
 --------
 

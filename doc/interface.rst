@@ -693,11 +693,13 @@ clocks.
 Reset
 -----
 
-``rst_n`` resets the whole block. While it is low, and for the synchronizer's
-two clocks after its release, PREADY is low, every ``m_axis_tvalid`` and every
-AXI valid and ready output is low, and lane words are not taken. After it,
-registers hold their reset values, both weight banks are zero, both equalizer
-banks are unity, pages are not cleared, and every beam is frozen on page 0.
+``rst_n`` resets the whole block. While it is low, and for three clocks after
+its release (two in the synchronizer and one in the units' reset stages),
+PREADY is low, every ``m_axis_tvalid`` and every AXI valid and ready output is
+low, and lane words are not taken. The sample index is zero in the first clock
+after these three. After it, registers hold their reset values, both weight
+banks are zero, both equalizer banks are unity, pages are not cleared, and
+every beam is frozen on page 0.
 
 ``CTRL.SOFT_RESET`` holds the datapath in soft reset while it is 1. It clears
 the lane FIFOs and alignment, the equalizer and combiner pipelines, the
