@@ -225,17 +225,17 @@ bind ndb_regs ndb_regs_chk u_regs_chk (
 bind ndb_top ndb_top_chk #(
     .NumBeam(NumBeam)
 ) u_top_chk (
-    .clk             (clk),
-    .rst_sync_n      (rst_sync_n),
-    .soft_rst        (ingest_soft_rst),
-    .m_axis_tdata    (m_axis_tdata),
-    .m_axis_tvalid   (m_axis_tvalid),
-    .m_axis_tready   (m_axis_tready),
-    .m_axis_tuser    (m_axis_tuser),
-    .pready          (pready),
-    .irq             (irq),
-    .axi_handshake   ({m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready}),
-    .soft_rst_early  (soft_rst_early),
+    .clk(clk),
+    .rst_sync_n(rst_sync_n),
+    .soft_rst(ingest_soft_rst),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tuser(m_axis_tuser),
+    .pready(pready),
+    .irq(irq),
+    .axi_handshake({m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready}),
+    .soft_rst_early(soft_rst_early),
     .staged_rst_all  (&{
       regs_rst_n,
       ingest_rst_n,
@@ -290,9 +290,9 @@ bind ndb_top ndb_top_chk #(
       u_engine.u_adapt.u_tail.u_update.wa_flush,
       u_covariance.soft_rst
     }),
-    .regs_rst_n      (regs_rst_n),
-    .beam_out_rst_n  (beam_out_rst_n),
-    .capture_rst_n   (capture_rst_n),
+    .regs_rst_n(regs_rst_n),
+    .beam_out_rst_n(beam_out_rst_n),
+    .capture_rst_n(capture_rst_n),
     .capture_soft_rst(capture_soft_rst)
 );
 
@@ -410,7 +410,10 @@ bind ndb_capture ndb_capture_chk u_capture_chk (
     .m_axi_rvalid   (m_axi_rvalid),
     .m_axi_rready   (m_axi_rready)
 );
-bind ndb_top ndb_cover #(.NumElem(NumElem), .NumBeam(NumBeam)) u_cover (
+bind ndb_top ndb_cover #(
+    .NumElem(NumElem),
+    .NumBeam(NumBeam)
+) u_cover (
     .*,
     .soft_rst(ingest_soft_rst)
 );

@@ -187,9 +187,15 @@ module ndb_regs_chk
   // The soft-reset output runs one clock ahead of CTRL.SOFT_RESET, so that
   // the units' stages line it up with CTRL again
   a_soft_rst_ahead_of_ctrl :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> ctrl_soft_rst == $past(soft_rst_early))
-  else $error("ndb_regs_chk: CTRL.SOFT_RESET %0d is not the soft-reset output of the clock before",
-              ctrl_soft_rst);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> ctrl_soft_rst == $past(
+      soft_rst_early
+  ))
+  else
+    $error(
+        "ndb_regs_chk: CTRL.SOFT_RESET %0d is not the soft-reset output of the clock before",
+        ctrl_soft_rst
+    );
 
 endmodule

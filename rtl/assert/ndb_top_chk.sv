@@ -115,19 +115,25 @@ module ndb_top_chk
   end
 
   a_reset_stage_latency :
-  assert property (@(posedge clk) disable iff (!started)
-      staged_rst_all == ($past(rst_sync_n) && rst_sync_n)
-      && staged_rst_any == ($past(rst_sync_n) && rst_sync_n))
+  assert property (@(posedge clk) disable iff (!started) staged_rst_all == ($past(
+      rst_sync_n
+  ) && rst_sync_n) && staged_rst_any == ($past(
+      rst_sync_n
+  ) && rst_sync_n))
   else $error("ndb_top_chk: a unit's reset does not follow the synchronizer by one clock");
 
   a_soft_stage_latency :
-  assert property (@(posedge clk) disable iff (!started || !rst_sync_n)
-      staged_soft_all == $past(soft_rst_early) && staged_soft_any == $past(soft_rst_early))
+  assert property (@(posedge clk) disable iff (!started || !rst_sync_n) staged_soft_all == $past(
+      soft_rst_early
+  ) && staged_soft_any == $past(
+      soft_rst_early
+  ))
   else $error("ndb_top_chk: a unit's soft reset does not follow the register file by one clock");
 
   a_capture_soft_stage_latency :
-  assert property (@(posedge clk) disable iff (!started || !rst_sync_n)
-      $past(soft_rst_early) |-> capture_soft_rst)
+  assert property (@(posedge clk) disable iff (!started || !rst_sync_n) $past(
+      soft_rst_early
+  ) |-> capture_soft_rst)
   else $error("ndb_top_chk: capture soft reset missing a clock after the register file's");
 
   // Ports stay closed while the unit behind them is in reset
