@@ -160,7 +160,7 @@ package ndb_engine_env_pkg;
                    snap.release_buffer);
         end
         // outputs in reset are not checked, the work they belong to is cancelled
-        if (tb.rst_n && !tb.soft_rst) begin
+        if (tb.outputs_live) begin
           if (tb.update_valid) begin
             board.check_update(int'(tb.update_beam), tb.update_wa, cycle);
             update_count[tb.update_beam]++;
@@ -422,7 +422,9 @@ package ndb_engine_env_pkg;
       tick(8);
     endtask
 
-    // Soft reset empties the engine's descriptors, so both buffers return
+    // Soft reset empties the engine's descriptors, so both buffers return. The
+    // engine leaves rst_n and acts on tb.soft_rst one clock after they are
+    // written, so each release waits that clock before it returns.
     task soft_reset(input int settle = 4);
       tb.soft_rst = 1'b1;
       tick(4);
@@ -433,7 +435,7 @@ package ndb_engine_env_pkg;
       buffer_released[0] = 1'b0;
       buffer_released[1] = 1'b0;
       tb.soft_rst = 1'b0;
-      tick(settle);
+      tick(1 + settle);
     endtask
 
     // rst_n with the configuration kept
@@ -454,7 +456,7 @@ package ndb_engine_env_pkg;
         stat_trip_count[b] = 0;
       end
       tb.rst_n = 1'b1;
-      tick(settle);
+      tick(1 + settle);
     endtask
 
     // Register and window accesses through the memory bus, with req held
@@ -1613,8 +1615,9 @@ package ndb_engine_env_pkg;
       join_none
 
       if (offset >= 1) begin
-        tick(offset);
+        tick(offset - 1);
         tb.soft_rst = 1'b1;
+        tick(1);
         #(SamplePoint);
         aborted = seen_report < 0;
         tick(length);
@@ -1637,8 +1640,8 @@ package ndb_engine_env_pkg;
         buffer_free[1] = 1'b1;
         buffer_released[0] = 1'b0;
         buffer_released[1] = 1'b0;
-        @(negedge tb.clk);
         tb.soft_rst = 1'b0;
+        @(negedge tb.clk);
         released = clocks;
       end
       wait_idle(64);

@@ -22,8 +22,9 @@ module ndb_engine_tb;
       .NumBeam(NumBeam)
   ) dut (
       .clk(tb.clk),
-      .rst_n(tb.rst_n),
-      .soft_rst(tb.soft_rst),
+      .rst_async_n(tb.rst_n),
+      .rst_sync_n(tb.rst_n),
+      .soft_rst_early(tb.soft_rst),
       .cfg(tb.cfg),
       .stat(tb.stat),
       .snap(snap_bus),
@@ -37,6 +38,13 @@ module ndb_engine_tb;
       .update_wa(tb.update_wa)
   );
 
+  // The engine's reset stages release rst_n and act on the soft reset one
+  // clock after its ports. Its outputs in a clock were formed in the clock
+  // before, under the resets it saw then.
+  always @(posedge tb.clk) begin
+    tb.outputs_live <= dut.rst_n && !dut.soft_rst;
+  end
+
   initial begin
     tb.clk = 1'b0;
     forever #1 tb.clk = ~tb.clk;
@@ -44,6 +52,10 @@ module ndb_engine_tb;
 
   initial begin
     engine_env env;
+    // A falling edge before the first clock edge clears the reset stages, as
+    // a low rst_n would on silicon
+    tb.rst_n = 1'b1;
+    #0.1;
     tb.rst_n = 1'b0;
     env = new(tb, snap_bus, commit_bus, mem_bus, traj_bus);
     fork

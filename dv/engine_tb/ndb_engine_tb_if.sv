@@ -8,6 +8,7 @@ interface ndb_engine_tb_if;
   logic clk;
   logic rst_n;
   logic soft_rst;
+  logic outputs_live;
   adapt_cfg_t cfg;
   adapt_stat_t stat;
   logic [NumBeam-1:0] pending_valid;
