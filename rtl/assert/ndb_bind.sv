@@ -237,12 +237,12 @@ bind ndb_top ndb_top_chk #(
     .axi_handshake({m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready}),
     .soft_rst_early(soft_rst_early),
     .staged_rst_all  (&{
-      regs_rst_n,
-      ingest_rst_n,
-      schedule_rst_n,
-      beam_out_rst_n,
-      snapshot_rst_n,
-      capture_rst_n,
+      u_regs.rst_n,
+      u_ingest.rst_n,
+      u_schedule.rst_n,
+      u_beam_out.rst_n,
+      u_snapshot.rst_n,
+      u_capture.rst_n,
       u_equalizer.rst_n,
       u_equalizer.bank_rst_n,
       u_combiner.rst_n,
@@ -253,12 +253,12 @@ bind ndb_top ndb_top_chk #(
       u_covariance.rst_n
     }),
     .staged_rst_any  (|{
-      regs_rst_n,
-      ingest_rst_n,
-      schedule_rst_n,
-      beam_out_rst_n,
-      snapshot_rst_n,
-      capture_rst_n,
+      u_regs.rst_n,
+      u_ingest.rst_n,
+      u_schedule.rst_n,
+      u_beam_out.rst_n,
+      u_snapshot.rst_n,
+      u_capture.rst_n,
       u_equalizer.rst_n,
       u_equalizer.bank_rst_n,
       u_combiner.rst_n,
@@ -269,10 +269,10 @@ bind ndb_top ndb_top_chk #(
       u_covariance.rst_n
     }),
     .staged_soft_all (&{
-      ingest_soft_rst,
-      schedule_soft_rst,
-      beam_out_soft_rst,
-      snapshot_soft_rst,
+      u_ingest.soft_rst,
+      u_schedule.soft_rst,
+      u_beam_out.soft_rst,
+      u_snapshot.soft_rst,
       u_equalizer.soft_rst,
       u_combiner.soft_rst,
       u_engine.soft_rst,
@@ -280,20 +280,20 @@ bind ndb_top ndb_top_chk #(
       u_covariance.soft_rst
     }),
     .staged_soft_any (|{
-      ingest_soft_rst,
-      schedule_soft_rst,
-      beam_out_soft_rst,
-      snapshot_soft_rst,
+      u_ingest.soft_rst,
+      u_schedule.soft_rst,
+      u_beam_out.soft_rst,
+      u_snapshot.soft_rst,
       u_equalizer.soft_rst,
       u_combiner.soft_rst,
       u_engine.soft_rst,
       u_engine.u_adapt.u_tail.u_update.wa_flush,
       u_covariance.soft_rst
     }),
-    .regs_rst_n(regs_rst_n),
-    .beam_out_rst_n(beam_out_rst_n),
-    .capture_rst_n(capture_rst_n),
-    .capture_soft_rst(capture_soft_rst)
+    .regs_rst_n(u_regs.rst_n),
+    .beam_out_rst_n(u_beam_out.rst_n),
+    .capture_rst_n(u_capture.rst_n),
+    .capture_soft_rst(u_capture.soft_rst)
 );
 
 bind ndb_snapshot ndb_snapshot_chk #(
