@@ -39,11 +39,9 @@ for each block, the number of instances times the block's cells.
 
 In the unit tables, unit ports get the port budgets of syn/ndb.sdc (30% of
 the cycle on each side). The top-level table replaces these budgets with the
-real paths between units, and keeps them only at the ports of the block. A
-unit's reset ports are not timed, because reset stays unbuffered until
-placement. At the top level the false path on the synchronized reset net
-does not take effect, so the paths from the synchronizer flop are timed,
-unbuffered. Clocks are ideal and there is no wire load."""
+real paths between units, and keeps them only at the ports of the block.
+Reset ports and the paths from the reset stages are timed like any other port
+or register path. Clocks are ideal and there is no wire load."""
 
 NOT_RUN = """\
 * The whole block mapped as one netlist, for the reason given above. The
