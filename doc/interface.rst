@@ -800,8 +800,8 @@ Reset
 ``rst_n`` resets the whole block. While it is low, and for three clocks after
 its release (two in the synchronizer and one in the units' reset stages),
 PREADY is low, every ``m_axis_tvalid`` and every AXI valid and ready output is
-low, and lane words are not taken. The last of these three clocks is clock ``c
-= 0`` of the element stream, whose beat has index 0. After it, registers hold
+low, and lane words are not taken. The last of these three clocks is clock
+``c = 0`` of the element stream, whose beat has index 0. After it, registers hold
 their reset values, both weight banks are zero, both equalizer banks are
 unity, and every beam is frozen on page 0. The pages and the capture buffer
 are not cleared, so their content after ``rst_n`` is unspecified. Firmware
