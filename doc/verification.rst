@@ -271,7 +271,21 @@ Tests
        whether the beats inside the datapath at ``S`` count in ``OVR_CNT``,
        so the lanes stay off full scale from 40 clocks before ``S`` to 8
        clocks after the soft reset, and the datapath counters must then match
-       the model exactly
+       the model exactly. Nineteen more cases of 24 to 32 clocks check that
+       the soft reset aborts the covariance passes in flight. Sixteen are in
+       block mode, raw and calibrated in turn, with ``S`` from 4 clocks
+       before to 30 clocks after the ingest clock of the last snapshot of a
+       block, and every fourth holds the readout copy from 150 clocks before
+       ``S``. Three are in exponential mode with a ``CMD.COV_LATCH`` that
+       completes 3, 6 or 12 clocks before ``S``. With ``IRQ_ENABLE`` set to
+       ``COV_READY`` alone, ``irq`` must not rise from ``S + 3`` until 100
+       clocks after the first beat of the next alignment. ``COV_INDEX``,
+       ``COV_STATUS``, ``COV_MISSED_CNT`` and ``IRQ_STATUS.COV_READY`` read in
+       the soft reset must read the same after it. The copy must then be the
+       block before the one ending at ``S`` or, if that one latched before
+       ``S``, the block ending at ``S`` (for a held copy the copy held, with
+       ``COV_MISSED_CNT`` at most 1), and every ``WIN_COV`` word must equal
+       the model's block, or its exponential average up to the latch
      - Reset rules, covariance
 
 Cover points
@@ -903,7 +917,10 @@ Tests
      - A ``WIN_CAPTURE`` read and write in each busy mode (capture waiting
        for a valid beat, drain, fill, playback) complete with PSLVERR within
        4 wait states, the read returns zero and the written word keeps its
-       value
+       value. The buffer holds no defined data after ``rst_n``, so rows 0 to
+       63 are filled from random memory first and rows 0 and 1 are then
+       written through the window. The 64-row drain must write exactly that
+       content to memory, and the fill and playback that follow use it
 
 Results
 ~~~~~~~
@@ -1037,12 +1054,10 @@ Open points of these tests
   write, or from an error response, to the capture unit acting on it. The
   tests allow 2 clocks after the write completes (or the response is taken)
   before a new burst request counts as an error.
-* The specification does not say whether the data of a fill that is stopped
-  or fails in the middle of a row reaches the buffer, or what a capture
-  stopped in the middle of a row leaves in that row. The tests compare the
-  whole rows only and accept, for the rest, the source or the old content.
-  The RTL writes whole rows only (a half row read before the stop or the
-  error is left out, and so is the part of a row captured before a stop).
+* Capture and fill write whole rows only, and ``capture_partial_row``
+  checks the row in progress at a stop, an error or a soft reset. The tests
+  of this section compare the whole rows only and accept, for the rest, the
+  source or the old content.
 * A capture started by an event near a soft reset is left to the soft-reset
   rules for timed events, so ``capture_soft_reset`` starts its capture with
   ``CAP_START`` and keeps every capture event away from the soft reset.
@@ -1635,15 +1650,10 @@ a test that differs, ``scripts/xinit.py`` reruns the two runs with
 differs in each. ``dv/tb/xinit_known.txt`` lists accepted failures with
 their reasons, as ``known_fail.txt`` does for the tests.
 
-``capture_busy_window`` fails the check today. It drains 64 rows of the
-capture buffer after writing only rows 0 and 1 through ``WIN_CAPTURE``, so
-from row 2 on the AXI write data is the buffer's initial content, which
-changes with the X seed (first difference at clock 1470 with X seeds 146 and
-1146). The Reset section of the specification does not clear the buffer. A
-copy of the test that writes all 64 rows before the drain gave the same
-digests for all three seeds. The stimulus digests of the test differ too,
-from clock 4918, because the AXI read data of the fill that follows returns
-the memory the drain wrote.
+``capture_busy_window`` used to drain 64 rows of the capture buffer after
+writing only rows 0 and 1, so from row 2 on the AXI write data was the
+buffer's initial content, which the Reset section of the specification
+leaves undefined. It now fills every row it drains or plays back first.
 
 The 16 tests that fail on the reduced build are not in the list. They were
 run there once with the same three X seeds, and all but ``mask_reload`` gave

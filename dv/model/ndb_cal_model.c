@@ -89,13 +89,7 @@ void ndb_cal_setup(int elems, int beams) {
   cov_cleared = INT64_MIN;
 }
 
-/*
- * Called once the scoreboard has run the model on the beat at stream
- * position u: raw samples from the stimulus, calibrated ones from the
- * model's delay line and the beam beat from the model's holding register.
- */
-void ndb_cal_record(int64_t index, int64_t u) {
-  ndb_model *m = ndb_dpi_model();
+static void record_beat(ndb_model *m, int64_t index, int64_t u) {
   ndb_beat_in in;
   if (!history || index < 0 || (index & 1)) return;
   beat_t *b = &history[(index >> 1) % HISTORY];
@@ -119,6 +113,35 @@ void ndb_cal_record(int64_t index, int64_t u) {
       b->have_beam |= 1 << k;
     }
   }
+}
+
+/*
+ * Called once the scoreboard has run the model on the beat at stream
+ * position u: raw samples from the stimulus, calibrated ones from the
+ * model's delay line and the beam beat from the model's holding register.
+ */
+void ndb_cal_record(int64_t index, int64_t u) { record_beat(ndb_dpi_model(), index, u); }
+
+/*
+ * A soft reset flushes the beats inside the datapath, so the scoreboard never
+ * runs the model on them, although the ingest took them before the soft
+ * reset. They are run on a copy of the model, as valid beats of the same
+ * stream, and recorded up to the beat before index end, without beam beats.
+ * Returns the number of beats recorded.
+ */
+int ndb_cal_record_flushed(int64_t index, int64_t u, int64_t end) {
+  ndb_model *m = ndb_model_clone(ndb_dpi_model());
+  int count = 0;
+  if (!m) return -1;
+  for (int64_t n = index + 2; n < end; n += 2) {
+    ndb_beat_in in;
+    ndb_dpi_beat_in(u + (n - index) / 2, &in);
+    ndb_model_beat(m, (uint64_t)n, 1, &in, NULL);
+    record_beat(m, n, u + (n - index) / 2);
+    count++;
+  }
+  ndb_model_free(m);
+  return count;
 }
 
 int ndb_cal_has(int64_t index) { return find(index) != NULL; }

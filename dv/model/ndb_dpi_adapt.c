@@ -837,7 +837,10 @@ void ndb_adapt_before(int64_t index, int64_t u) {
     while (swap_count[b] > 0) {
       int64_t at = swap_ring[b][swap_head[b]];
       if (at > index) break;
-      if (at < index)
+      /* a swap between two alignments goes live on the first beat of the next */
+      if (at < index && at > last_beat && (last_beat < 0 || index != last_beat + 2))
+        engine_swap(m, b, at);
+      else if (at < index)
         report("beam %d: AD_SWAP_INDEX %lld is not the index of a beat", b, (long long)at);
       else
         engine_swap(m, b, index);
@@ -882,6 +885,22 @@ void ndb_adapt_after(int64_t index) {
   process_sample(index);
   process_sample(index + 1);
   last_beat = index;
+}
+
+/*
+ * Soft reset: the engine model drops the last pass of every beam in the
+ * aborted mask. The guard commit of a dropped trip is never written, so it
+ * leaves the list of commits waiting to go live.
+ */
+void ndb_adapt_soft_reset(int aborted) {
+  for (int b = 0; b < num_beam; b++) {
+    if (!((aborted >> b) & 1)) continue;
+    ndb_engine_status status;
+    ndb_engine_model_status(engine, b, &status);
+    if (status.tripped && pending(b) > 0 && history[b][history_len[b] - 1].guard)
+      history_len[b]--;
+  }
+  ndb_engine_model_soft_reset_abort(engine, (unsigned)aborted);
 }
 
 /* Results */

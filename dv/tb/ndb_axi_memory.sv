@@ -20,6 +20,9 @@ class ndb_axi_memory;
   int slverr_percent;
   int decerr_percent;
   int max_delay;
+  // Read bursts from this address upward get error_resp, when not negative
+  longint error_from;
+  logic [1:0] error_resp;
   logic [127:0] mem[longint];
   burst_t writes[$];
   burst_t reads[$];
@@ -37,6 +40,8 @@ class ndb_axi_memory;
     slverr_percent = 0;
     decerr_percent = 0;
     max_delay = 8;
+    error_from = -1;
+    error_resp = 2'b11;
     b_shown = 0;
     r_shown = 0;
     r_delay = 0;
@@ -164,6 +169,7 @@ class ndb_axi_memory;
       burst.len  = int'(vif.arlen);
       burst.beat = 0;
       burst.resp = pick_resp();
+      if (error_from >= 0 && burst.addr >= error_from) burst.resp = error_resp;
       reads.push_back(burst);
       read_bursts++;
     end

@@ -433,5 +433,7 @@ package ndb_tb_pkg;
   `include "ndb_tests_extra.sv"
   `include "ndb_tests_cov.sv"
   `include "ndb_tests_soft.sv"
+  `include "ndb_tests_rows.sv"
+  `include "ndb_tests_guard.sv"
 
 endpackage

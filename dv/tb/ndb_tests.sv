@@ -3,6 +3,8 @@ typedef class ndb_tests_adapt;
 typedef class ndb_tests_extra;
 typedef class ndb_tests_cov;
 typedef class ndb_tests_soft;
+typedef class ndb_tests_rows;
+typedef class ndb_tests_guard;
 
 class ndb_tests;
   ndb_env env;
@@ -54,6 +56,8 @@ class ndb_tests;
         adapt.run_adapt(name, found);
         if (!found) ndb_tests_cov::dispatch(env, name, found);
         if (!found) ndb_tests_soft::dispatch(env, name, found);
+        if (!found) ndb_tests_rows::dispatch(env, name, found);
+        if (!found) ndb_tests_guard::dispatch(env, name, found);
         if (!found) ndb_log::error($sformatf("unknown test %s", name));
       end
     endcase

@@ -1155,13 +1155,25 @@ class ndb_tests_capture extends ndb_tests_cal;
 
   task automatic capture_busy_window();
     localparam longint DrainAddr = 64'h0000_0009_0000_0000;
+    localparam longint SourceAddr = 64'h0000_0009_8000_0000;
+    localparam int Rows = 64;
     localparam int Word = 255 * RowWords + 7;
     logic [31:0] pattern[$];
     logic [31:0] status;
     logic [31:0] kept;
+    logic [31:0] expected;
     longint pulse;
     longint index;
+    int wrong;
     bus_start(60000);
+
+    // The buffer holds no defined data after rst_n, so every row that is
+    // drained and played back below is filled first
+    fill_memory(SourceAddr, Rows * RowBytes);
+    set_addr(SourceAddr);
+    env.apb.wr(AddrCapLength, Rows);
+    cap_run(ModeFill, status);
+    expect_done(status, 0, "fill of the rows drained later");
     kept = env.rng.next();
     env.apb.wr(WinCaptureBase + 18'(4 * Word), kept);
     write_pattern(2, pattern);
@@ -1184,6 +1196,21 @@ class ndb_tests_capture extends ndb_tests_cal;
     busy_window(Word, "drain");
     wait_cap_idle(status);
     expect_done(status, 0, "drain");
+
+    // rows 0 and 1 from the window, the rest from the first fill
+    wrong = 0;
+    for (int w = 0; w < Rows * RowWords; w++) begin
+      longint key;
+      expected = w < 2 * RowWords ? pattern[w] :
+          env.axi.mem[word_key(SourceAddr)+w/4][32*(w%4)+:32];
+      key = word_key(DrainAddr + 4 * w);
+      if (!env.axi.mem.exists(key) || env.axi.mem[key][32*(w%4)+:32] != expected) begin
+        wrong++;
+        if (wrong <= 4)
+          ndb_log::error($sformatf("drain: memory at 0x%0h, buffer word %0d 0x%08h %s", DrainAddr + 4 * w,
+                                   w, expected, env.axi.mem.exists(key) ? "differs" : "never written"));
+      end
+    end
 
     // fill
     env.apb.wr(AddrCapCtrl, ModeFill);

@@ -1,5 +1,10 @@
 // Top-level test of soft resets from the shortest the APB allows upward
 import "DPI-C" function void ndb_cal_cov_clear(longint index);
+import "DPI-C" function int ndb_cal_record_flushed(
+  longint index,
+  longint u,
+  longint end_index
+);
 import "DPI-C" function longint ndb_cal_cov_first_block(
   int interval,
   int log2_block,
@@ -50,7 +55,22 @@ class ndb_tests_soft extends ndb_tests_cal;
   // Clocks from the snapshot sample at the ingest output to S
   localparam int SnapToStart[NumAfterSnap] = '{1, 2, 3, 4, 5, 1, 2, 3, 1, 2, 1, 2};
 
+  // Block cases with S from 4 clocks before to 30 clocks after the last
+  // snapshot sample of a block, then exponential cases with a CMD.COV_LATCH
+  // that completes a few clocks before S. Their soft resets are long enough
+  // to read the covariance state inside them.
+  localparam int NumEnd = 16;
+  localparam int EndOffsets[NumEnd] = '{-4, -1, 0, 1, 2, 3, 5, 7, 10, 13, 16, 19, 22, 25, 28, 30};
+  localparam int NumLatch = 3;
+  localparam int LatchLeads[NumLatch] = '{3, 6, 12};
+  localparam int NumAll = NumCases + NumEnd + NumLatch;
+  localparam int LastSnapClock = int'((BlockSamples - Step) / 2);
+
+  // A rise of irq this many clocks after S comes from IRQ_STATUS set in S or later
+  localparam int IrqSlack = 3;
+
   int ctrl_waits;
+  int cmd_waits;
 
   // Port monitor, in testbench clocks
   longint watch_from;
@@ -58,6 +78,11 @@ class ndb_tests_soft extends ndb_tests_cal;
   longint last_new[MaxBeam];
   int stale_beats;
   string case_name;
+
+  // irq monitor for the covariance cases, in testbench clocks
+  longint irq_from;
+  longint irq_to;
+  string irq_case;
 
   function new(ndb_env env);
     super.new(env);
@@ -113,6 +138,21 @@ class ndb_tests_soft extends ndb_tests_cal;
     end
   endtask
 
+  // IRQ_ENABLE holds COV_READY alone while a covariance case is watched
+  task automatic irq_monitor();
+    bit prev;
+    prev = 1'b0;
+    forever begin
+      @(negedge env.lane_vif.clk);
+      #1;
+      if (env.apb_vif.irq && !prev && irq_from >= 0 && ndb_log::cycle >= irq_from &&
+          ndb_log::cycle < irq_to)
+        ndb_log::error($sformatf("%s: irq rises in clock %0d, S + %0d, so COV_READY was set after S",
+                                 irq_case, ndb_log::cycle, ndb_log::cycle - irq_from + IrqSlack));
+      prev = env.apb_vif.irq;
+    end
+  endtask
+
   // WIN_COV entries of the lanes this build has
   virtual function bit mapped(int entry);
     int n;
@@ -137,7 +177,7 @@ class ndb_tests_soft extends ndb_tests_cal;
 
     env.drv.period = FramePeriod;
     for (int l = 0; l < env.num_elem; l++) env.drv.skew[l] = env.rng.range(0, ReleaseDelay);
-    start(30000 + NumCases * 2500);
+    start(30000 + NumAll * 3000);
     ndb_dpi_stim_amplitude(2048);
     env.load_random_coefs(env.all_lanes());
     env.load_random_weights(env.all_beams());
@@ -156,12 +196,16 @@ class ndb_tests_soft extends ndb_tests_cal;
     watch_from = -1;
     watch_to = 0;
     stale_beats = 0;
+    irq_from = -1;
     fork
       port_monitor();
+      irq_monitor();
     join_none
     env.apb.expect_read(AddrCtrl, ResetCtrl, "CTRL before the sweep");
     env.apb.wr(AddrCtrl, ResetCtrl);
     ctrl_waits = env.apb.last_waits;
+    env.apb.wr(AddrCmd, 0);
+    cmd_waits = env.apb.last_waits;
 
     // Block and exponential mode, raw and calibrated, spread over the block.
     // An exponential case starts 1 to 14 clocks after a snapshot sample has
@@ -186,6 +230,14 @@ class ndb_tests_soft extends ndb_tests_cal;
     for (int n = 0; n < NumCases; n++)
       soft_case(n, Lengths[n], phases[n], modes[n], sources[n], holds[n]);
 
+    // Across the end of a block, every fourth with the readout copy held
+    for (int n = 0; n < NumEnd; n++)
+      soft_case(NumCases + n, 24 + 4 * (n % 3), LastSnapClock + EndOffsets[n], ModeBlock, n % 2,
+                0, 1, n % 4 == 3);
+    for (int n = 0; n < NumLatch; n++)
+      soft_case(NumCases + NumEnd + n, 28, 60 + 50 * n, ModeExp, (n + 1) % 2, 0, 1, 0,
+                LatchLeads[n]);
+
     // counters and status after the sweep
     env.quiesce(u_end);
     env.check_datapath_counters();
@@ -198,16 +250,20 @@ class ndb_tests_soft extends ndb_tests_cal;
     env.apb.expect_read(AddrEventCnt, 32'(ndb_dpi_count(CntEvent, 0)), "EVENT_CNT after the sweep");
     env.apb.expect_read(AddrLateCmdCnt, 0, "LATE_CMD_CNT after the sweep");
     env.apb.expect_read(AddrPushRejectCnt, 0, "PUSH_REJECT_CNT after the sweep");
-    env.apb.expect_read(AddrAlignCnt, 32'(NumCases + 1), "ALIGN_CNT after the sweep");
-    if (env.sb.alignments != NumCases + 1)
+    env.apb.expect_read(AddrAlignCnt, 32'(NumAll + 1), "ALIGN_CNT after the sweep");
+    if (env.sb.alignments != NumAll + 1)
       ndb_log::error($sformatf("%0d alignments gave beam output, expected %0d", env.sb.alignments,
-                               NumCases + 1));
+                               NumAll + 1));
     if (env.sb.checked_beats == 0) ndb_log::error("no beam beat was checked");
     ndb_log::info($sformatf("%0d soft resets, %0d beats per beam offered, %0d stale beats seen",
-                            NumCases, env.sb.offers, stale_beats));
+                            NumAll, env.sb.offers, stale_beats));
   endtask
 
-  task automatic soft_case(int n, int length, int phase, int mode, int source, bit hold);
+  // With watch, the covariance state must not change from S until the new
+  // stream runs. With held_copy the readout copy is held from before S, and
+  // latch_lead places a CMD.COV_LATCH that many clocks before S.
+  task automatic soft_case(int n, int length, int phase, int mode, int source, bit hold,
+                           bit watch = 0, bit held_copy = 0, int latch_lead = 0);
     logic [31:0] value;
     logic [31:0] words[CovWords];
     longint align_before;
@@ -224,6 +280,14 @@ class ndb_tests_soft extends ndb_tests_cal;
     longint expected;
     longint first;
     longint limit;
+    longint cfg_from;
+    longint cfg_to;
+    longint copy_index;
+    longint block_last;
+    longint seen_index;
+    logic [31:0] seen_status;
+    logic [31:0] seen_missed;
+    logic [31:0] seen_irq;
     int block_clocks;
     int margin;
     int held;
@@ -235,22 +299,43 @@ class ndb_tests_soft extends ndb_tests_cal;
     held = env.num_beam - 1;
 
     // covariance restarted well ahead, so the block under way holds old snapshots
+    if (watch) index_now(cfg_from);
     env.apb.wr(AddrCovCfg, mode == ModeExp ? 32'(1 | 2 | (source << 2) | (ExpShift << 8)) :
                32'(1 | (source << 2) | (Log2Block << 4)));
+    if (watch) index_now(cfg_to);
     env.apb.rd(AddrAlignCnt, value);
     align_before = longint'(value);
     env.apb.wr(AddrIrqStatus, 32'(1) << IrqAligned);
 
-    // S at the planned place in the block
-    plan = ndb_log::cycle + 3 * block_clocks / 2;
+    // S at the planned place in the block, a whole block later when watched
+    // so that the block before the one ending at S has latched
+    plan = ndb_log::cycle + 3 * block_clocks / 2 + (watch ? block_clocks : 0);
     plan += (longint'(phase) - (index_at(plan) % BlockSamples) / 2 + block_clocks) % block_clocks;
     u_start = plan - 4 - ReleaseDelay;
     ndb_dpi_stim_tone(u_start - QuietBefore, u_start + longint'(length + QuietAfter),
                       env.rng.range(-60, 60), real'(env.rng.range(-300, 300)) * 1.0e6,
                       QuietAmplitude);
+    if (watch) begin
+      env.clocks(int'(plan - 150 - ndb_log::cycle));
+      clear_irq(IrqCovReady);
+      env.apb.wr(AddrIrqEnable, 32'(1) << IrqCovReady);
+      if (held_copy) env.apb.rd(WinCovBase, value);
+      env.apb.rd64(AddrCovIndexLo, copy_index);
+      env.apb.wr(AddrCovMissedCnt, 0);
+      irq_from = plan + IrqSlack;
+      irq_to = longint'(1) << 62;
+    end
     if (hold) begin
       env.clocks(int'(plan - 30 - ndb_log::cycle));
       env.sink.set(held, SinkLow);
+    end
+    if (latch_lead > 0) begin
+      env.clocks(int'(plan - latch_lead - 1 - cmd_waits - ndb_log::cycle));
+      env.apb.wr(AddrCmd, 32'(1) << CmdCovLatchLsb);
+      cmd_waits = env.apb.last_waits;
+      if (env.apb.last_done != plan - latch_lead)
+        ndb_log::error($sformatf("soft reset %0d: COV_LATCH in clock %0d, planned %0d", n,
+                                 env.apb.last_done, plan - latch_lead));
     end
     env.clocks(int'(plan - 1 - ctrl_waits - ndb_log::cycle));
     foreach (last_new[b]) last_new[b] = -1;
@@ -276,6 +361,17 @@ class ndb_tests_soft extends ndb_tests_cal;
         source == SourceCal ? "calibrated" : "raw"
         );
     case_name = what;
+    irq_case = what;
+
+    // covariance state in the first clocks of the soft reset
+    if (watch) begin
+      env.apb.rd64(AddrCovIndexLo, seen_index);
+      env.apb.rd(AddrCovStatus, seen_status);
+      env.apb.rd(AddrCovMissedCnt, seen_missed);
+      env.apb.rd(AddrIrqStatus, seen_irq);
+      if (ndb_log::cycle - start_clock > length - 4)
+        ndb_log::error($sformatf("%s: too short for the covariance reads", what));
+    end
 
     // frame pulses in the soft reset and in the 16 clocks after it are ignored
     if (length >= 8) begin
@@ -300,6 +396,15 @@ class ndb_tests_soft extends ndb_tests_cal;
       ndb_log::error($sformatf("%s: stream still running %0d clocks after S", what,
                                ndb_log::cycle - start_clock));
     env.sb.end_window = 0;
+
+    // the beats the ingest took before S, then the covariance state, which
+    // the model forms for no block ending before S once told of the soft reset
+    if (watch && ndb_cal_record_flushed(env.sb.index_of(env.sb.last_u), env.sb.last_u,
+                                        start_index) < 0)
+      ndb_log::error($sformatf("%s: the beats before S could not be recorded", what));
+    if (watch) cov_kept(what, mode, source, held_copy, start_index, phase - LastSnapClock,
+                        copy_index, cfg_from, cfg_to, seen_index, seen_status, seen_missed,
+                        seen_irq);
     ndb_dpi_soft_reset(start_index);
     ndb_dpi_clear_pipeline();
     ndb_cal_cov_clear(start_index);
@@ -315,6 +420,7 @@ class ndb_tests_soft extends ndb_tests_cal;
       env.sink.set(held, SinkReady);
     end
     env.wait_aligned(pulse);
+    if (watch) irq_to = ndb_log::cycle + 100;
     first_beat = env.sb.first_index();
     last_rel = -1000;
     foreach (last_new[b]) if (last_new[b] >= 0 && last_new[b] - start_clock > last_rel)
@@ -387,6 +493,91 @@ class ndb_tests_soft extends ndb_tests_cal;
       if (compare_cov(words, what) == 0)
         ndb_log::info($sformatf("%s: average of snapshots %0d to %0d matches the model", what,
                                 first, last));
+    end
+  endtask
+
+  // The covariance state read in the soft reset must still stand after it.
+  // Held, the copy is the one held before S and COV_MISSED_CNT counts at most
+  // the block ending at S. Otherwise the copy is the block before that one or,
+  // if it latched before S, the block ending at S, or for a latch request the
+  // average up to it. The copy read must match the model.
+  task automatic cov_kept(string what, int mode, int source, bit held_copy, longint start_index,
+                          int offset, longint copy_index, longint cfg_from, longint cfg_to,
+                          longint seen_index, logic [31:0] seen_status, logic [31:0] seen_missed,
+                          logic [31:0] seen_irq);
+    logic [31:0] words[CovWords];
+    logic [31:0] status;
+    logic [31:0] missed;
+    logic [31:0] irq;
+    longint last;
+    longint block_end;
+    longint first;
+    longint index_after;
+    bit matched;
+    env.apb.rd64(AddrCovIndexLo, index_after);
+    env.apb.rd(AddrCovStatus, status);
+    env.apb.rd(AddrCovMissedCnt, missed);
+    env.apb.rd(AddrIrqStatus, irq);
+    if (index_after != seen_index || status[1] != seen_status[1] || status[0] != seen_status[0] ||
+        missed != seen_missed || irq[IrqCovReady] != seen_irq[IrqCovReady])
+      ndb_log::error($sformatf(
+                     "%s: in the soft reset COV_INDEX %0d, COV_STATUS 0x%0h, COV_MISSED_CNT %0d, COV_READY %0d, after it %0d, 0x%0h, %0d, %0d",
+                     what,
+                     seen_index,
+                     seen_status,
+                     seen_missed,
+                     seen_irq[IrqCovReady],
+                     index_after,
+                     status,
+                     missed,
+                     irq[IrqCovReady]
+                     ));
+
+    // the readout copy as it stands
+    read_cov(words, last);
+    release_cov();
+    block_end = start_index - 2 * longint'(offset);
+    if (mode == ModeBlock && copy_index != block_end - BlockSamples)
+      ndb_log::error($sformatf("%s: COV_INDEX %0d before S, the block ending at %0d expected",
+                               what, copy_index, block_end - BlockSamples));
+    if (held_copy) begin
+      if (last != copy_index)
+        ndb_log::error($sformatf("%s: held COV_INDEX %0d, then %0d", what, copy_index, last));
+      if (missed > 1)
+        ndb_log::error($sformatf("%s: COV_MISSED_CNT %0d, at most the block ending at %0d", what,
+                                 missed, block_end));
+      ndb_log::hit("cov_held_across_soft_reset");
+    end else if (mode == ModeBlock) begin
+      if (block_end % BlockSamples != BlockSamples - Step)
+        ndb_log::error($sformatf("%s: index %0d is not the last snapshot of a block", what,
+                                 block_end));
+      if (last != copy_index && last != block_end)
+        ndb_log::error($sformatf("%s: COV_INDEX %0d, expected %0d or %0d", what, last, copy_index,
+                                 block_end));
+      if (last == block_end) ndb_log::hit("cov_block_latched_before_soft_reset");
+      else ndb_log::hit("cov_block_aborted_by_soft_reset");
+    end else begin
+      if (last != copy_index && (last >= start_index || last <= copy_index || last % Step != 0))
+        ndb_log::error($sformatf("%s: COV_INDEX %0d after a latch, before it %0d, S at index %0d",
+                                 what, last, copy_index, start_index));
+      if (last != copy_index) ndb_log::hit("cov_latch_before_soft_reset");
+      else ndb_log::hit("cov_latch_aborted_by_soft_reset");
+    end
+    if (last != copy_index && !held_copy && mode == ModeExp) begin
+      matched = 0;
+      for (first = (cfg_from / Step) * Step; first <= cfg_to + Step && !matched; first += Step)
+        matched = ndb_cal_cov_exp(source, Interval, ExpShift, first, last) == 0 &&
+            compare_cov(words, what, 0) == 0;
+      if (!matched)
+        ndb_log::error($sformatf("%s: no average from COV_CFG at %0d to %0d up to %0d matches WIN_COV",
+                                 what, cfg_from, cfg_to, last));
+      else ndb_log::info($sformatf("%s: WIN_COV holds the average up to %0d", what, last));
+    end else if (mode == ModeBlock || held_copy) begin
+      if (ndb_cal_cov_block(source, Interval, Log2Block, last) != 0)
+        ndb_log::error($sformatf("%s: the model cannot form the block ending at %0d", what, last));
+      else if (compare_cov(words, what) == 0)
+        ndb_log::info($sformatf("%s: WIN_COV holds the block ending at %0d, S %0d clocks after its last snapshot",
+                                what, last, offset));
     end
   endtask
 endclass
