@@ -193,19 +193,22 @@ class ndb_tests_guard extends ndb_tests_adapt;
                                status[bit_index], expected));
   endtask
 
-  // The active bank holds w = wd of the page, as the model forms the guard commit
+  // Both banks hold w = wd of the page, as the model forms the guard commit
   task automatic check_wd(string what);
-    logic [31:0] data;
+    logic [31:0] active;
+    logic [31:0] shadow;
     int wrong;
     wrong = 0;
     for (int k = 0; k < 4 * env.num_elem; k++) begin
-      env.apb.rd(WinWeightActiveBase + 18'(4 * (64 * Beam + k)), data);
-      if (data != 32'(ndb_adapt_commit_word(Beam, -1, k)) ||
-          data != 32'(ndb_adapt_model_page_word(Beam, 0, 0, k)))
+      env.apb.rd(WinWeightActiveBase + 18'(4 * (64 * Beam + k)), active);
+      env.apb.rd(WinWeightShadowBase + 18'(4 * (64 * Beam + k)), shadow);
+      if (active != 32'(ndb_adapt_commit_word(Beam, -1, k)) ||
+          active != 32'(ndb_adapt_model_page_word(Beam, 0, 0, k)) || shadow != active)
         wrong++;
     end
     if (wrong > 0)
-      ndb_log::error($sformatf("%s: %0d active weights differ from wd of the page", what, wrong));
+      ndb_log::error($sformatf("%s: %0d active or shadow weights differ from wd of the page", what,
+                               wrong));
   endtask
 
   // Soft reset from S = update clock + offset for length clocks. Snapshots
@@ -222,6 +225,8 @@ class ndb_tests_guard extends ndb_tests_adapt;
     longint stop;
     longint pulse;
     longint last_fed;
+    longint end_clock;
+    longint swap_clock;
     longint clocks;
     int frozen, page, tripped, acquiring, updates, commits, trips;
     int waited;
@@ -251,6 +256,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
     index_now(stop);
     env.clocks(int'(start_clock + length - 2 - env.cycle));
     env.apb.wr(AddrCtrl, ResetCtrl);
+    end_clock = env.apb.last_done;
     if (env.apb.last_done - start_clock != length)
       ndb_log::error($sformatf("%s: lasted %0d clocks", what, env.apb.last_done - start_clock));
 
@@ -300,6 +306,14 @@ class ndb_tests_guard extends ndb_tests_adapt;
     expect_irq_bit(IrqGuardTrip + Beam, !aborted, what);
     env.check_active_weights(1 << Beam);
     if (!aborted) check_wd(what);
+
+    // a guard swap after S, from a guard pass repeated after the soft reset,
+    // within 16 clocks of its end
+    swap_clock = clock_of(ndb_adapt_last_swap(Beam));
+    if (!aborted && swap_clock >= start_clock && swap_clock > end_clock + 16)
+      ndb_log::error($sformatf("%s: guard swap live in clock %0d, the soft reset ended in %0d", what,
+                               swap_clock, end_clock));
+    if (!aborted && swap_clock > end_clock) ndb_log::hit("guard_pass_repeated_after_soft_reset");
 
     // The guard swap that fell between the two streams marks the first beat
     // of the new one

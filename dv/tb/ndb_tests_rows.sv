@@ -77,7 +77,9 @@ class ndb_tests_rows extends ndb_tests_capture;
 
   // A capture of one lane, two words a beat, so a row takes 64 clocks. It
   // starts on an event at a known index, and is stopped offset clocks into
-  // row `row`.
+  // row `row`. A row is complete when its last beat was at the capture input
+  // by clock T - 3, with T the clock of the stop, so an offset of 1 leaves
+  // the row before unwritten too.
   task automatic capture_case(int row, int offset, int how);
     logic [31:0] old[$];
     logic [31:0] read[$];
@@ -86,6 +88,7 @@ class ndb_tests_rows extends ndb_tests_capture;
     longint first;
     longint plan;
     int lane;
+    int new_rows;
     string what;
     what = $sformatf("capture stopped by %s %0d clocks into row %0d",
                      how == StopStart ? "CAP_START" : "soft reset", offset, row);
@@ -112,6 +115,7 @@ class ndb_tests_rows extends ndb_tests_capture;
     end
     if (env.apb.last_done != plan)
       ndb_log::error($sformatf("%s: stop in clock %0d, planned %0d", what, env.apb.last_done, plan));
+    new_rows = int'((env.apb.last_done - 3 - clock_of(first) + 1) / RowBeats);
     wait_cap_idle(status, 400);
     if (how == StopStart) begin
       expect_done(status, 0, what);
@@ -129,16 +133,16 @@ class ndb_tests_rows extends ndb_tests_capture;
     // the model's capture from the event over the rows completed
     read_rows(read);
     captured = read;
-    if (row > 0) begin
-      if (ndb_cal_capture_expect(SourceRaw, 1 << lane, first, row * RowWords) < 0) begin
+    if (new_rows > 0) begin
+      if (ndb_cal_capture_expect(SourceRaw, 1 << lane, first, new_rows * RowWords) < 0) begin
         ndb_log::error($sformatf("%s: the model has no record of the beats from %0d", what, first));
         return;
       end
-      for (int w = 0; w < row * RowWords; w++) captured[w] = 32'(ndb_cal_expected(w));
+      for (int w = 0; w < new_rows * RowWords; w++) captured[w] = 32'(ndb_cal_expected(w));
     end
-    if (compare_rows(read, old, row, what) == 0)
+    if (compare_rows(read, old, new_rows, what) == 0)
       ndb_log::info($sformatf("%s: lane %0d from index %0d, %0d rows written, the rest kept", what,
-                              lane, first, row));
+                              lane, first, new_rows));
     ndb_log::hit(how == StopStart ? "capture_stopped_in_row" : "capture_soft_reset_in_row");
     if (how == StopSoftReset) stream_up();
   endtask
@@ -229,7 +233,8 @@ class ndb_tests_rows extends ndb_tests_capture;
   endtask
 
   task automatic capture_partial_row();
-    int offsets[4] = '{5, 21, 40, 59};
+    int rows[6] = '{0, 1, 2, 0, 1, 2};
+    int offsets[6] = '{5, 21, 40, 59, 2, 1};
     bus_start(250000);
     env.load_random_coefs(env.all_lanes());
     env.load_random_weights(env.all_beams());
@@ -243,9 +248,9 @@ class ndb_tests_rows extends ndb_tests_capture;
     ctrl_waits = env.apb.last_waits;
 
     // capture stopped at several clocks of a row, rows 0 to 2
-    for (int i = 0; i < 4; i++) capture_case(i % 3, offsets[i], StopStart);
+    for (int i = 0; i < 6; i++) capture_case(rows[i], offsets[i], StopStart);
     capture_case(1, 12, StopSoftReset);
-    capture_case(2, 50, StopSoftReset);
+    capture_case(2, 1, StopSoftReset);
 
     // fill: the row boundary lies 64, 256 and 496 bytes into a burst
     fill_case(64'h40, StopStart, 3, -1);

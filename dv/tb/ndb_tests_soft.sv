@@ -55,12 +55,14 @@ class ndb_tests_soft extends ndb_tests_cal;
   // Clocks from the snapshot sample at the ingest output to S
   localparam int SnapToStart[NumAfterSnap] = '{1, 2, 3, 4, 5, 1, 2, 3, 1, 2, 1, 2};
 
-  // Block cases with S from 4 clocks before to 30 clocks after the last
-  // snapshot sample of a block, then exponential cases with a CMD.COV_LATCH
-  // that completes a few clocks before S. Their soft resets are long enough
+  // Block cases with S from 4 clocks before to 28 clocks after the last
+  // snapshot sample of a block, raw and calibrated in turn, then exponential
+  // cases with a CMD.COV_LATCH that completes a few clocks before S. The
+  // offsets 21, 22, 27 and 28 lie on either side of the last clock at which
+  // a block result is kept at full size. Their soft resets are long enough
   // to read the covariance state inside them.
   localparam int NumEnd = 16;
-  localparam int EndOffsets[NumEnd] = '{-4, -1, 0, 1, 2, 3, 5, 7, 10, 13, 16, 19, 22, 25, 28, 30};
+  localparam int EndOffsets[NumEnd] = '{-4, -1, 0, 1, 2, 3, 5, 7, 21, 13, 16, 19, 22, 27, 28, 28};
   localparam int NumLatch = 3;
   localparam int LatchLeads[NumLatch] = '{3, 6, 12};
   localparam int NumAll = NumCases + NumEnd + NumLatch;
@@ -403,8 +405,8 @@ class ndb_tests_soft extends ndb_tests_cal;
                                         start_index) < 0)
       ndb_log::error($sformatf("%s: the beats before S could not be recorded", what));
     if (watch) cov_kept(what, mode, source, held_copy, start_index, phase - LastSnapClock,
-                        copy_index, cfg_from, cfg_to, seen_index, seen_status, seen_missed,
-                        seen_irq);
+                        latch_lead, copy_index, cfg_from, cfg_to, seen_index, seen_status,
+                        seen_missed, seen_irq);
     ndb_dpi_soft_reset(start_index);
     ndb_dpi_clear_pipeline();
     ndb_cal_cov_clear(start_index);
@@ -497,14 +499,17 @@ class ndb_tests_soft extends ndb_tests_cal;
   endtask
 
   // The covariance state read in the soft reset must still stand after it.
-  // Held, the copy is the one held before S and COV_MISSED_CNT counts at most
-  // the block ending at S. Otherwise the copy is the block before that one or,
-  // if it latched before S, the block ending at S, or for a latch request the
-  // average up to it. The copy read must match the model.
+  // A result is kept when its pass ends by clock S - 1, that is for a block
+  // whose last snapshot was at the ingest output at least NumElem/2 + 14
+  // clocks before S (6 more for the calibrated source), or for a latch
+  // written at least NumElem/2 + 14 clocks before S. A latch written later
+  // is lost, and one written earlier may wait behind a snapshot pass, so
+  // either outcome is taken. A kept result shows in the copy, or when held
+  // counts once in COV_MISSED_CNT. The copy read must match the model.
   task automatic cov_kept(string what, int mode, int source, bit held_copy, longint start_index,
-                          int offset, longint copy_index, longint cfg_from, longint cfg_to,
-                          longint seen_index, logic [31:0] seen_status, logic [31:0] seen_missed,
-                          logic [31:0] seen_irq);
+                          int offset, int latch_lead, longint copy_index, longint cfg_from,
+                          longint cfg_to, longint seen_index, logic [31:0] seen_status,
+                          logic [31:0] seen_missed, logic [31:0] seen_irq);
     logic [31:0] words[CovWords];
     logic [31:0] status;
     logic [31:0] missed;
@@ -514,6 +519,11 @@ class ndb_tests_soft extends ndb_tests_cal;
     longint first;
     longint index_after;
     bit matched;
+    bit kept;
+    int pass_clocks;
+    pass_clocks = env.num_elem / 2 + 14;
+    kept = mode == ModeBlock ? offset >= pass_clocks + (source == SourceCal ? 6 : 0) :
+        latch_lead >= pass_clocks;
     env.apb.rd64(AddrCovIndexLo, index_after);
     env.apb.rd(AddrCovStatus, status);
     env.apb.rd(AddrCovMissedCnt, missed);
@@ -543,25 +553,28 @@ class ndb_tests_soft extends ndb_tests_cal;
     if (held_copy) begin
       if (last != copy_index)
         ndb_log::error($sformatf("%s: held COV_INDEX %0d, then %0d", what, copy_index, last));
-      if (missed > 1)
-        ndb_log::error($sformatf("%s: COV_MISSED_CNT %0d, at most the block ending at %0d", what,
-                                 missed, block_end));
+      if (missed != 32'(kept))
+        ndb_log::error($sformatf("%s: COV_MISSED_CNT %0d, expected %0d for the block ending at %0d",
+                                 what, missed, kept, block_end));
       ndb_log::hit("cov_held_across_soft_reset");
     end else if (mode == ModeBlock) begin
       if (block_end % BlockSamples != BlockSamples - Step)
         ndb_log::error($sformatf("%s: index %0d is not the last snapshot of a block", what,
                                  block_end));
-      if (last != copy_index && last != block_end)
-        ndb_log::error($sformatf("%s: COV_INDEX %0d, expected %0d or %0d", what, last, copy_index,
-                                 block_end));
-      if (last == block_end) ndb_log::hit("cov_block_latched_before_soft_reset");
-      else ndb_log::hit("cov_block_aborted_by_soft_reset");
+      if (last != (kept ? block_end : copy_index))
+        ndb_log::error($sformatf("%s: COV_INDEX %0d, expected %0d (the block ending at %0d %s)",
+                                 what, last, kept ? block_end : copy_index, block_end,
+                                 kept ? "kept" : "lost"));
+      ndb_log::hit(kept ? "cov_block_kept_at_soft_reset" : "cov_block_lost_at_soft_reset");
     end else begin
+      if (!kept && last != copy_index)
+        ndb_log::error($sformatf("%s: COV_INDEX %0d after a latch %0d clocks before S, before it %0d",
+                                 what, last, latch_lead, copy_index));
       if (last != copy_index && (last >= start_index || last <= copy_index || last % Step != 0))
         ndb_log::error($sformatf("%s: COV_INDEX %0d after a latch, before it %0d, S at index %0d",
                                  what, last, copy_index, start_index));
-      if (last != copy_index) ndb_log::hit("cov_latch_before_soft_reset");
-      else ndb_log::hit("cov_latch_aborted_by_soft_reset");
+      ndb_log::hit(last != copy_index ? "cov_latch_kept_at_soft_reset" :
+                   "cov_latch_lost_at_soft_reset");
     end
     if (last != copy_index && !held_copy && mode == ModeExp) begin
       matched = 0;
