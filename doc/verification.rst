@@ -1428,6 +1428,158 @@ Open points of these tests
   ``drain_fill``. The filled rows are read back through the window rather
   than by playback, because playback uses only the low 12 bits of each half.
 
+Stopped rows and a guard trip at a soft reset
+---------------------------------------------
+
+Two top-level tests take the capture unit and the divergence guard through a
+stop at a chosen clock. ``capture_partial_row`` is in
+``dv/tb/ndb_tests_rows.sv`` and ``guard_trip_soft_reset`` in
+``dv/tb/ndb_tests_guard.sv``. Both were written from the Capture and
+playback, Divergence guard and Reset sections of the specification without
+reading the RTL, and they place the stop by the clock in which its APB write
+completes, checking that clock.
+
+A soft reset flushes the beats inside the datapath, so the scoreboard never
+runs the model on the last beats the ingest took. For a capture stopped by a
+soft reset, and for the covariance cases of ``reset_soft_short``, those beats
+are run on a copy of the model and recorded (``ndb_cal_record_flushed`` in
+``dv/model/ndb_cal_model.c``). In ``guard_trip_soft_reset`` the adaptation
+model is told after the soft reset whether the trip pass counted before it
+(``ndb_adapt_soft_reset`` in ``dv/model/ndb_dpi_adapt.c``), and a guard swap
+that falls between two alignments goes live on the first beat of the next
+one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it checks
+     - Requirement
+   * - ``capture_partial_row``
+     - Rows 0 to 4 are written through ``WIN_CAPTURE`` with random words
+       before every case. A raw capture of one lane (two words a beat, so 64
+       clocks a row) starts on a capture event at a known index and is
+       stopped by ``CAP_START = 2`` 5, 21, 40 or 59 clocks into row 0, 1 or
+       2, and 1 and 2 clocks into a row, where the row before is complete
+       only when its last beat was at the capture input by clock ``T − 3``.
+       Two more captures are stopped by a soft reset, 12 clocks and 1 clock
+       into a row, and the stream then realigns. A fill of 5 rows from
+       ``CAP_ADDR`` 64, 256 and 496 bytes past a 512-byte boundary (so a burst
+       boundary lies inside the rows) is stopped by ``CAP_START = 2`` after 2
+       to 4 bursts, ended by DECERR on every burst from a given address (one
+       of them in the middle of a row), and ended by a soft reset. Every
+       accepted burst must finish, and after a DECERR ``CAP_ERR_ADDR`` must
+       be the first failing burst. All five rows are read back. The rows
+       completed before the stop must hold the model's capture or the memory,
+       and the row in progress and every row after it must hold the words
+       written before
+     - Capture and fill in whole rows
+   * - ``guard_trip_soft_reset``
+     - Beam 0 adapts with the largest step (``k = 0`` without leakage, auto
+       swap, ``AD_GUARD`` ``2^20``) on a 4 look and 4 derivative constraint
+       page for a user at 12°. For 8 snapshots the user is alone, and then a
+       noise interferer 30 dB above it appears at −35° with the user's level
+       unchanged. Every case starts from clear-wa and a thaw, with the same
+       scene at the same snapshot indices, so every case trips on the same
+       pass. A first run without a soft reset finds that pass and the clock
+       at which ``AD_UPDATE_CNT`` shows it. Then 17 cases set ``SOFT_RESET``
+       for 14 to 18 clocks from 40 clocks before to 64 clocks after that
+       clock, with ``K`` one below the trip pass, so that the pass before
+       the trip commits weights that differ from ``wd``.
+       ``AD_UPDATE_CNT`` after the soft reset tells whether the trip pass
+       counted before ``S``, and the model follows that. After a new
+       alignment ``AD_STATUS``, ``AD_UPDATE_CNT``, ``AD_COMMIT_CNT``,
+       ``AD_TRIP_CNT``, ``AD_SWAP_INDEX``, ``IRQ_STATUS.GUARD_TRIP[0]`` and
+       ``WIN_WEIGHT_ACTIVE`` must match the model. A completed trip must show
+       ``FROZEN`` and ``TRIPPED`` within 40 clocks of the soft reset's end,
+       both banks must hold ``wd`` of the page, a guard swap after ``S`` must
+       go live within 16 clocks of the end, and the first beat of the new
+       stream must carry the new-bank flag in sample 0 exactly when the
+       guard swap came after the last beat of the old stream. The sweep must
+       give both outcomes, and the stream is bit-exact throughout
+     - Guard trip through a soft reset
+
+Results
+~~~~~~~
+
+The tests were run at full size with the seeds of ``dv/tb/tests.txt``
+through the per-test rule of ``dv/tb/Makefile``, two at a time, on the build
+of ``make -C dv/tb build``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Test
+     - Result
+     - Seen
+   * - ``capture_partial_row``
+     - pass
+     - Captures stopped 1 and 2 clocks into a row left 1 whole row, the
+       others ``row`` whole rows, and nothing else changed. The fills read
+       960, 1,024, 528, 704, 768 and 1,040 bytes and wrote 1, 2, 1, 1, 1 and
+       2 rows. The stop after 4 bursts from a 256-byte offset ended on a row
+       boundary, every other fill ended inside a row. 104,000 clocks, 29 s
+   * - ``guard_trip_soft_reset``
+     - pass
+     - Pass 10 trips, the third with the interferer, and ``AD_UPDATE_CNT``
+       shows it 190 clocks after the snapshot sample. ``S`` 40 to 5 clocks
+       before that read aborted the trip (7 cases), ``S`` from 4 clocks
+       before to 64 after it completed the trip (10 cases). From 4 before
+       to 4 after, the guard swap went live 18 to 22 clocks after ``S``,
+       4 clocks after the soft reset's end, with the new-bank flag on the
+       first beat of the new stream. From 8 after, the guard commit was
+       live before ``S``. 100,000 clocks, 66 s
+   * - ``reset_soft_short``
+     - pass
+     - Of the covariance cases, raw blocks were kept with ``S`` 22 and 28
+       clocks after the last snapshot and lost from 21 clocks down, and
+       calibrated blocks kept at 28 (held, ``COV_MISSED_CNT`` 1) and lost
+       from 27 down, as the pass timing of the specification gives. The
+       latches 3, 6 and 12 clocks before ``S`` were lost. 149,000 clocks,
+       78 s
+   * - ``capture_busy_window``
+     - pass
+     - The 64 drained rows match, 10,000 clocks
+
+The RTL before the change that aborts covariance result passes at a soft
+reset failed ``reset_soft_short`` with 19 errors. In 6 block cases (raw with
+``S`` 2, 5, 10 and 16 clocks after the last snapshot, calibrated 13 and 25)
+and in the 3 latch cases, ``irq`` rose 5 to 22 clocks after ``S`` and ``COV_INDEX`` and
+``COV_READY`` changed after the reads in the soft reset. With the copy held
+and ``S`` 7 clocks after a calibrated block's last snapshot,
+``COV_MISSED_CNT`` went from 0 to 1 after ``S``. That run used the first
+version of the cases, without the boundary offsets and with either outcome
+accepted. ``capture_partial_row`` without the stops 1 and 2 clocks into a
+row, and ``guard_trip_soft_reset``, passed on that RTL too.
+
+Open points of these tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``guard_trip_soft_reset`` takes from ``AD_UPDATE_CNT`` after the soft
+  reset whether the trip pass counted before ``S``, so it checks that the
+  rest of the block agrees with that counter, not the clock of the count.
+  The sweep is placed from the clock at which a read first showed the count,
+  which the APB resolves to about 3 clocks.
+* ``FROZEN`` and ``TRIPPED`` after a completed trip are polled up to 40
+  clocks after the stream has ended. Only the guard swap is held to the 16
+  clocks after the soft reset's end.
+* The trip snapshot must reach the beam outputs before ``S``, or the model
+  never sees it. A case with ``S`` fewer than 52 clocks after the snapshot
+  sample is skipped with a message, which happens only where passes are
+  short (the reduced build).
+* ``reset_soft_short`` counts a rise of ``irq`` as an error from ``S + 3`` on,
+  because the specification does not say whether ``irq`` is registered after
+  ``IRQ_STATUS``. A result kept at ``F = S − 1`` sets ``COV_READY`` in
+  ``S + 1``.
+* ``capture_partial_row`` captures the raw stream of one lane only. The
+  calibrated, beam and trajectory rows, with their own capture-input clocks,
+  and SLVERR and EXOKAY on a fill are not tested there.
+* The beats flushed by a soft reset are run on a copy of the model as valid
+  beats of the same stream. A lane that was not valid in those clocks would
+  be recorded wrongly, and no test does that.
+
 Coverage
 --------
 
