@@ -1505,7 +1505,8 @@ Results
 
 The tests were run at full size with the seeds of ``dv/tb/tests.txt``
 through the per-test rule of ``dv/tb/Makefile``, two at a time, on the build
-of ``make -C dv/tb build``.
+of ``make -C dv/tb build``. The times are wall-clock seconds on a machine
+shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1520,7 +1521,7 @@ of ``make -C dv/tb build``.
        others ``row`` whole rows, and nothing else changed. The fills read
        960, 1,024, 528, 704, 768 and 1,040 bytes and wrote 1, 2, 1, 1, 1 and
        2 rows. The stop after 4 bursts from a 256-byte offset ended on a row
-       boundary, every other fill ended inside a row. 104,000 clocks, 29 s
+       boundary, every other fill ended inside a row. 104,000 clocks, 23 s
    * - ``guard_trip_soft_reset``
      - pass
      - Pass 10 trips, the third with the interferer, and ``AD_UPDATE_CNT``
@@ -1530,7 +1531,7 @@ of ``make -C dv/tb build``.
        to 4 after, the guard swap went live 18 to 22 clocks after ``S``,
        4 clocks after the soft reset's end, with the new-bank flag on the
        first beat of the new stream. From 8 after, the guard commit was
-       live before ``S``. 100,000 clocks, 66 s
+       live before ``S``. 101,000 clocks, 25 s
    * - ``reset_soft_short``
      - pass
      - Of the covariance cases, raw blocks were kept with ``S`` 22 and 28
@@ -1538,7 +1539,7 @@ of ``make -C dv/tb build``.
        calibrated blocks kept at 28 (held, ``COV_MISSED_CNT`` 1) and lost
        from 27 down, as the pass timing of the specification gives. The
        latches 3, 6 and 12 clocks before ``S`` were lost. 149,000 clocks,
-       78 s
+       34 s
    * - ``capture_busy_window``
      - pass
      - The 64 drained rows match, 10,000 clocks
@@ -1821,6 +1822,14 @@ run this way once at full size, with ``scripts/xinit.py`` on the build of
 ``make -C dv/tb build`` and all 37 tests in the list. All but
 ``capture_busy_window`` gave the same digests for the three X seeds, and it
 differed at the same clock and for the same reason.
+
+After ``capture_busy_window`` was changed to fill its rows first, the 21
+tests of the list then gave the same digests for their three X seeds on the
+reduced build (``scripts/xinit.py`` on the build of ``make xinit``, 64 runs in
+94 s on a loaded machine). ``reset_soft_short``, ``capture_partial_row`` and
+``guard_trip_soft_reset`` pass on the reduced build too, gave the same
+digests in the same way, and were added to the list, so ``make xinit`` now
+makes 73 runs.
 
 Gate-level checks
 -----------------

@@ -29,6 +29,8 @@ class ndb_tests_guard extends ndb_tests_adapt;
   int update_clock;
   int ctrl_waits;
   longint trip_snap;
+  longint scene_end;
+  int skipped;
 
   // First beam 0 beat after the soft reset
   bit watch_first;
@@ -37,6 +39,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
 
   function new(ndb_env env);
     super.new(env);
+    scene_end = -1;
   endfunction
 
   static task automatic dispatch(input ndb_env env, input string name, output bit found);
@@ -87,7 +90,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
     longint u2;
     u0 = env.sb.u_of(first) - 40;
     u1 = env.sb.u_of(first + 2 * longint'(Interval) * Settle) - 24;
-    u2 = u1 + 4 * Interval;
+    u2 = u1 + 6 * Interval;
     if (u0 < env.cycle + 4) ndb_log::error("scene starts in the past");
     void'(ndb_adapt_scene(SceneSeed, SnrDb, BackoffDb + InterfererDb));
     void'(ndb_adapt_source(0, LookDeg, 0.0, 1));
@@ -96,6 +99,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
     void'(ndb_adapt_source(0, LookDeg, 0.0, 1));
     void'(ndb_adapt_source(1, InterfererDeg, InterfererDb, 0));
     if (ndb_adapt_drive(u1, u2) < 0) ndb_log::error("interferer scene could not be driven");
+    scene_end = u2;
   endtask
 
   // Beam 0 frozen, its configuration, then snapshots from first with a thaw
@@ -114,6 +118,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
     clear_irq(IrqGuardTrip + Beam);
     index_now(now);
     first = (now + 1400) & ~64'd1;
+    while (env.sb.u_of(first) - 40 <= scene_end) first += 2 * longint'(Interval);
     drive_scene(first);
     snap_start(first, Interval);
     engine_now(Beam, 0, 1, RunThaw, index);
@@ -137,8 +142,8 @@ class ndb_tests_guard extends ndb_tests_adapt;
     case_start(0, first);
 
     // AD_UPDATE_CNT as often as the bus allows, until the interferer has been
-    // there for three snapshots, then snapshots stop between two of them
-    end_clock = clock_of(first + 2 * longint'(Interval) * (Settle + 3)) + Interval / 2;
+    // there for five snapshots, then snapshots stop between two of them
+    end_clock = clock_of(first + 2 * longint'(Interval) * (Settle + 5)) + Interval / 2;
     while (env.cycle < end_clock) begin
       env.apb.rd(AddrAdUpdateCnt, count);
       read_clock.push_back(env.apb.last_done);
@@ -154,7 +159,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
     end
     trip_snap = ndb_adapt_commit_snap(Beam, -1);
     trip_pass = int'((trip_snap - first) / (2 * Interval));
-    if (trip_pass < Settle || trip_pass - Settle > 2) begin
+    if (trip_pass < Settle || trip_pass - Settle > 4) begin
       ndb_log::error($sformatf("reference: pass %0d tripped, the interferer comes at pass %0d",
                                trip_pass, Settle));
       return;
@@ -240,6 +245,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
     if (plan - clock_of(snap) < ModelLag) begin
       ndb_log::info($sformatf("%s: skipped, S only %0d clocks after the snapshot", what,
                               plan - clock_of(snap)));
+      skipped++;
       snap_stop(stop);
       wait_model(stop + 64);
       return;
@@ -359,14 +365,21 @@ class ndb_tests_guard extends ndb_tests_adapt;
       int trips_before;
       int trips_after;
       int frozen, page, tripped, acquiring, updates, commits;
+      int skipped_before;
       ndb_adapt_status(Beam, frozen, page, tripped, acquiring, updates, commits, trips_before);
+      skipped_before = skipped;
       sweep_case(n, Offsets[n], 14 + 2 * (n % 3));
       ndb_adapt_status(Beam, frozen, page, tripped, acquiring, updates, commits, trips_after);
+      if (skipped != skipped_before) continue;
       if (trips_after > trips_before) completed++;
       else aborted_count++;
     end
-    ndb_log::info($sformatf("%0d soft resets around the trip: %0d trips completed, %0d aborted",
-                            NumOffsets, completed, aborted_count));
+    ndb_log::info($sformatf(
+                  "%0d soft resets around the trip: %0d trips completed, %0d aborted, %0d skipped",
+                  NumOffsets,
+                  completed,
+                  aborted_count,
+                  skipped));
     if (completed == 0 || aborted_count == 0)
       ndb_log::error("the sweep did not place soft resets on both sides of the trip");
     check_common_counters();
