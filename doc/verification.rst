@@ -1555,6 +1555,36 @@ version of the cases, without the boundary offsets and with either outcome
 accepted. ``capture_partial_row`` without the stops 1 and 2 clocks into a
 row, and ``guard_trip_soft_reset``, passed on that RTL too.
 
+To see that the checks can fail, wrong expectations were put into a copy of
+the three test files, never into the project's files, and the copy was run on
+the reduced build (``NumElem=4 NumBeam=1``), on which all three pass
+unchanged.
+
+.. list-table:: Deliberate test bugs in a copy of the tests
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Bug
+     - Test
+     - Outcome
+   * - The capture row in progress at the stop expected written
+     - ``capture_partial_row``
+     - caught, 36 errors
+   * - The fill row that received only part of its beats expected written
+     - ``capture_partial_row``
+     - caught, 25 errors
+   * - The new-bank flag on the first beat after the soft reset expected
+       inverted
+     - ``guard_trip_soft_reset``
+     - caught, 16 errors
+   * - The guard commit compared with column 1 of the page instead of ``wd``
+     - ``guard_trip_soft_reset``
+     - caught, 9 errors
+   * - A block result kept only from one clock later than the pass timing
+       gives
+     - ``reset_soft_short``
+     - caught, 1 error (the boundary case)
+
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
