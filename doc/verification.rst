@@ -1506,7 +1506,10 @@ Results
 The tests were run at full size with the seeds of ``dv/tb/tests.txt``
 through the per-test rule of ``dv/tb/Makefile``, two at a time, on the build
 of ``make -C dv/tb build``. The times are wall-clock seconds on a machine
-shared with other jobs.
+shared with other jobs. The four tests, ``capture_stop``,
+``capture_soft_reset``, ``capture_axi_mixed`` and ``drain_fill`` passed again
+once the capture checker for whole rows was bound, and the four gave the same
+digests for their three X seeds on the reduced build.
 
 .. list-table::
    :header-rows: 1
