@@ -85,6 +85,10 @@ Ports
      - out
      - 1
      - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+   * - ``cas_*``, ``ret_*``
+     - 
+     - 
+     - Cascade links, see Multi-chip cascade
 
 
 The top module and its port names are:
@@ -152,7 +156,23 @@ The top module and its port names are:
        input  logic                      m_axi_rlast,
        input  logic                      m_axi_rvalid,
        output logic                      m_axi_rready,
-       output logic                      irq
+       output logic                      irq,
+       input  logic                      cas_in_valid,
+       input  logic                      cas_in_marker,
+       input  logic [63:0]               cas_in_index,
+       input  logic [NumBeam*96-1:0]     cas_in_data,
+       input  logic                      cas_in_rec_valid,
+       input  logic [31:0]               cas_in_rec,
+       output logic                      cas_out_valid,
+       output logic                      cas_out_marker,
+       output logic [63:0]               cas_out_index,
+       output logic [NumBeam*96-1:0]     cas_out_data,
+       output logic                      cas_out_rec_valid,
+       output logic [31:0]               cas_out_rec,
+       input  logic                      ret_in_valid,
+       input  logic [31:0]               ret_in_rec,
+       output logic                      ret_out_valid,
+       output logic [31:0]               ret_out_rec
    );
 
 Every output is driven by a flop or by a fixed value. No output depends
@@ -284,7 +304,9 @@ with the weights active at sample ``n`` (entry ``k = 4e + t``). The sum is exact
 (at most 39 bits). A sample that saturates sets its ``tuser`` flag and counts
 in ``BEAM_SAT_CNT[b]`` (0 to 2 per clock). A write to ``BEAM_CFG[b].SHIFT``
 takes effect between two beats, so no beat mixes the old and the new shift.
-The growth and rounding plan is in doc/precision.rst. The reset shift of 15
+The growth and rounding plan is in doc/precision.rst. In a cascade the
+final rounding moves behind the link adder and gives the same ``y`` in
+standalone (see Multi-chip cascade). The reset shift of 15
 gives unity gain for weights whose look-direction response is ``2^15``.
 Weights scaled so that their largest component is near full scale need a
 shift of 17 to keep the headroom that the null-depth study assumes.
@@ -334,7 +356,10 @@ accepted.
      - Sample 0, sample 1 is the first formed with a new active bank
    * - ``[5:4]``
      - Sample 0, sample 1 has an overrange flag on any element at tap 0
-   * - ``[7:6]``
+   * - ``[6]``
+     - The beat is cascade incomplete, formed without the upstream partial
+       (middle and last roles, see Multi-chip cascade)
+   * - ``[7]``
      - Zero
 
 Timed events
@@ -796,3 +821,477 @@ When requests meet
      - The flush empties the queue, and the head is not counted as late
    * - Engine page read and ``PAGE_CMD`` on one page macro
      - The engine goes first and ``PAGE_CMD`` waits, at most 80 clocks
+
+Multi-chip cascade
+------------------
+
+The cascade is not yet in the RTL. This section specifies it, and the RTL and
+the multi-chip tests are built against it.
+
+A cascade joins up to four chips in a chain so that their elements form the
+beams of the whole array. Each chip forms the partial beams of its own
+elements, adds the partial beams that arrive from the chip before it and sends
+the sum on. The last chip rounds the total and drives the beam outputs. All
+chips share ``clk``, the frame pulse and the lane frame markers, so one
+instant reaches the ingest of every chip in the same clock, but each chip
+counts its own sample index from its own ``rst_n`` release.
+
+This step builds the full-rate half: the partial-sum links, their alignment,
+the cascaded beam path and the link errors. The distributed adaptation comes
+later. Its record words already travel on the links, and in this step they are
+only forwarded and checked (see Record words).
+
+Roles
+~~~~~
+
+``CAS_CTRL.ROLE`` selects what a chip does with its links.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ROLE``
+     - Chip
+     - Partial-sum link in
+     - Partial-sum link out
+     - Return link in
+     - Return link out
+   * - 0
+     - Standalone (reset value)
+     - Ignored
+     - Zero
+     - Ignored
+     - Zero
+   * - 1
+     - First
+     - Ignored
+     - Own partial beams
+     - Checked, then dropped
+     - Zero
+   * - 2
+     - Middle
+     - Aligned and added
+     - Sum of own and upstream partials
+     - Checked and forwarded
+     - Forwarded words
+   * - 3
+     - Last
+     - Aligned and added
+     - Zero
+     - Checked and forwarded
+     - Forwarded words
+
+Standalone is the single chip of the rest of this page, and every result
+given for it holds unchanged. ``ROLE`` and ``CAS_LAG`` can be changed only
+while ``CTRL.SOFT_RESET`` is set. A write to ``CAS_CTRL`` or ``CAS_LAG`` that
+would change its value while ``SOFT_RESET`` is clear completes with PSLVERR
+and changes nothing. A write of the value already held completes normally.
+
+Firmware programs the same ``BEAM_CFG[b].SHIFT`` on every chip of a cascade.
+A shift change through APB takes effect at a different beat on each chip, so
+it belongs in a soft reset too.
+
+Link ports
+~~~~~~~~~~
+
+The links are flat ports of ``ndb_top``, synchronous to ``clk``. They have no
+backpressure and no handshake. Serializers and board lie outside the block and
+add a fixed latency of up to 16 clocks per hop with no loss while the link is
+up. Every output is driven by a flop. In the standalone role, during ``rst_n``
+and during a soft reset every link output is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 16 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``cas_in_valid``
+     - in
+     - 1
+     - A partial-sum beat is present
+   * - ``cas_in_marker``
+     - in
+     - 1
+     - Sample 0 of the beat is frame-aligned (the beat carried a lane frame
+       marker at the sender's ingest)
+   * - ``cas_in_index``
+     - in
+     - 64
+     - The sender's index of sample 0 of the beat
+   * - ``cas_in_data``
+     - in
+     - ``NumBeam`` × 96
+     - Beam ``b``, sample ``s`` (0 or 1): I at ``[(4b+2s)·24 +: 24]``, Q at
+       ``[(4b+2s+1)·24 +: 24]``, link format
+   * - ``cas_in_rec_valid``
+     - in
+     - 1
+     - A record word is present
+   * - ``cas_in_rec``
+     - in
+     - 32
+     - Record word from the chip before
+   * - ``cas_out_valid``, ``cas_out_marker``, ``cas_out_index``,
+       ``cas_out_data``, ``cas_out_rec_valid``, ``cas_out_rec``
+     - out
+     - as the inputs
+     - The same, towards the next chip
+   * - ``ret_in_valid``, ``ret_in_rec``
+     - in
+     - 1, 32
+     - Record word from the next chip
+   * - ``ret_out_valid``, ``ret_out_rec``
+     - out
+     - 1, 32
+     - Record word towards the chip before
+
+Record words travel beside the beats with their own valid and are not tied to
+any beat.
+
+Link samples
+~~~~~~~~~~~~
+
+The partial beams travel as link samples of ``W = 24`` bits with ``G = 4``
+guard bits below the output LSB. With ``Y`` the combiner's exact sum of a beam
+sample (see Combiner) and ``s = BEAM_CFG[b].SHIFT``, the chip's own link
+sample is
+
+``L = sat24(floor(Y / 2^(s−4)))``
+
+For ``s < 4`` the division is an exact left shift, ``L = sat24(Y·2^(4−s))``.
+I and Q are treated alike and separately.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Role
+     - Sends on ``cas_out_data``
+     - Beam output ``y``
+   * - Standalone
+     - Nothing
+     - ``sat16(floor((L + 8) / 16))``
+   * - First
+     - ``L``
+     - ``sat16(floor((L + 8) / 16))``
+   * - Middle
+     - ``sat24(L + U)``
+     - ``sat16(floor((L + U + 8) / 16))``
+   * - Last
+     - Nothing
+     - ``sat16(floor((L + U + 8) / 16))``
+
+``U`` is the upstream link sample of the same instant, or zero when the beat is
+incomplete (see Link errors). ``L + U`` is the exact 25-bit sum. The
+saturation flag in ``tuser`` and ``BEAM_SAT_CNT`` follow the final ``sat16``
+of the chip's own beam output. The ``sat24`` of a middle chip's sum is not
+flagged or counted, because it saturates only sums that lie at least 16 times
+above the output range.
+
+The final rounding is half up. Because its offset of 8 sits above the four
+bits that the floor dropped, ``floor((floor(Y / 2^(s−4)) + 8) / 16)`` equals
+``rnd(Y, s)`` for every ``s`` from 0 to 31, and a link sample saturates only
+where the output saturates as well. So a standalone or first chip gives
+exactly the ``sat16(rnd(Y, s))`` of the Combiner section, flag included. The
+identity does not hold for convergent rounding (shift 5, ``Y = 81``:
+``floor(81 / 2) = 40``, and 40/16 = 2.5 rounds to 2, where 81/32 = 2.53
+rounds to 3), so the final rounding must stay half up.
+
+A beam output of a middle chip is the beam of the array up to and including
+that chip, and that of a first chip is its own partial beam. Firmware that
+wants only the last chip's beams can leave the others' ``tready`` high and
+ignore them.
+
+Link timing and lag
+~~~~~~~~~~~~~~~~~~~
+
+Every valid local beat passes a reference point, the clock in which a first
+chip drives it on ``cas_out``. The lag ``λ`` of an arriving upstream beat is
+the number of clocks from the reference point of the local beat of the same
+instant to the clock in which the upstream beat is at ``cas_in``. Two chips
+wired directly have ``λ = 0`` on the hop after a first chip, and a link of
+``d`` clocks gives ``λ = d``.
+
+A first chip sends every valid local beat, with its own index and frame
+marker. A middle or last chip delays its own partial stream by ``CAS_LAG``
+beats in the alignment RAM before the adder. An arriving beat waits in an
+elastic buffer of 8 beats until the delayed local beat of the same instant
+reaches the adder, so it is on time when
+
+``CAS_LAG − 7 ≤ λ ≤ CAS_LAG``
+
+A middle chip drives the sum of local beat ``n`` on ``cas_out`` in clock
+``r + CAS_LAG + M``, where ``r`` is the clock of the beat's reference point
+and ``M`` is a fixed number of clocks, at most 4 and the same on every middle
+chip. Its beam
+outputs and those of a last chip follow the adder with the same fixed delay
+as a standalone chip's follow its combiner, so the output timing never
+depends on the link.
+
+Firmware sets ``CAS_LAG`` to the lag that ``CAS_STATUS.LAG`` shows (see
+Alignment). On the last of four chips with hops of 16 clocks and every
+``CAS_LAG`` set to its measured lag, the latency from the latest lane's marked
+word at the last chip to its beam output is at most 128 clocks. A standalone
+or first chip keeps the 48-clock limit.
+
+Alignment
+~~~~~~~~~
+
+A middle or last chip aligns its partial-sum link to the frame marker, as the
+ingest aligns a lane. The link is unaligned after ``rst_n``, after a soft
+reset and after a loss of alignment. While it is unaligned, an arriving beat
+with ``cas_in_marker`` high is paired with the latest local beat that carried
+the frame marker and passed the reference point in the same clock or in the
+127 clocks before. If there is none, the marker is ignored. Otherwise, with
+``λ`` the clocks between the two:
+
+* ``CAS_STATUS.LAG`` takes ``λ`` and ``LAG_VALID`` is set;
+* if ``CAS_LAG − 7 ≤ λ ≤ CAS_LAG``, the link aligns. ``CAS_OFFSET`` takes the
+  upstream index minus the local index of the pair (64 bits, modulo
+  ``2^64``), ``CAS_STATUS.ALIGNED`` is set, ``CAS_ALIGN_CNT`` counts and the
+  marker beat is used as an on-time beat;
+* otherwise the link stays unaligned and tries again at the next marker, so
+  firmware can read the lag and program ``CAS_LAG`` in a soft reset.
+
+``CAS_OFFSET`` is read coherently like ``FRAME_INDEX``. Reading
+``CAS_OFFSET_LO`` captures the high word into ``CAS_OFFSET_HI``. The frame
+period must be at least 128 clocks in a cascade, so the pairing is never in
+doubt.
+
+While aligned, each arriving beat with upstream index ``i`` belongs to the
+local instant ``n = i − CAS_OFFSET``, and its lag is ``λ = (N − n) / 2``,
+where ``N`` is the index of the local beat at the reference point in the
+clock of arrival, valid or not. The index check sorts the beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lag of the arriving beat
+     - Outcome
+   * - ``CAS_LAG − 7 ≤ λ ≤ CAS_LAG``, marker equal to the local beat's marker
+     - On time. Stored and added to local beat ``n``
+   * - ``CAS_LAG − 7 ≤ λ ≤ CAS_LAG``, marker different
+     - Marker lost. Discarded, ``CAS_MARKER_LOST_CNT`` counts, the link is
+       unaligned
+   * - ``CAS_LAG < λ ≤ CAS_LAG + 128``
+     - Late. Discarded, ``CAS_LATE_CNT`` counts, the link stays aligned
+   * - Any other ``λ``, or ``N − n`` odd
+     - Index error. Discarded, ``CAS_INDEX_ERR_CNT`` counts, the link is
+       unaligned
+
+A beat that costs the alignment (marker lost or index error) and carries the
+frame marker is then paired as above in the same clock, so an upstream chip
+that restarted with a new index base is taken back at its first marker beat.
+A realignment never moves any chip's sample index.
+
+Link errors
+~~~~~~~~~~~
+
+A valid local beat of a middle or last chip is complete when an on-time
+upstream beat of its instant was stored. Beats stored before a loss of
+alignment are still added. Every other valid local beat is incomplete: its
+upstream partial ``U`` is zero, every beam's beat carries ``tuser[6]``,
+``CAS_INCOMPLETE_CNT[b]`` counts one beat for every beam and
+``IRQ_STATUS.CAS_LINK_ERR`` is raised. This holds also before the first
+alignment.
+
+A middle chip sends only complete beats. For an incomplete beat it leaves
+``cas_out_valid`` low, so the next chip sees a missing beat, and the last
+chip flags every beam sample that lacks any chip's partial.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link error
+     - Counted in
+     - Effect
+   * - Missing beat: a valid local beat reaches the adder while the link is
+       aligned, at or after the instant of the marker beat that aligned it,
+       and no upstream beat of its instant was stored
+     - ``CAS_MISSING_CNT``
+     - Beat incomplete, alignment kept
+   * - Late beat (see the table above)
+     - ``CAS_LATE_CNT``
+     - Its local beat has passed and counted as missing. Alignment kept
+   * - Index error
+     - ``CAS_INDEX_ERR_CNT``
+     - Unaligned until the next marker beat
+   * - Marker lost, also a marker on a beat whose local beat has none
+     - ``CAS_MARKER_LOST_CNT``
+     - Unaligned until the next marker beat
+   * - Record word out of sequence on the partial-sum link
+     - ``CAS_SEQ_ERR_CNT``
+     - Word forwarded or dropped as without the error
+   * - Record word out of sequence on the return link
+     - ``CAS_RET_SEQ_ERR_CNT``
+     - Word forwarded or dropped as without the error
+
+Every count in these counters and in ``CAS_INCOMPLETE_CNT`` raises
+``IRQ_STATUS.CAS_LINK_ERR``. For example, one beat dropped on the first hop
+of a three-chip chain counts one missing beat on the middle chip, one
+incomplete beat per beam there, and, because the middle chip does not send
+that beat, the same again on the last chip. A lost marker on that hop leaves
+the middle chip unaligned for one frame, so the last chip counts one frame of
+missing beats while the middle chip counts one marker lost and one frame of
+incomplete beats. Nothing in the link errors is counted in a standalone or
+first chip.
+
+Record words
+~~~~~~~~~~~~
+
+Record words carry the records of the distributed adaptation. Contribution
+records go down the chain on ``cas_*_rec`` and update records come back on
+``ret_*_rec``. Every word has this form:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[31:29]``
+     - ``SEQ``, sequence number of the word on its link
+   * - ``[28]``
+     - ``START``, first word of a record
+   * - ``[27:0]``
+     - Payload
+
+A sender numbers its words 0, 1, 2 and so on modulo 8, from its ``rst_n`` or
+the end of its soft reset. A receiver takes the first word after its own
+``rst_n``, soft reset or role change as given, and from then on expects each
+word to carry the previous word's ``SEQ`` plus one, modulo 8. A word that
+does not counts one error and sets the expectation from its own ``SEQ``, so a
+lost or repeated word counts exactly once on that hop. A sender that restarts
+its numbering counts once too, unless its new numbers happen to follow on.
+
+In this step no chip forms records. A middle or last chip forwards every
+return-link word to ``ret_out``, and a middle chip forwards every partial-sum
+link word to ``cas_out_rec``, unchanged and in order after a fixed delay of
+at most 4 clocks, checking the sequence as above. A first chip checks and
+drops return-link words, and a last chip checks and drops partial-sum link
+words. Because words are forwarded with their numbers, a word lost on one hop
+is counted on that hop and again on every later one.
+
+The records of the later step have these payloads. A record's indices are
+the low 28 bits of a sample index in the receiving chip's own index, so each
+hop adds the low 28 bits of its ``CAS_OFFSET`` (for update records going up,
+subtracts them) modulo ``2^28``. Records are outstanding for far fewer than
+``2^27`` samples, so the low bits identify them. A chip turns an apply index
+into the full index nearest its own current index.
+
+.. list-table:: Contribution record, partial-sum link, 8 words
+   :header-rows: 1
+
+   * - Word
+     - Payload bits
+     - Field
+   * - 0
+     - ``[1:0]``, ``[2]``, ``[3]``, ``[4]``, ``[15:8]``, ``[27:16]``
+     - ``BEAM``, ``VOID``, ``FROZEN``, ``TIMEOUT`` (made void by a merge
+       time-out), ``APPLIED`` (the chip's count of applied updates of the
+       beam, modulo 256), zero
+   * - 1
+     - ``[27:0]``
+     - ``SNAP_INDEX``, snapshot index
+   * - 2, 3
+     - ``[27:0]``
+     - ``E_RE``, ``E_IM``: ``sat28(d_c − rnd(Σ_l conj(wa_l)·u_l, 20))``
+   * - 4, 5
+     - ``[27:0]`` each
+     - ``Q`` bits ``[27:0]`` and ``[55:28]``: ``q_c = Σ_l (Re(u_l)² +
+       Im(u_l)²)``
+   * - 6, 7
+     - ``[27:0]`` each
+     - ``NORM`` bits ``[27:0]`` and ``[55:28]``: ``Σ_l (Re(wa_l)² +
+       Im(wa_l)²)`` of the weights the pass started with
+
+.. list-table:: Update record, return link, 5 words
+   :header-rows: 1
+
+   * - Word
+     - Payload bits
+     - Field
+   * - 0
+     - ``[1:0]``, ``[2]``, ``[3]``, ``[4]``, ``[9:5]``, ``[15:10]``,
+       ``[27:16]``
+     - ``BEAM``, ``VOID``, ``TRIP``, ``COMMIT``, ``LEAK`` (leakage shift of
+       the current setting, 0 off), ``H`` (step shift ``h``), zero
+   * - 1
+     - ``[27:0]``
+     - ``SNAP_INDEX``, snapshot index of the pass
+   * - 2
+     - ``[27:0]``
+     - ``APPLY``, the apply index ``A``
+   * - 3, 4
+     - ``[27:0]``
+     - ``G_RE``, ``G_IM``: ``g`` sign-extended from 24 bits
+
+The sums of four chips fit: ``q_c`` and the norm are each below ``2^53``, so
+their sum is below ``2^55``, and ``E_RE`` and ``E_IM`` of a standalone chip
+saturate to 24 bits exactly as the Pass arithmetic's ``e``. Every field that
+is zero in this table is sent as zero and ignored on receipt. Four records of
+8 words per 64 clocks, the most that snapshots every 64 clocks can give, fill
+half of a link's word slots.
+
+Reset and soft reset
+~~~~~~~~~~~~~~~~~~~~
+
+``rst_n`` of one chip returns ``CAS_CTRL`` to standalone and clears
+``CAS_LAG``, ``CAS_OFFSET``, ``CAS_STATUS``, the cascade counters, the
+alignment RAM pointers, the elastic buffer and the record sequence state. Its
+link outputs are zero from the assertion of ``rst_n`` until firmware sets a
+role in a soft reset and the soft reset ends. While ``rst_n`` is low and in
+the synchronizer's two clocks after its release, the chip takes nothing from
+``cas_in`` or ``ret_in``.
+
+A soft reset of one chip empties its elastic buffer, alignment RAM and record
+forwarding and leaves its link unaligned. From clock ``S`` (see Timed events
+at a soft reset) until the soft reset ends, its link outputs are zero and it
+takes nothing from ``cas_in`` or ``ret_in``. ``CAS_CTRL``, ``CAS_LAG``,
+``CAS_OFFSET``, ``CAS_STATUS.LAG`` and ``LAG_VALID`` and the counters are
+kept, so firmware can read the last measured lag in the soft reset and set
+``CAS_LAG`` from it. The first clock after the soft reset ends takes link
+inputs again.
+
+The other chips keep running through a reset of one chip. Its partials are
+missing on the hop after it, which counts missing and incomplete beats and
+raises the interrupt. After a soft reset its sample index has run on, so the
+hops on both sides keep their offsets. Its own ingest realigns at the next
+frame pulse, its first valid beat carries the frame marker, and both hops
+take it back at that marker. After ``rst_n`` its index starts again from 0.
+Once firmware has set its role, its first beat fails the index check on the
+next chip, which realigns on that beat because it carries the marker and
+learns the new offset there, and its own receive hop learns its new offset
+when it aligns. No chip's index ever moves.
+
+Bring-up
+~~~~~~~~
+
+In each chip, with ``CTRL.SOFT_RESET`` set, firmware writes ``CAS_CTRL`` and a
+first guess of ``CAS_LAG``, then
+clears the soft reset. Once the chip before is sending, ``CAS_STATUS`` shows
+the lag at the next frame marker, whatever ``CAS_LAG`` held. Firmware then sets the soft reset again,
+writes the measured lag to ``CAS_LAG`` and clears it. Chips are brought up
+from the first to the last, because a middle chip's lag depends on its own
+``CAS_LAG``. For example, a three-chip chain on 16-clock hops measures 16 on
+the middle chip, and once that chip's ``CAS_LAG`` is 16 the last one
+measures ``32 + M``. A bank swap meant
+for one instant is scheduled on each chip at that instant's own index, which
+``CAS_OFFSET`` gives, and it then changes the last chip's output from exactly
+that sample on.
+
+When cascade requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one clock
+     - Outcome
+   * - ``CAS_OFFSET`` update at an alignment and a ``CAS_OFFSET_LO`` read
+     - Order free, the two words read belong to one offset
+   * - A link error and an APB clear of its counter
+     - The counter reads zero afterwards, as for every counter
+   * - A write of ``CAS_CTRL`` or ``CAS_LAG`` and the end of the soft reset
+     - Cannot meet, the soft reset ends with a ``CTRL`` write and APB carries
+       one access at a time

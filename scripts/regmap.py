@@ -34,9 +34,10 @@ REGS = [
         ("CAP_DONE", 12, 12, "Capture, drain or fill finished"),
         ("CAP_AXI_ERR", 13, 13, "AXI error response"),
         ("COV_READY", 14, 14, "Covariance result latched"),
-        ("SNAP_DROP", 15, 15, "Snapshot dropped")]),
+        ("SNAP_DROP", 15, 15, "Snapshot dropped"),
+        ("CAS_LINK_ERR", 16, 16, "Cascade link error or incomplete beat")]),
     ("IRQ_ENABLE", 0x018, "RW", 0, "Interrupt enable, same bits as IRQ_STATUS", [
-        ("ENABLE", 15, 0, "Enable per status bit")]),
+        ("ENABLE", 16, 0, "Enable per status bit")]),
     ("INDEX_LO", 0x020, "RO", 0, "Current sample index, low word; reading it captures INDEX_HI", []),
     ("INDEX_HI", 0x024, "RO", 0, "Sample index high word captured by the last INDEX_LO read", []),
     ("FRAME_INDEX_LO", 0x028, "RO", 0, "Index of the last frame start, low word; reading it captures FRAME_INDEX_HI", []),
@@ -155,6 +156,27 @@ REGS = [
         ("RESP", 5, 4, "Failing response")]),
     ("CAP_ERR_ADDR_LO", 0x61C, "RO", 0, "Failing address, low word", []),
     ("CAP_ERR_ADDR_HI", 0x620, "RO", 0, "Failing address, high word", []),
+
+    ("CAS_CTRL", 0x700, "RW", 0, "Cascade control, written only in soft reset", [
+        ("ROLE", 1, 0, "0 standalone, 1 first, 2 middle, 3 last")]),
+    ("CAS_LAG", 0x704, "RW", 0, "Alignment delay of the local partial beams, written only in soft reset", [
+        ("BEATS", 6, 0, "Beats of delay, 0 to 127")]),
+    ("CAS_OFFSET_LO", 0x708, "RO", 0, "Hop offset (upstream index minus local index), low word; reading it captures CAS_OFFSET_HI", []),
+    ("CAS_OFFSET_HI", 0x70C, "RO", 0, "High word captured by the last CAS_OFFSET_LO read", []),
+    ("CAS_STATUS", 0x710, "RO", 0, "Cascade link status", [
+        ("ALIGNED", 0, 0, "Partial-sum link aligned"),
+        ("LAG_VALID", 1, 1, "A lag has been measured since rst_n"),
+        ("LAG", 15, 8, "Lag measured at the last upstream frame marker, in clocks")]),
+    # 0x714 and 0x718 stay free for the record apply lead and time-out
+
+    ("CAS_INCOMPLETE_CNT", 0x740, "CNT", 0, "Beam b at 0x740 + 4b: beats formed without the upstream partial", []),
+    ("CAS_MISSING_CNT", 0x750, "CNT", 0, "Local beats that found no upstream beat while aligned", []),
+    ("CAS_LATE_CNT", 0x754, "CNT", 0, "Upstream beats that arrived after their local beat", []),
+    ("CAS_INDEX_ERR_CNT", 0x758, "CNT", 0, "Upstream beats that failed the index check", []),
+    ("CAS_MARKER_LOST_CNT", 0x75C, "CNT", 0, "Upstream frame markers lost or misplaced", []),
+    ("CAS_ALIGN_CNT", 0x760, "CNT", 0, "Partial-sum link alignments achieved", []),
+    ("CAS_SEQ_ERR_CNT", 0x764, "CNT", 0, "Record words out of sequence on the partial-sum link", []),
+    ("CAS_RET_SEQ_ERR_CNT", 0x768, "CNT", 0, "Record words out of sequence on the return link", []),
 ]
 
 # (name, base, words, access, description)
@@ -172,7 +194,8 @@ ADDR_WIDTH = 18
 PER_BEAM = {"AD_CFG", "AD_STEP", "AD_ACQ_LEN", "AD_DELTA", "AD_GUARD", "AD_STATUS",
             "AD_UPDATE_CNT", "AD_COMMIT_CNT", "AD_TRIP_CNT", "AD_SWAP_INDEX_LO", "AD_SWAP_INDEX_HI"}
 ARRAYS = {"BEAM_CFG": (4, 4), "MARKER_ERR_CNT": (16, 4), "VALID_ERR_CNT": (16, 4),
-          "OVR_CNT": (16, 4), "BEAM_DROP_CNT": (4, 4), "BEAM_SAT_CNT": (4, 4)}
+          "OVR_CNT": (16, 4), "BEAM_DROP_CNT": (4, 4), "BEAM_SAT_CNT": (4, 4),
+          "CAS_INCOMPLETE_CNT": (4, 4)}
 for name in PER_BEAM:
     ARRAYS[name] = (4, BEAM_STRIDE)
 
