@@ -503,3 +503,68 @@ The study uses one scenario and one seed. It does not cover lane mismatch
 or an equalizer other than unity, the weights of an adapted beam (``wd − B·wa``
 with a converged ``wa``), derivative constraints, or the four beams together.
 The integer model is the study's own and is not checked against the RTL here.
+
+Cascade null depth
+------------------
+
+A cascade sends each chip's partial beam as a 24-bit link sample with 4
+guard bits below the output LSB, floored, and only the last chip rounds
+(see the interface specification, section Multi-chip cascade). The floor on
+every chip adds a bias of up to half a link LSB per chip, and a partial beam
+that carries an interferer which only the whole array nulls must fit in the
+4 bits of headroom. We measured both on arrays of 2 and 4 chips.
+
+``make precision`` in dv/model also runs this part (dv/model/cascade_study.c,
+about 20 seconds, or alone with ``make cascade-precision``) and fails when a
+cascade null of the design format is shallower than 50 dB. The scenario is
+the one above (user at 10°, interferers at −30° and 45° each 10 dB above it,
+20 dB SNR per element, three look constraints at −200, 0 and 200 MHz) on a
+line array of 16, 32 or 64 elements. The study computes its own LCMV optimum
+in double precision, with interferers of flat spectrum at 33 frequencies
+across the band in place of the scene generator's spectra, which is limited
+to 16 elements. Weights are quantized to 16 bits on one common scale for the
+whole array. Each null is measured with a tone of 6 dB below full scale per
+element through 12-bit elements, the unity equalizer (``z = 8x``), each
+chip's exact sum, the link format and the last chip's rounding. The shift is
+the smallest that keeps the main-lobe tone 6 dB below the output's full
+scale. "One rounding" is the whole array's exact sum rounded once, for
+comparison.
+
+.. table:: Cascade null depth in dB below the main lobe, worst over the band (``make precision``)
+
+   ======  ========  =====  ============  ======  ======  ========  ========
+   chips   elements  shift  path          null 1  null 2  link sat  beam sat
+   ======  ========  =====  ============  ======  ======  ========  ========
+   1       16        19     double          67.1    62.6
+                            16-bit alone    67.3    62.6
+                            W 24, G 4       67.3    62.6         0         0
+                            one rounding    67.3    62.6         0         0
+   2       32        20     double          74.8    77.1
+                            16-bit alone    74.7    77.0
+                            W 24, G 4       74.6    77.1         0         0
+                            W 24, G 2       74.5    77.1         0         0
+                            W 24, G 0       74.5    74.2         0         0
+                            one rounding    74.6    77.2         0         0
+   4       64        21     double          87.6    87.9
+                            16-bit alone    87.0    87.9
+                            W 24, G 4       87.8    81.5         0         0
+                            W 24, G 2       86.8    81.5         0         0
+                            W 24, G 0       72.5    74.5         0         0
+                            one rounding    87.9    81.5         0         0
+   ======  ========  =====  ============  ======  ======  ========  ========
+
+The design format (W = 24, G = 4) holds the nulls of a single rounding at 2
+and 4 chips, 74.6 dB and 81.5 dB at worst, so the 50 dB requirement is met
+with at least 24 dB to spare. No link sample and no beam sample saturated.
+Without guard bits the 4-chip nulls lose 9 to 15 dB, because four floors
+then add a bias of up to four output LSBs. With 2 guard bits they are within
+1 dB of one rounding. The model test (``make -C dv/model test``,
+dv/model/cascade_test.c) checks the same arithmetic bit for bit: a chain of
+one chip equals the standalone output for every shift, and chains of 2 and
+4 chips equal the whole array's link-format sum wherever no link sample
+saturates, and stay within one LSB of a single rounding.
+
+This part uses one scenario, tones of one amplitude, and interferers no
+stronger than 10 dB above the user, so the 4 bits of headroom were not
+pushed. Partial beams of stronger interferers, whose shares cancel only in
+the sum, were not studied.

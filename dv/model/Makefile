@@ -12,7 +12,7 @@ ifeq ($(PYTHON),$(VENV)/bin/python)
 PYTHON_DEP := $(PYTHON)
 endif
 
-.PHONY: lib check test precision clean
+.PHONY: lib check test precision cascade-precision clean
 
 lib: $(BUILD)/libndb_scene.a $(BUILD)/libndb_scene.so
 
@@ -34,21 +34,35 @@ $(BUILD)/ndb_scene: ndb_scene_main.c ndb_scene.h $(BUILD)/libndb_scene.a
 $(BUILD)/precision_study: precision_study.c ndb_scene.h $(BUILD)/libndb_scene.a
 	$(CC) $(CFLAGS) $< $(BUILD)/libndb_scene.a -lm -o $@
 
+$(BUILD)/cascade_test: cascade_test.c ndb_cascade_model.c ndb_cascade_model.h ndb_model.c ndb_model.h | $(BUILD)
+	$(CC) $(CFLAGS) cascade_test.c ndb_cascade_model.c ndb_model.c -o $@
+
+$(BUILD)/cascade_study: cascade_study.c | $(BUILD)
+	$(CC) $(CFLAGS) $< -lm -o $@
+
 $(VENV)/bin/python: | $(BUILD)
 	python3 -m venv $(VENV)
 	$(VENV)/bin/pip install --quiet $(PY_PACKAGES)
 
 test: check
 
-check: $(BUILD)/ndb_scene $(PYTHON_DEP)
+check: $(BUILD)/ndb_scene $(BUILD)/cascade_test $(PYTHON_DEP)
 	$(BUILD)/ndb_scene selftest
 	$(PYTHON) check_optimum.py $(BUILD)/ndb_scene
+	$(BUILD)/cascade_test
 
 # tables for doc/precision.rst, fails when the null requirement is missed
-precision: $(BUILD)/precision_study
+precision: $(BUILD)/precision_study $(BUILD)/cascade_study
 	$(BUILD)/precision_study > $(BUILD)/precision.rst; status=$$?; \
-	cat $(BUILD)/precision.rst; exit $$status
+	$(BUILD)/cascade_study > $(BUILD)/cascade_precision.rst; cascade=$$?; \
+	cat $(BUILD)/precision.rst $(BUILD)/cascade_precision.rst; \
+	test $$status -eq 0 && test $$cascade -eq 0
+
+# the cascade tables alone
+cascade-precision: $(BUILD)/cascade_study
+	$(BUILD)/cascade_study
 
 clean:
 	rm -f $(BUILD)/ndb_scene.o $(BUILD)/libndb_scene.a $(BUILD)/libndb_scene.so \
-	  $(BUILD)/ndb_scene $(BUILD)/precision_study $(BUILD)/precision.rst
+	  $(BUILD)/ndb_scene $(BUILD)/precision_study $(BUILD)/precision.rst \
+	  $(BUILD)/cascade_test $(BUILD)/cascade_study $(BUILD)/cascade_precision.rst

@@ -9,6 +9,9 @@
 #define RAW_MAX 2047
 #define OUT_MIN (-32768)
 #define OUT_MAX 32767
+#define LINK_MIN (-(1 << 23))
+#define LINK_MAX ((1 << 23) - 1)
+#define LINK_GUARD 4
 #define EQ_HISTORY NDB_MODEL_EQ_TAPS
 #define ST_HISTORY NDB_MODEL_ST_TAPS
 
@@ -90,6 +93,14 @@ static int32_t saturate(int64_t value, int64_t low, int64_t high, int *hit) {
     return (int32_t)low;
   }
   return (int32_t)value;
+}
+
+/* Link sample sat24(floor(Y / 2^(s - 4))), a left shift for s below 4 */
+static int32_t link_sample(int64_t value, int shift) {
+  int hit = 0;
+  int64_t scaled = shift >= LINK_GUARD ? value >> (shift - LINK_GUARD)
+                                        : value * ((int64_t)1 << (LINK_GUARD - shift));
+  return saturate(scaled, LINK_MIN, LINK_MAX, &hit);
 }
 
 static int is_full_scale(int32_t value) { return value == RAW_MIN || value == RAW_MAX; }
@@ -367,6 +378,8 @@ static void step_sample(ndb_model *m, uint64_t sample, int valid, const ndb_beat
       }
     }
     int hit = 0;
+    out->link[b][s].re = link_sample(acc_re, m->shift[b]);
+    out->link[b][s].im = link_sample(acc_im, m->shift[b]);
     out->y[b][s].re = saturate(round_shift(acc_re, m->shift[b]), OUT_MIN, OUT_MAX, &hit);
     out->y[b][s].im = saturate(round_shift(acc_im, m->shift[b]), OUT_MIN, OUT_MAX, &hit);
     if (hit) {

@@ -32,6 +32,7 @@ enum {
 #define NDB_MODEL_TUSER_SAT 0
 #define NDB_MODEL_TUSER_NEW_BANK 2
 #define NDB_MODEL_TUSER_OVERRANGE 4
+#define NDB_MODEL_TUSER_INCOMPLETE 6
 
 /* Counter selectors for ndb_model_count */
 enum {
@@ -54,12 +55,13 @@ typedef struct {
   ndb_cint x[NDB_MODEL_MAX_ELEM][2];
 } ndb_beat_in;
 
-/* One combiner output beat, per beam */
+/* One combiner output beat, per beam, with the chip's own link samples */
 typedef struct {
   ndb_cint y[NDB_MODEL_MAX_BEAM][2];
   uint8_t tuser[NDB_MODEL_MAX_BEAM];
   uint64_t index;
   int64_t tag;
+  ndb_cint link[NDB_MODEL_MAX_BEAM][2];
 } ndb_beat_out;
 
 typedef struct ndb_model ndb_model;
