@@ -17,6 +17,7 @@ REDUCED_PARAMS := NumElem=4 NumBeam=1
 # Liberty views of the memory macros, read as black boxes
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 MACRO_LIBS := $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+MACRO_LIBS += $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
 VERILATOR ?= verilator
 SLANG ?= slang

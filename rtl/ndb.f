@@ -11,6 +11,7 @@ rtl/if/ndb_commit_if.sv
 rtl/if/ndb_traj_if.sv
 rtl/if/ndb_playback_if.sv
 rtl/common/ndb_ram_sp.sv
+rtl/common/ndb_ram_2p.sv
 rtl/common/ndb_reset_sync.sv
 rtl/common/ndb_sat_counter.sv
 rtl/combiner/ndb_cmac.sv

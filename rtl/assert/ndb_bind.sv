@@ -350,3 +350,14 @@ bind ndb_capture ndb_capture_chk u_capture_chk (
     .m_axi_rready   (m_axi_rready)
 );
 bind ndb_top ndb_cover #(.NumElem(NumElem), .NumBeam(NumBeam)) u_cover (.*);
+
+bind ndb_ram_2p ndb_ram_2p_chk #(
+    .Depth(Depth)
+) u_ram_2p_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .we   (we),
+    .waddr(waddr),
+    .re   (re),
+    .raddr(raddr)
+);
