@@ -1,0 +1,233 @@
+// Multi-chip cascade. A middle or last chip delays its own partial beam by
+// CAS_LAG beats, adds the upstream partial of the same sample index from the
+// link, rounds the sum to its beam outputs and, on a middle chip, sends it on.
+// A first chip sends its own partial, and a first or standalone chip rounds
+// its own partial to the beam outputs. Record words are checked and forwarded
+// on both links. Every link output is zero in reset and soft reset.
+module ndb_cascade
+  import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
+#(
+    parameter int unsigned NumBeam = 4,
+    localparam int unsigned LinkDataWidth = NumBeam * SamplesPerClk * 2 * LinkWidth
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     soft_rst,
+    input  cas_cfg_t                 cfg,
+    output cas_stat_t                stat,
+           ndb_part_if.sink          part,
+           ndb_beam_if.source        out,
+    input  logic                     cas_in_valid,
+    input  logic                     cas_in_marker,
+    input  logic [   IndexWidth-1:0] cas_in_index,
+    input  logic [LinkDataWidth-1:0] cas_in_data,
+    input  logic                     cas_in_rec_valid,
+    input  logic [     RecWidth-1:0] cas_in_rec,
+    output logic                     cas_out_valid,
+    output logic                     cas_out_marker,
+    output logic [   IndexWidth-1:0] cas_out_index,
+    output logic [LinkDataWidth-1:0] cas_out_data,
+    output logic                     cas_out_rec_valid,
+    output logic [     RecWidth-1:0] cas_out_rec,
+    input  logic                     ret_in_valid,
+    input  logic [     RecWidth-1:0] ret_in_rec,
+    output logic                     ret_out_valid,
+    output logic [     RecWidth-1:0] ret_out_rec
+);
+
+  localparam int unsigned KeyWidth = LagWidth;
+  localparam int unsigned ElasticDepth = 8;
+
+  typedef logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] link_beat_t;
+
+  // Roles
+  logic receives;
+  logic sends_records;
+  logic checks_returns;
+
+  assign receives       = cfg.role == RoleMiddle || cfg.role == RoleLast;
+  assign sends_records  = cfg.role == RoleMiddle;
+  assign checks_returns = cfg.role != RoleStandalone;
+
+  // Alignment delay of the own partial
+  logic                                  local_valid;
+  index_t                                local_index;
+  logic                                  local_frame;
+  link_beat_t                            local_data;
+  logic       [NumBeam-1:0][SamplesPerClk-1:0] local_new_bank;
+  logic       [SamplesPerClk-1:0]        local_overrange;
+  logic       [SamplesPerClk-1:0]        local_ev_capture;
+  logic       [NumBeam-1:0]              flushed_new_bank;
+
+  ndb_cascade_delay #(
+      .NumBeam(NumBeam)
+  ) u_delay (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .soft_rst        (soft_rst),
+      .enable          (receives),
+      .lag             (cfg.lag),
+      .in              (part),
+      .out_valid       (local_valid),
+      .out_index       (local_index),
+      .out_frame       (local_frame),
+      .out_data        (local_data),
+      .out_new_bank    (local_new_bank),
+      .out_overrange   (local_overrange),
+      .out_ev_capture  (local_ev_capture),
+      .flushed_new_bank(flushed_new_bank)
+  );
+
+  // Link receive and elastic buffer
+  logic                write;
+  logic [KeyWidth-1:0] write_key;
+  logic                write_marker;
+  logic                write_check;
+  link_beat_t          write_data;
+  logic [KeyWidth-1:0] read_key;
+  logic                read_hit;
+  logic                read_marker;
+  logic                read_check;
+  link_beat_t          read_data;
+  logic                armed;
+  logic                marker_err;
+
+  ndb_cascade_rx #(
+      .NumBeam (NumBeam),
+      .KeyWidth(KeyWidth)
+  ) u_rx (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .soft_rst       (soft_rst),
+      .enable         (receives),
+      .cas_lag        (cfg.lag),
+      .link_valid     (cas_in_valid),
+      .link_marker    (cas_in_marker),
+      .link_index     (cas_in_index),
+      .link_data      (cas_in_data),
+      .local_index    (part.index),
+      .local_frame    (part.valid && part.frame),
+      .late_marker_err(marker_err),
+      .write          (write),
+      .write_key      (write_key),
+      .write_marker   (write_marker),
+      .write_check    (write_check),
+      .write_data     (write_data),
+      .aligned        (stat.aligned),
+      .armed          (armed),
+      .offset         (stat.offset),
+      .lag            (stat.lag),
+      .lag_valid      (stat.lag_valid),
+      .align_done     (stat.align_done),
+      .late           (stat.late),
+      .index_err      (stat.index_err),
+      .marker_lost    (stat.marker_lost)
+  );
+
+  ndb_cascade_elastic #(
+      .NumBeam (NumBeam),
+      .Depth   (ElasticDepth),
+      .KeyWidth(KeyWidth)
+  ) u_elastic (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .soft_rst    (soft_rst),
+      .write       (write),
+      .write_key   (write_key),
+      .write_marker(write_marker),
+      .write_check (write_check),
+      .write_data  (write_data),
+      .read_key    (read_key),
+      .read_hit    (read_hit),
+      .read_marker (read_marker),
+      .read_check  (read_check),
+      .read_data   (read_data)
+  );
+
+  // Adder, link transmit and final rounding
+  logic       tx_valid;
+  logic       tx_marker;
+  index_t     tx_index;
+  link_beat_t tx_data;
+
+  ndb_cascade_sum #(
+      .NumBeam (NumBeam),
+      .KeyWidth(KeyWidth)
+  ) u_sum (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .soft_rst        (soft_rst),
+      .role            (cfg.role),
+      .own             (part),
+      .local_valid     (local_valid),
+      .local_index     (local_index),
+      .local_frame     (local_frame),
+      .local_data      (local_data),
+      .local_new_bank  (local_new_bank),
+      .local_overrange (local_overrange),
+      .local_ev_capture(local_ev_capture),
+      .flushed_new_bank(flushed_new_bank),
+      .read_key        (read_key),
+      .read_hit        (read_hit),
+      .read_marker     (read_marker),
+      .read_check      (read_check),
+      .armed           (armed),
+      .read_data       (read_data),
+      .tx_valid        (tx_valid),
+      .tx_marker       (tx_marker),
+      .tx_index        (tx_index),
+      .tx_data         (tx_data),
+      .out             (out),
+      .marker_err      (marker_err),
+      .missing         (stat.missing),
+      .incomplete      (stat.incomplete)
+  );
+
+  // Record words, down the partial-sum link and up the return link
+  logic                rec_valid;
+  logic [RecWidth-1:0] rec;
+  logic                ret_valid;
+  logic [RecWidth-1:0] ret;
+
+  ndb_cascade_rec u_rec_down (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .check    (receives),
+      .forward  (sends_records),
+      .in_valid (cas_in_rec_valid),
+      .in_rec   (cas_in_rec),
+      .out_valid(rec_valid),
+      .out_rec  (rec),
+      .seq_err  (stat.rec_err)
+  );
+
+  ndb_cascade_rec u_rec_up (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .check    (checks_returns),
+      .forward  (receives),
+      .in_valid (ret_in_valid),
+      .in_rec   (ret_in_rec),
+      .out_valid(ret_valid),
+      .out_rec  (ret),
+      .seq_err  (stat.ret_err)
+  );
+
+  // Link outputs, forced to zero in the first clock of a reset or soft reset
+  logic quiet;
+
+  assign quiet = !rst_n || soft_rst;
+
+  assign cas_out_valid     = tx_valid && !quiet;
+  assign cas_out_marker    = tx_marker && !quiet;
+  assign cas_out_index     = quiet ? '0 : tx_index;
+  assign cas_out_data      = quiet ? '0 : tx_data;
+  assign cas_out_rec_valid = rec_valid && !quiet;
+  assign cas_out_rec       = quiet ? '0 : rec;
+  assign ret_out_valid     = ret_valid && !quiet;
+  assign ret_out_rec       = quiet ? '0 : ret;
+
+endmodule
