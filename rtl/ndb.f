@@ -1,6 +1,8 @@
 rtl/pkg/ndb_pkg.sv
 rtl/pkg/ndb_regmap_pkg.sv
+rtl/cascade/ndb_cascade_pkg.sv
 rtl/if/ndb_elem_if.sv
+rtl/if/ndb_part_if.sv
 rtl/if/ndb_beam_if.sv
 rtl/if/ndb_weight_if.sv
 rtl/if/ndb_mem_if.sv
@@ -27,6 +29,7 @@ rtl/regs/ndb_regs_window.sv
 rtl/regs/ndb_regs_config.sv
 rtl/regs/ndb_regs_status.sv
 rtl/regs/ndb_regs_swap_index.sv
+rtl/regs/ndb_regs_cascade.sv
 rtl/regs/ndb_regs.sv
 rtl/ingest/ndb_ingest_lane.sv
 rtl/ingest/ndb_ingest.sv
@@ -46,4 +49,10 @@ rtl/adapt/ndb_commit.sv
 rtl/adapt/ndb_cstore.sv
 rtl/adapt/ndb_engine.sv
 rtl/adapt/ndb_snapshot.sv
+rtl/cascade/ndb_cascade_delay.sv
+rtl/cascade/ndb_cascade_rx.sv
+rtl/cascade/ndb_cascade_elastic.sv
+rtl/cascade/ndb_cascade_sum.sv
+rtl/cascade/ndb_cascade_rec.sv
+rtl/cascade/ndb_cascade.sv
 rtl/top/ndb_top.sv

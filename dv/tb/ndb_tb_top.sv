@@ -98,7 +98,23 @@ module ndb_tb_top #(
       .m_axi_rlast  (axi_if.rlast),
       .m_axi_rvalid (axi_if.rvalid),
       .m_axi_rready (axi_if.rready),
-      .irq          (apb_if.irq)
+      .irq          (apb_if.irq),
+      .cas_in_valid     (1'b0),
+      .cas_in_marker    (1'b0),
+      .cas_in_index     (64'd0),
+      .cas_in_data      ('0),
+      .cas_in_rec_valid (1'b0),
+      .cas_in_rec       (32'd0),
+      .cas_out_valid    (),
+      .cas_out_marker   (),
+      .cas_out_index    (),
+      .cas_out_data     (),
+      .cas_out_rec_valid(),
+      .cas_out_rec      (),
+      .ret_in_valid     (1'b0),
+      .ret_in_rec       (32'd0),
+      .ret_out_valid    (),
+      .ret_out_rec      ()
   );
 
   ndb_tb_protocol #(

@@ -1,6 +1,7 @@
 // Checks on ndb_beam_out: holding-register rule, drops, soft reset
 module ndb_beam_out_chk
   import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
 #(
     parameter  int unsigned NumBeam   = 4,
     localparam int unsigned BeatWidth = SamplesPerClk * 2 * BeamWidth
@@ -11,6 +12,7 @@ module ndb_beam_out_chk
     input logic                                                              in_valid,
     input logic [           NumBeam-1:0][SamplesPerClk-1:0][2*BeamWidth-1:0] in_data,
     input logic [           NumBeam-1:0][SamplesPerClk-1:0]                  in_saturated,
+    input logic                                                              in_incomplete,
     input logic [ NumBeam*BeatWidth-1:0]                                     m_axis_tdata,
     input logic [           NumBeam-1:0]                                     m_axis_tvalid,
     input logic [           NumBeam-1:0]                                     m_axis_tready,
@@ -46,6 +48,19 @@ module ndb_beam_out_chk
         {in_data[b][1], in_data[b][0]}
     ))
     else $error("ndb_beam_out_chk: beam %0d offered beat not loaded", b);
+
+    // Cascade-incomplete bit follows the offered beat, the pad bits stay low
+    a_incomplete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offered && (!m_axis_tvalid[b] || m_axis_tready[b])
+        |=> m_axis_tuser[b*TuserWidth+TuserIncomplete] == $past(in_incomplete))
+    else $error("ndb_beam_out_chk: beam %0d cascade-incomplete bit wrong", b);
+
+    a_tuser_pad :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axis_tvalid[b] |-> m_axis_tuser[b*TuserWidth+TuserIncomplete+1+:TuserWidth-TuserIncomplete-1]
+        == '0)
+    else $error("ndb_beam_out_chk: beam %0d tuser pad bits set", b);
 
     a_empty_after_accept :
     assert property (@(posedge clk) disable iff (!rst_n)

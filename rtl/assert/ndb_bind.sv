@@ -85,9 +85,10 @@ bind ndb_combiner ndb_combiner_chk #(
     .out_overrange (out.overrange),
     .out_ev_capture(out.ev_capture),
     .out_new_bank  (out.new_bank),
-    .shifted       (shifted),
-    .out_data      (out.data),
-    .out_saturated (out.saturated)
+    .tree_sum      (tree_sum),
+    .link_shift    (link_shift),
+    .out_frame     (out.frame),
+    .out_data      (out.data)
 );
 
 bind ndb_ingest_lane ndb_ingest_lane_chk #(
@@ -181,6 +182,7 @@ bind ndb_beam_out ndb_beam_out_chk #(
     .in_valid     (in.valid),
     .in_data      (in.data),
     .in_saturated (in.saturated),
+    .in_incomplete(in.incomplete),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),

@@ -1,6 +1,7 @@
-// Checks on ndb_combiner: sideband, shift and saturation stages
+// Checks on ndb_combiner: sideband, link shift and saturation stage
 module ndb_combiner_chk
   import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
 #(
     parameter int unsigned NumElem  = 16,
     parameter int unsigned NumBeam  = 4,
@@ -20,13 +21,11 @@ module ndb_combiner_chk
     input logic [SamplesPerClk-1:0] out_overrange,
     input logic [SamplesPerClk-1:0] out_ev_capture,
     input logic [NumBeam-1:0][SamplesPerClk-1:0] out_new_bank,
-    input logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][SumWidth-1:0] shifted,
-    input logic [NumBeam-1:0][SamplesPerClk-1:0][2*BeamWidth-1:0] out_data,
-    input logic [NumBeam-1:0][SamplesPerClk-1:0] out_saturated
+    input logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][SumWidth-1:0] tree_sum,
+    input logic [NumBeam-1:0][BeamShiftWidth-1:0] link_shift,
+    input logic out_frame,
+    input logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] out_data
 );
-
-  localparam logic signed [SumWidth-1:0] BeamMax = SumWidth'(2 ** (BeamWidth - 1) - 1);
-  localparam logic signed [SumWidth-1:0] BeamMin = -SumWidth'(2 ** (BeamWidth - 1));
 
   // Input flags in output order
   logic [SamplesPerClk-1:0]                    in_overrange_any;
@@ -41,23 +40,28 @@ module ndb_combiner_chk
     end
   end
 
-  // Expected saturation of the shifted sums
-  logic [NumBeam-1:0][SamplesPerClk-1:0][2*BeamWidth-1:0] expect_data;
-  logic [NumBeam-1:0][SamplesPerClk-1:0]                  expect_saturated;
+  // Expected link samples, sat24(floor(Y * 2^4 / 2^shift)) on the exact sum
+  localparam int unsigned ExactWidth = SumWidth + GuardBits + 32;
+  localparam logic signed [ExactWidth-1:0] LinkMax = ExactWidth'(2 ** (LinkWidth - 1) - 1);
+  localparam logic signed [ExactWidth-1:0] LinkMin = -ExactWidth'(2 ** (LinkWidth - 1));
+
+  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] expect_data;
 
   always_comb begin
     for (int b = 0; b < NumBeam; b++) begin
       for (int s = 0; s < SamplesPerClk; s++) begin
-        expect_saturated[b][s] = 1'b0;
         for (int part = 0; part < 2; part++) begin
-          if ($signed(shifted[b][s][part]) > BeamMax) begin
-            expect_data[b][s][BeamWidth*part+:BeamWidth] = BeamMax[BeamWidth-1:0];
-            expect_saturated[b][s] = 1'b1;
-          end else if ($signed(shifted[b][s][part]) < BeamMin) begin
-            expect_data[b][s][BeamWidth*part+:BeamWidth] = BeamMin[BeamWidth-1:0];
-            expect_saturated[b][s] = 1'b1;
+          logic signed [ExactWidth-1:0] exact;
+          logic signed [ExactWidth-1:0] floored;
+
+          exact = ExactWidth'($signed(tree_sum[b][s][part])) * 16;
+          floored = exact >>> link_shift[b];
+          if (floored > LinkMax) begin
+            expect_data[b][s][part] = LinkMax[LinkWidth-1:0];
+          end else if (floored < LinkMin) begin
+            expect_data[b][s][part] = LinkMin[LinkWidth-1:0];
           end else begin
-            expect_data[b][s][BeamWidth*part+:BeamWidth] = shifted[b][s][part][BeamWidth-1:0];
+            expect_data[b][s][part] = floored[LinkWidth-1:0];
           end
         end
       end
@@ -142,23 +146,22 @@ module ndb_combiner_chk
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
-      {out_index, out_overrange, out_ev_capture, out_new_bank, out_data, out_saturated}
+      {out_index, out_frame, out_overrange, out_ev_capture, out_new_bank, out_data}
   ))
   else $error("ndb_combiner_chk: unknown value on a valid beat");
 
-  // Saturation
-  a_saturated :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_saturated == $past(
-      expect_saturated
-  ))
-  else $error("ndb_combiner_chk: saturation flag disagrees with the shifted sum");
+  a_frame_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> !out_frame)
+  else $error("ndb_combiner_chk: frame flag on an invalid beat");
 
-  a_sat_data :
+  // Link format
+  a_link_data :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == $past(expect_data))
-  else $error("ndb_combiner_chk: beam sample is not the clamped shifted sum");
+  else $error("ndb_combiner_chk: link sample is not the floored and clamped sum");
 
-  c_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) out_valid && out_saturated != '0);
+  c_link_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_valid && $past(expect_data[0][0][0]) == LinkMax[LinkWidth-1:0]);
 
   c_new_bank_on_sample_1 :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && out_new_bank[0] == 2'b10);

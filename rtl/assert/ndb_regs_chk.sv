@@ -28,8 +28,8 @@ module ndb_regs_chk
     input logic                 imm,
     input logic                 imm_accept,
     input logic                 imm_reject,
-    input logic [         15:0] irq_status,
-    input logic [         15:0] irq_enable,
+    input logic [         16:0] irq_status,
+    input logic [         16:0] irq_enable,
     input logic                 irq
 );
 

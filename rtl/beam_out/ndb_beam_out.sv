@@ -6,6 +6,7 @@
 // reset, during which no new beat is loaded.
 module ndb_beam_out
   import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
 #(
     parameter int unsigned NumBeam = 4
 ) (
@@ -22,7 +23,7 @@ module ndb_beam_out
 );
 
   localparam int unsigned BeatWidth = SamplesPerClk * 2 * BeamWidth;
-  localparam int unsigned TuserPadWidth = TuserWidth - TuserOverrange - SamplesPerClk;
+  localparam int unsigned TuserPadWidth = TuserWidth - TuserIncomplete - 1;
 
   logic                                                   offer;
   logic [NumBeam-1:0]                                     accepted;
@@ -37,7 +38,9 @@ module ndb_beam_out
   for (genvar b = 0; b < NumBeam; b++) begin : g_beam
     assign accepted[b] = valid_q[b] && m_axis_tready[b];
     assign load[b] = offer && (!valid_q[b] || m_axis_tready[b]);
-    assign user_in[b] = {TuserPadWidth'(0), in.overrange, in.new_bank[b], in.saturated[b]};
+    assign user_in[b] = {
+      TuserPadWidth'(0), in.incomplete, in.overrange, in.new_bank[b], in.saturated[b]
+    };
 
     assign m_axis_tdata[b*BeatWidth+:BeatWidth] = {data_q[b][1], data_q[b][0]};
     assign m_axis_tuser[b*TuserWidth+:TuserWidth] = user_q[b];

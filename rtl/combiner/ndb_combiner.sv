@@ -2,12 +2,14 @@
 // products conj(w[4e+t])·z_e[n−t] over a four-deep history per element. The
 // weights for each sample arrive with the beat, so a bank swap on sample 1
 // changes only that sample. Products are registered and summed in three-term
-// adder trees, and the programmable shift, the rounding and the saturation
-// to 16 bits follow in their own stages. A soft reset clears every beat in
+// adder trees, and one stage shifts the sum to the cascade link format and
+// saturates it to 24 bits. The final rounding to 16 bits follows in the cascade
+// unit, after any upstream partial is added. A soft reset clears every beat in
 // flight, like the equalizer does, and a new-bank flag it clears goes with the
 // next valid beat instead.
 module ndb_combiner
   import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
     parameter int unsigned NumBeam = 4
@@ -18,7 +20,7 @@ module ndb_combiner
           ndb_elem_if.sink                                         in,
           ndb_weight_if.combiner                                   weights,
     input logic                  [NumBeam-1:0][BeamShiftWidth-1:0] shift,
-          ndb_beam_if.source                                       out
+          ndb_part_if.source                                       out
 );
 
   // Pipeline
@@ -28,13 +30,14 @@ module ndb_combiner
   localparam int unsigned NumTerms = 2 * NumWeights + 1;
   localparam int unsigned SumWidth = ProductWidth + $clog2(NumTerms);
   localparam int unsigned TreeLevels = 5;  // 129 terms at full size, three per node
-  localparam int unsigned Latency = TreeLevels + 4;
+  localparam int unsigned Latency = TreeLevels + 3;
   localparam int unsigned PartRe = 0;
   localparam int unsigned PartIm = 1;
 
   typedef struct packed {
     logic valid;
     index_t index;
+    logic frame;
     logic [SamplesPerClk-1:0] overrange;
     logic [SamplesPerClk-1:0] ev_capture;
     logic [NumBeam-1:0][SamplesPerClk-1:0] new_bank;
@@ -58,6 +61,7 @@ module ndb_combiner
   always_comb begin
     sideband_in.valid = in.valid;
     sideband_in.index = in.index;
+    sideband_in.frame = in.frame;
     sideband_in.ev_capture = in.ev_capture;
     sideband_in.shift = shift;
     for (int s = 0; s < SamplesPerClk; s++) begin
@@ -122,28 +126,12 @@ module ndb_combiner
     end
   end
 
-  // Constant terms: the rounding half of each beam's shift, and on the
-  // imaginary part one for each complemented product (see ndb_cmac)
-  logic [NumBeam-1:0][ProductWidth-1:0] round_half;
-  logic [NumBeam-1:0][ProductWidth-1:0] const_re;
-  logic [NumBeam-1:0][ProductWidth-1:0] const_im;
-
-  always_comb begin
-    for (int b = 0; b < NumBeam; b++) begin
-      if (sideband_q[0].shift[b] == '0) begin
-        round_half[b] = '0;
-      end else begin
-        round_half[b] = ProductWidth'(1) << (sideband_q[0].shift[b] - 1'b1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < NumBeam; b++) begin
-      const_re[b] <= round_half[b];
-      const_im[b] <= round_half[b] + ProductWidth'(NumWeights);
-    end
-  end
+  // Constant terms, one on the imaginary part for each complemented product
+  // (see ndb_cmac). The sum carries no rounding offset, because the link
+  // format floors it and the cascade rounds after the upstream partial is
+  // added.
+  localparam logic [ProductWidth-1:0] ConstRe = '0;
+  localparam logic [ProductWidth-1:0] ConstIm = ProductWidth'(NumWeights);
 
   // Products
   logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][NumTerms-1:0][ProductWidth-1:0] terms;
@@ -178,18 +166,24 @@ module ndb_combiner
         end
       end
 
-      assign terms[b][s][PartRe][2*NumWeights] = const_re[b];
-      assign terms[b][s][PartIm][2*NumWeights] = const_im[b];
+      assign terms[b][s][PartRe][2*NumWeights] = ConstRe;
+      assign terms[b][s][PartIm][2*NumWeights] = ConstIm;
     end
   end
 
-  // Sums, shift and saturation
-  localparam logic signed [SumWidth-1:0] BeamMax = SumWidth'(2 ** (BeamWidth - 1) - 1);
-  localparam logic signed [SumWidth-1:0] BeamMin = -SumWidth'(2 ** (BeamWidth - 1));
+  // Sums, then shift to the link format and saturation. The sum is widened by
+  // the guard bits first, so that one right shift by the beam's shift gives
+  // floor(Y / 2^(shift-4)) for every shift, including those below four.
+  localparam int unsigned WideWidth = SumWidth + GuardBits;
+  localparam logic signed [WideWidth-1:0] LinkMax = WideWidth'(2 ** (LinkWidth - 1) - 1);
+  localparam logic signed [WideWidth-1:0] LinkMin = -WideWidth'(2 ** (LinkWidth - 1));
 
-  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][ SumWidth-1:0] shifted;
-  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][BeamWidth-1:0] beam_data;
-  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0]                sat_flags;
+  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][ SumWidth-1:0] tree_sum;
+  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][WideWidth-1:0] shifted;
+  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] link_data;
+  logic [NumBeam-1:0][BeamShiftWidth-1:0]                    link_shift;
+
+  assign link_shift = sideband_q[TreeLevels+1].shift;
 
   for (genvar b = 0; b < NumBeam; b++) begin : g_sum_beam
     for (genvar s = 0; s < SamplesPerClk; s++) begin : g_sum_sample
@@ -206,32 +200,28 @@ module ndb_combiner
             .sum  (sum)
         );
 
-        always_ff @(posedge clk) begin
-          shifted[b][s][part] <= sum >>> sideband_q[TreeLevels+1].shift[b];
-        end
+        assign tree_sum[b][s][part] = sum;
+        assign shifted[b][s][part] = $signed({sum, GuardBits'(0)}) >>> link_shift[b];
 
         always_ff @(posedge clk) begin
-          if ($signed(shifted[b][s][part]) > BeamMax) begin
-            beam_data[b][s][part] <= BeamMax[BeamWidth-1:0];
-            sat_flags[b][s][part] <= 1'b1;
-          end else if ($signed(shifted[b][s][part]) < BeamMin) begin
-            beam_data[b][s][part] <= BeamMin[BeamWidth-1:0];
-            sat_flags[b][s][part] <= 1'b1;
+          if ($signed(shifted[b][s][part]) > LinkMax) begin
+            link_data[b][s][part] <= LinkMax[LinkWidth-1:0];
+          end else if ($signed(shifted[b][s][part]) < LinkMin) begin
+            link_data[b][s][part] <= LinkMin[LinkWidth-1:0];
           end else begin
-            beam_data[b][s][part] <= shifted[b][s][part][BeamWidth-1:0];
-            sat_flags[b][s][part] <= 1'b0;
+            link_data[b][s][part] <= shifted[b][s][part][LinkWidth-1:0];
           end
         end
       end
-
-      assign out.data[b][s] = {beam_data[b][s][PartIm], beam_data[b][s][PartRe]};
-      assign out.saturated[b][s] = |sat_flags[b][s];
     end
   end
+
+  assign out.data = link_data;
 
   // Output, nothing leaves in a soft-reset clock
   assign out.valid = sideband_q[Latency-1].valid && !soft_rst;
   assign out.index = sideband_q[Latency-1].index;
+  assign out.frame = sideband_q[Latency-1].frame && out.valid;
   assign out.overrange = soft_rst ? '0 : sideband_q[Latency-1].overrange;
   assign out.ev_capture = soft_rst ? '0 : sideband_q[Latency-1].ev_capture;
 

@@ -11,7 +11,10 @@ interface ndb_beam_if #(
   logic [NumBeam-1:0][SamplesPerClk-1:0] new_bank;
   logic [SamplesPerClk-1:0] overrange;  // any unmasked element at tap 0
   logic [SamplesPerClk-1:0] ev_capture;
+  logic incomplete;  // an upstream partial of the cascade is missing
 
-  modport source(output valid, index, data, saturated, new_bank, overrange, ev_capture);
-  modport sink(input valid, index, data, saturated, new_bank, overrange, ev_capture);
+  modport source(
+      output valid, index, data, saturated, new_bank, overrange, ev_capture, incomplete
+  );
+  modport sink(input valid, index, data, saturated, new_bank, overrange, ev_capture, incomplete);
 endinterface

@@ -8,6 +8,7 @@
 // the push pulse.
 module ndb_regs
   import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
   import ndb_regmap_pkg::*;
   import ndb_regs_pkg::*;
 #(
@@ -39,6 +40,8 @@ module ndb_regs
     input  cov_stat_t                      cov_stat,
     output cap_cfg_t                       cap_cfg,
     input  cap_stat_t                      cap_stat,
+    output cas_cfg_t                       cas_cfg,
+    input  cas_stat_t                      cas_stat,
            ndb_mem_if.host                 mem_eq,
            ndb_mem_if.host                 mem_weight,
            ndb_mem_if.host                 mem_engine,
@@ -65,6 +68,7 @@ module ndb_regs
   logic fail_now;
   logic mem_now;
   logic page_cmd_beam_bad;
+  logic cas_refuse;
 
   always_comb begin
     decode_now = decode(paddr, NumElem, NumBeam);
@@ -77,7 +81,7 @@ module ndb_regs
   end
   assign page_cmd_beam_bad = (decode_now.target == RegPageCmd) && pwrite
       && (32'(pwdata[PageCmdBeamLsb+:PageCmdBeamWidth]) >= NumBeam);
-  assign fail_now = !decode_now.mapped || page_cmd_beam_bad
+  assign fail_now = !decode_now.mapped || page_cmd_beam_bad || cas_refuse
       || (pwrite && ((pstrb != FullStrobe) || decode_now.read_only));
   assign mem_now = !fail_now && (decode_now.target inside {WinEq, WinWeight, WinStaging, WinCov,
                                                            WinCapture}
@@ -281,15 +285,39 @@ module ndb_regs
       .adapt_stat   (adapt_stat),
       .cov_stat     (cov_stat),
       .cap_stat     (cap_stat),
+      .cas_stat     (cas_stat),
       .read_data    (status_value),
       .irq_status   (irq_status),
       .irq_enable   (irq_enable),
       .irq          (irq)
   );
 
-  // Every target is read back by exactly one of the two submodules, and the
-  // other one returns zero.
-  assign read_value = config_value | status_value;
+  // Cascade registers
+  logic [31:0] cascade_value;
+
+  ndb_regs_cascade #(
+      .NumBeam(NumBeam)
+  ) u_cascade (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .soft_rst    (soft_rst),
+      .decode_addr (paddr),
+      .decode_write(pwrite && decode_now.target == RegCas),
+      .decode_wdata(pwdata),
+      .refuse      (cas_refuse),
+      .write       (reg_write),
+      .read        (reg_read),
+      .target      (decode_q.target),
+      .addr        (addr_q),
+      .wdata       (wdata_q),
+      .read_data   (cascade_value),
+      .cas_cfg     (cas_cfg),
+      .cas_stat    (cas_stat)
+  );
+
+  // Every target is read back by exactly one of the submodules, and the
+  // others return zero.
+  assign read_value = config_value | status_value | cascade_value;
 
   // Inputs the register file does not use
   logic unused;

@@ -72,6 +72,8 @@ package ndb_regs_pkg;
   localparam target_t RegCapStart = 6'd59;
   localparam target_t RegAdSwapIndexLo = 6'd60;
   localparam target_t RegAdSwapIndexHi = 6'd61;
+  localparam target_t RegCas = 6'd62;
+  localparam target_t RegCasCnt = 6'd63;
 
   typedef enum logic [2:0] {
     PortEq,
@@ -84,7 +86,7 @@ package ndb_regs_pkg;
   localparam int unsigned NumPorts = 5;
 
   // Interrupt sources in IRQ_STATUS and IRQ_ENABLE
-  localparam int unsigned IrqWidth = 16;
+  localparam int unsigned IrqWidth = 17;
 
   typedef struct packed {
     target_t target;
@@ -150,6 +152,12 @@ package ndb_regs_pkg;
       result.target = RegBeamCfg;
       result.beam = BeamFieldWidth'(word);
       result.mapped = 32'(word) < num_beam;
+    end else if (addr >= AddrCasIncompleteCnt && addr <= AddrCasRetSeqErrCnt) begin
+      word = window_word(addr, AddrCasIncompleteCnt);
+      result.target = RegCasCnt;
+      if (32'(word) < MaxBeam) begin
+        result.mapped = 32'(word) < num_beam;
+      end
     end else if (addr >= AddrAdCfg && 32'(beam) < MaxBeam) begin
       result.beam   = BeamFieldWidth'(beam);
       result.mapped = 32'(beam) < num_beam;
@@ -212,6 +220,8 @@ package ndb_regs_pkg;
         AddrCapAddrLo: result.target = RegCapAddrLo;
         AddrCapAddrHi: result.target = RegCapAddrHi;
         AddrCapStart: result.target = RegCapStart;
+        AddrCasCtrl, AddrCasLag, AddrCasOffsetLo, AddrCasOffsetHi, AddrCasStatus:
+        result.target = RegCas;
         default: result.target = RegNone;
       endcase
     end
@@ -223,6 +233,7 @@ package ndb_regs_pkg;
       RegAdSwapIndexLo, RegAdSwapIndexHi:
       result.read_only = 1'b1;
       RegCmd, RegImmEvent, RegCmdOp, RegPageCmd, RegCapStart: result.write_only = 1'b1;
+      RegCas: result.read_only = addr inside {AddrCasOffsetLo, AddrCasOffsetHi, AddrCasStatus};
       default: ;
     endcase
 

@@ -1,6 +1,7 @@
 // Interrupt status, sticky lane errors and the read-back of status registers
 module ndb_regs_status
   import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
   import ndb_regmap_pkg::*;
   import ndb_regs_pkg::*;
 #(
@@ -22,6 +23,7 @@ module ndb_regs_status
     input  adapt_stat_t                       adapt_stat,
     input  cov_stat_t                         cov_stat,
     input  cap_stat_t                         cap_stat,
+    input  cas_stat_t                         cas_stat,
     output logic         [              31:0] read_data,
     output logic         [      IrqWidth-1:0] irq_status,
     output logic         [      IrqWidth-1:0] irq_enable,
@@ -82,6 +84,8 @@ module ndb_regs_status
     irq_set[IrqStatusCapAxiErrLsb] = cap_stat.error_pulse;
     irq_set[IrqStatusCovReadyLsb] = cov_stat.ready;
     irq_set[IrqStatusSnapDropLsb] = adapt_stat.snap_drop;
+    irq_set[IrqStatusCasLinkErrLsb] = cas_stat.incomplete || cas_stat.missing || cas_stat.late ||
+        cas_stat.index_err || cas_stat.marker_lost || cas_stat.rec_err || cas_stat.ret_err;
   end
 
   assign irq_clear = (write && target == RegIrqStatus) ? wdata[IrqWidth-1:0] : '0;
@@ -215,7 +219,12 @@ module ndb_regs_status
     sched_stat.fired,
     adapt_stat.update,
     adapt_stat.commit,
-    cov_stat.missed
+    cov_stat.missed,
+    cas_stat.aligned,
+    cas_stat.lag_valid,
+    cas_stat.lag,
+    cas_stat.offset,
+    cas_stat.align_done
   };
 
 endmodule

@@ -1,6 +1,7 @@
 // Narmada-DBF top level
 module ndb_top
   import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
     parameter int unsigned NumBeam = 4
@@ -62,7 +63,23 @@ module ndb_top
     input  logic                  m_axi_rlast,
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
-    output logic                  irq
+    output logic                  irq,
+    input  logic                  cas_in_valid,
+    input  logic                  cas_in_marker,
+    input  logic [          63:0] cas_in_index,
+    input  logic [NumBeam*96-1:0] cas_in_data,
+    input  logic                  cas_in_rec_valid,
+    input  logic [          31:0] cas_in_rec,
+    output logic                  cas_out_valid,
+    output logic                  cas_out_marker,
+    output logic [          63:0] cas_out_index,
+    output logic [NumBeam*96-1:0] cas_out_data,
+    output logic                  cas_out_rec_valid,
+    output logic [          31:0] cas_out_rec,
+    input  logic                  ret_in_valid,
+    input  logic [          31:0] ret_in_rec,
+    output logic                  ret_out_valid,
+    output logic [          31:0] ret_out_rec
 );
 
   // Reset
@@ -88,6 +105,8 @@ module ndb_top
   cov_stat_t    cov_stat;
   cap_cfg_t     cap_cfg;
   cap_stat_t    cap_stat;
+  cas_cfg_t     cas_cfg;
+  cas_stat_t    cas_stat;
 
   ndb_elem_if #(
       .NumElem(NumElem),
@@ -118,6 +137,7 @@ module ndb_top
       .NumBeam(NumBeam)
   ) commit ();
 
+  ndb_part_if #(.NumBeam(NumBeam)) partials ();
   ndb_beam_if #(.NumBeam(NumBeam)) beams ();
 
   ndb_traj_if #(
@@ -166,6 +186,8 @@ module ndb_top
       .cov_stat   (cov_stat),
       .cap_cfg    (cap_cfg),
       .cap_stat   (cap_stat),
+      .cas_cfg    (cas_cfg),
+      .cas_stat   (cas_stat),
       .mem_eq     (mem_eq),
       .mem_weight (mem_weight),
       .mem_engine (mem_engine),
@@ -246,7 +268,36 @@ module ndb_top
       .in      (cal_stream),
       .weights (weights),
       .shift   (beam_cfg.shift[NumBeam-1:0]),
-      .out     (beams)
+      .out     (partials)
+  );
+
+  // Cascade links, partial-sum adder and final rounding
+  ndb_cascade #(
+      .NumBeam(NumBeam)
+  ) u_cascade (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .soft_rst         (soft_rst),
+      .cfg              (cas_cfg),
+      .stat             (cas_stat),
+      .part             (partials),
+      .out              (beams),
+      .cas_in_valid     (cas_in_valid),
+      .cas_in_marker    (cas_in_marker),
+      .cas_in_index     (cas_in_index),
+      .cas_in_data      (cas_in_data),
+      .cas_in_rec_valid (cas_in_rec_valid),
+      .cas_in_rec       (cas_in_rec),
+      .cas_out_valid    (cas_out_valid),
+      .cas_out_marker   (cas_out_marker),
+      .cas_out_index    (cas_out_index),
+      .cas_out_data     (cas_out_data),
+      .cas_out_rec_valid(cas_out_rec_valid),
+      .cas_out_rec      (cas_out_rec),
+      .ret_in_valid     (ret_in_valid),
+      .ret_in_rec       (ret_in_rec),
+      .ret_out_valid    (ret_out_valid),
+      .ret_out_rec      (ret_out_rec)
   );
 
   logic [NumBeam-1:0]      beam_drop;
