@@ -514,7 +514,8 @@ every chip adds a bias of up to half a link LSB per chip, and a partial beam
 that carries an interferer which only the whole array nulls must fit in the
 4 bits of headroom. We measured both on arrays of 2 and 4 chips.
 
-``make precision`` in dv/model also runs this part (dv/model/cascade_study.c,
+``make precision`` in dv/model also runs this part (dv/model/cascade_study.c
+with the optimum in dv/model/ndb_cascade_optimum.c,
 about 20 seconds, or alone with ``make cascade-precision``) and fails when a
 cascade null of the design format is shallower than 50 dB. The scenario is
 the one above (user at 10°, interferers at −30° and 45° each 10 dB above it,

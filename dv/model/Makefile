@@ -37,8 +37,8 @@ $(BUILD)/precision_study: precision_study.c ndb_scene.h $(BUILD)/libndb_scene.a
 $(BUILD)/cascade_test: cascade_test.c ndb_cascade_model.c ndb_cascade_model.h ndb_model.c ndb_model.h | $(BUILD)
 	$(CC) $(CFLAGS) cascade_test.c ndb_cascade_model.c ndb_model.c -o $@
 
-$(BUILD)/cascade_study: cascade_study.c | $(BUILD)
-	$(CC) $(CFLAGS) $< -lm -o $@
+$(BUILD)/cascade_study: cascade_study.c ndb_cascade_optimum.c ndb_cascade_optimum.h | $(BUILD)
+	$(CC) $(CFLAGS) cascade_study.c ndb_cascade_optimum.c -lm -o $@
 
 $(VENV)/bin/python: | $(BUILD)
 	python3 -m venv $(VENV)

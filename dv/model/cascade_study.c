@@ -6,6 +6,8 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "ndb_cascade_optimum.h"
+
 #define PI 3.14159265358979323846
 #define CARRIER_HZ 28.0e9
 #define SAMPLE_RATE_HZ 737.28e6
@@ -21,124 +23,15 @@
 #define BEAM_BITS 16
 #define REQUIRED_NULL_DB 50.0
 
-/* Scenario of the single-chip study: user and two interferers 10 dB above it, 20 dB SNR */
-#define USER_DEG 10.0
-#define FIRST_DEG -30.0
-#define SECOND_DEG 45.0
-#define INTERFERER_DB 10.0
-#define SNR_DB 20.0
+/* Scenario of the single-chip study */
+#define USER_DEG NDB_CASCADE_USER_DEG
+#define FIRST_DEG NDB_CASCADE_FIRST_DEG
+#define SECOND_DEG NDB_CASCADE_SECOND_DEG
 #define TONE_BACKOFF_DB 6.0
 
 typedef double complex cplx;
 
-static const double look_freqs[3] = {-200.0e6, 0.0, 200.0e6};
-
 static double band_freq(int i) { return -HALF_BAND_HZ + 2.0 * HALF_BAND_HZ * i / (NUM_FREQ - 1); }
-
-/* Space-time steering of a half-wavelength line array, entry 4e + t */
-static void steering(int elems, double angle_deg, double freq, cplx *a) {
-  for (int e = 0; e < elems; e++) {
-    double delay = e * sin(angle_deg * PI / 180.0) / (2.0 * CARRIER_HZ);
-    for (int t = 0; t < TAPS; t++) {
-      double phase = -2.0 * PI * ((CARRIER_HZ + freq) * delay + freq * t / SAMPLE_RATE_HZ);
-      a[TAPS * e + t] = cexp(I * phase);
-    }
-  }
-}
-
-/* In-place Cholesky of a Hermitian positive definite matrix, lower triangle */
-static int cholesky(int n, cplx *r) {
-  for (int j = 0; j < n; j++) {
-    double d = creal(r[j * n + j]);
-    for (int k = 0; k < j; k++) d -= creal(r[j * n + k] * conj(r[j * n + k]));
-    if (d <= 0.0) return -1;
-    d = sqrt(d);
-    r[j * n + j] = d;
-    for (int i = j + 1; i < n; i++) {
-      cplx s = r[i * n + j];
-      for (int k = 0; k < j; k++) s -= r[i * n + k] * conj(r[j * n + k]);
-      r[i * n + j] = s / d;
-    }
-  }
-  return 0;
-}
-
-static void cholesky_solve(int n, const cplx *l, const cplx *b, cplx *x) {
-  for (int i = 0; i < n; i++) {
-    cplx s = b[i];
-    for (int k = 0; k < i; k++) s -= l[i * n + k] * x[k];
-    x[i] = s / l[i * n + i];
-  }
-  for (int i = n - 1; i >= 0; i--) {
-    cplx s = x[i];
-    for (int k = i + 1; k < n; k++) s -= conj(l[k * n + i]) * x[k];
-    x[i] = s / l[i * n + i];
-  }
-}
-
-/* LCMV weights w = R^-1 C (C^H R^-1 C)^-1 f, with three look constraints */
-static void optimum(int elems, cplx *w) {
-  int dim = TAPS * elems;
-  cplx *r = calloc((size_t)dim * dim, sizeof *r);
-  cplx a[MAX_DIM], c[3][MAX_DIM], rc[3][MAX_DIM];
-  double angles[2] = {FIRST_DEG, SECOND_DEG};
-  double power = pow(10.0, INTERFERER_DB / 10.0);
-  double noise = pow(10.0, -SNR_DB / 10.0);
-  if (!r) exit(2);
-
-  /* interferers with a flat spectrum over the band, and white noise */
-  for (int j = 0; j < 2; j++) {
-    for (int i = 0; i < NUM_FREQ; i++) {
-      steering(elems, angles[j], band_freq(i), a);
-      for (int p = 0; p < dim; p++)
-        for (int q = 0; q < dim; q++) r[p * dim + q] += power / NUM_FREQ * a[p] * conj(a[q]);
-    }
-  }
-  for (int p = 0; p < dim; p++) r[p * dim + p] += noise;
-  if (cholesky(dim, r)) {
-    fprintf(stderr, "cascade_study: covariance not positive definite\n");
-    exit(2);
-  }
-
-  cplx g[3][3], u[3];
-  for (int m = 0; m < 3; m++) {
-    steering(elems, USER_DEG, look_freqs[m], c[m]);
-    cholesky_solve(dim, r, c[m], rc[m]);
-  }
-  for (int m = 0; m < 3; m++)
-    for (int k = 0; k < 3; k++) {
-      g[m][k] = 0.0;
-      for (int p = 0; p < dim; p++) g[m][k] += conj(c[m][p]) * rc[k][p];
-    }
-
-  /* 3 x 3 solve g u = f by Gauss-Jordan */
-  for (int m = 0; m < 3; m++) u[m] = 1.0;
-  for (int col = 0; col < 3; col++) {
-    int pivot = col;
-    for (int row = col + 1; row < 3; row++)
-      if (cabs(g[row][col]) > cabs(g[pivot][col])) pivot = row;
-    for (int k = 0; k < 3; k++) {
-      cplx t = g[col][k];
-      g[col][k] = g[pivot][k];
-      g[pivot][k] = t;
-    }
-    cplx t = u[col];
-    u[col] = u[pivot];
-    u[pivot] = t;
-    for (int row = 0; row < 3; row++) {
-      if (row == col) continue;
-      cplx f = g[row][col] / g[col][col];
-      for (int k = 0; k < 3; k++) g[row][k] -= f * g[col][k];
-      u[row] -= f * u[col];
-    }
-  }
-  for (int m = 0; m < 3; m++) u[m] /= g[m][m];
-  for (int p = 0; p < dim; p++) {
-    w[p] = 0.0;
-    for (int m = 0; m < 3; m++) w[p] += rc[m][p] * u[m];
-  }
-  free(r);
-}
 
 static cplx response(int dim, const cplx *w, const cplx *a) {
   cplx acc = 0.0;
@@ -255,10 +148,10 @@ static void weights_depth(int elems, const cplx *w, double *null_db) {
   int dim = TAPS * elems;
   null_db[0] = null_db[1] = INFINITY;
   for (int i = 0; i < NUM_FREQ; i++) {
-    steering(elems, USER_DEG, band_freq(i), a);
+    ndb_cascade_steering(elems, USER_DEG, band_freq(i), a);
     double main = cabs(response(dim, w, a));
     for (int j = 0; j < 2; j++) {
-      steering(elems, angles[j], band_freq(i), a);
+      ndb_cascade_steering(elems, angles[j], band_freq(i), a);
       null_db[j] = fmin(null_db[j], -20.0 * log10(cabs(response(dim, w, a)) / main));
     }
   }
@@ -284,7 +177,7 @@ int main(void) {
     int64_t wq_re[MAX_DIM], wq_im[MAX_DIM];
     double largest = 0.0, null_db[2];
 
-    optimum(elems, w);
+    ndb_cascade_optimum(elems, w);
     for (int k = 0; k < dim; k++) largest = fmax(largest, fmax(fabs(creal(w[k])), fabs(cimag(w[k]))));
     double scale = (double)(((int64_t)1 << (WEIGHT_BITS - 1)) - 1) / largest;
     for (int k = 0; k < dim; k++) {
@@ -296,7 +189,7 @@ int main(void) {
     /* the smallest shift that keeps the main-lobe tone 6 dB below full scale */
     double peak = 0.0;
     for (int f = 0; f < NUM_FREQ; f++) {
-      steering(elems, USER_DEG, band_freq(f), a);
+      ndb_cascade_steering(elems, USER_DEG, band_freq(f), a);
       peak = fmax(peak, 8.0 * amplitude * cabs(response(dim, wq, a)));
     }
     int shift = 0;
