@@ -1,0 +1,111 @@
+// Multi-chip testbench classes and the cascade model imports
+package ndb_cascade_tb_pkg;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  import ndb_regmap_pkg::*;
+  import ndb_tb_pkg::*;
+
+  localparam int MaxChips = 4;
+  localparam int CasLatencyLimit = 128;
+  localparam int FramePeriod = 512;
+  localparam int MaxHop = 16;
+  localparam int ElasticDepth = 8;
+  localparam int MaxMiddleDelay = 4;
+  localparam int TuserIncomplete = 6;
+
+  localparam int RoleStandalone = 0;
+  localparam int RoleFirst = 1;
+  localparam int RoleMiddle = 2;
+  localparam int RoleLast = 3;
+
+  // Chip models, chain and stimulus
+  import "DPI-C" function void ndb_cas_init(
+    int chips,
+    int elems,
+    int beams,
+    int seed
+  );
+  import "DPI-C" function void ndb_cas_amplitude(int amplitude);
+  import "DPI-C" function void ndb_cas_tone(
+    longint u0,
+    real angle_deg,
+    real freq_hz,
+    real amplitude
+  );
+  import "DPI-C" function longint ndb_cas_stim_word(
+    int chip,
+    int lane,
+    longint u
+  );
+  import "DPI-C" function void ndb_cas_write_weight(
+    int chip,
+    int beam,
+    int k,
+    int word
+  );
+  import "DPI-C" function void ndb_cas_set_shift(
+    int chip,
+    int beam,
+    int shift
+  );
+  import "DPI-C" function int ndb_cas_event(
+    int chip,
+    longint index,
+    int op
+  );
+  import "DPI-C" function void ndb_cas_soft_reset(
+    int chip,
+    longint start_index
+  );
+  import "DPI-C" function void ndb_cas_feed(
+    int chip,
+    longint u,
+    longint index,
+    int marker
+  );
+  import "DPI-C" function int ndb_cas_expect(
+    int chip,
+    longint u,
+    int complete
+  );
+  import "DPI-C" function longint ndb_cas_expect_data(int beam);
+  import "DPI-C" function int ndb_cas_expect_user(int beam);
+  import "DPI-C" function void ndb_cas_optimum(int elems);
+  import "DPI-C" function int ndb_cas_optimum_word(int k);
+  import "DPI-C" function void ndb_cas_measure_clear(
+    longint u0,
+    real freq_hz
+  );
+  import "DPI-C" function void ndb_cas_measure(
+    int beam,
+    longint u,
+    longint data
+  );
+  import "DPI-C" function real ndb_cas_measured(int beam);
+  import "DPI-C" function string ndb_cas_error();
+
+  class ndb_cas_vifs;
+    static virtual ndb_lane_tb_if lane[MaxChips];
+    static virtual ndb_axis_tb_if axis[MaxChips];
+    static virtual ndb_apb_tb_if apb[MaxChips];
+    static virtual ndb_link_tb_if link[MaxChips];
+  endclass
+
+  typedef struct {
+    longint cycle;
+    logic [63:0] data;
+    logic [7:0] user;
+  } ndb_cas_beat_t;
+
+  typedef struct {
+    longint start;
+    longint stop;
+  } ndb_cas_range_t;
+
+  `include "ndb_cascade_chip.sv"
+  `include "ndb_cascade_link.sv"
+  `include "ndb_cascade_env.sv"
+  `include "ndb_cascade_tests.sv"
+
+endpackage
