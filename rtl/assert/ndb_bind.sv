@@ -363,3 +363,62 @@ bind ndb_ram_2p ndb_ram_2p_chk #(
     .re   (re),
     .raddr(raddr)
 );
+
+bind ndb_cascade ndb_cascade_link_chk #(
+    .NumBeam(NumBeam)
+) u_cascade_link_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .soft_rst         (soft_rst),
+    .role             (cfg.role),
+    .part_valid       (part.valid),
+    .part_frame       (part.frame),
+    .part_index       (part.index),
+    .cas_in_rec_valid (cas_in_rec_valid),
+    .cas_in_rec       (cas_in_rec),
+    .cas_out_valid    (cas_out_valid),
+    .cas_out_marker   (cas_out_marker),
+    .cas_out_index    (cas_out_index),
+    .cas_out_data     (cas_out_data),
+    .cas_out_rec_valid(cas_out_rec_valid),
+    .cas_out_rec      (cas_out_rec),
+    .ret_in_valid     (ret_in_valid),
+    .ret_in_rec       (ret_in_rec),
+    .ret_out_valid    (ret_out_valid),
+    .ret_out_rec      (ret_out_rec),
+    .out_valid        (out.valid),
+    .out_incomplete   (out.incomplete)
+);
+
+bind ndb_cascade_delay ndb_cascade_delay_chk #(
+    .NumBeam   (NumBeam),
+    .FixedDelay(FixedDelay)
+) u_cascade_delay_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .soft_rst (soft_rst),
+    .enable   (enable),
+    .lag      (lag),
+    .in_valid (in.valid),
+    .in_index (in.index),
+    .in_frame (in.frame),
+    .in_data  (in.data),
+    .out_valid(out_valid),
+    .out_index(out_index),
+    .out_frame(out_frame),
+    .out_data (out_data)
+);
+
+bind ndb_cascade_elastic ndb_cascade_elastic_chk #(
+    .Depth   (Depth),
+    .KeyWidth(KeyWidth)
+) u_cascade_elastic_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .soft_rst (soft_rst),
+    .write    (write),
+    .write_key(write_key),
+    .read_key (read_key),
+    .read_hit (read_hit),
+    .full     (full_q)
+);

@@ -134,16 +134,20 @@ module ndb_cascade_delay
   end
 
   // Delayed beat. The index runs on every clock, so it is the index now at the
-  // combiner output less the delay.
-  localparam index_t FixedSteps = IndexWidth'(2 * FixedDelay - 2);
+  // combiner output less the delay, subtracted in halves over two clocks.
+  localparam int unsigned Half = IndexWidth / 2;
 
-  index_t index_q;
-  index_t lag_steps;
+  logic [LagWidth+1:0] back;
+  logic [    Half:0]   index_lo_q;
+  logic [  Half-1:0]   index_hi_q;
+  index_t              index_q;
 
-  assign lag_steps = {(IndexWidth - LagWidth - 1)'(0), lag, 1'b0};
+  assign back = {1'b0, lag, 1'b0} + (LagWidth + 2)'(2 * FixedDelay - 2 * 2);
 
   always_ff @(posedge clk) begin
-    index_q <= in.index - lag_steps - FixedSteps;
+    index_lo_q <= {1'b0, in.index[Half-1:0]} - (Half + 1)'(back);
+    index_hi_q <= in.index[IndexWidth-1:Half];
+    index_q    <= {index_hi_q - Half'(index_lo_q[Half]), index_lo_q[Half-1:0]};
   end
 
   assign out_valid      = side_out_q.valid;

@@ -1,15 +1,18 @@
 // Partial-sum link receive. While unaligned, a marked upstream beat is paired
 // with the latest local frame that passed the reference point in the 127
-// clocks before. The distance is the lag, and a lag inside the elastic window
-// aligns the link and fixes the hop offset. While aligned, every beat's lag
-// follows from its index and the offset, and sorts it into on time (stored in
-// the elastic buffer), late or an index error. A marker that disagrees with
-// the local beat of the same instant, or an index error, unaligns the link,
-// and a marked beat then pairs again in the same clock.
+// clocks before, and the clocks between them are the lag. A lag inside the
+// elastic window aligns the link, and from then on a counter runs with the
+// upstream index that a beat of the same lag would carry, so the lag of every
+// later beat is the marker's lag plus half the distance to that counter. The
+// lag sorts a beat into on time (stored in the elastic buffer), late or an
+// index error. A marker that disagrees with the local beat of the same
+// instant, or an index error, unaligns the link, and a marked beat then pairs
+// again in the same clock.
 //
-// The local marker of an instant is known here only for a lag of zero or
-// more. A beat that arrives ahead of its reference point (CAS_LAG below 7)
-// carries its marker to the adder, which checks it there.
+// Index arithmetic is split into 32-bit halves over the two stages. The local
+// marker of an instant is known here only for a lag of zero or more, so a
+// beat that arrives ahead of its reference point (CAS_LAG below 7) carries
+// its marker to the adder, which checks it there.
 module ndb_cascade_rx
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -46,67 +49,125 @@ module ndb_cascade_rx
 );
 
   localparam int unsigned DataWidth = NumBeam * SamplesPerClk * 2 * LinkWidth;
-  localparam int unsigned LamWidth = 10;
+  localparam int unsigned Half = IndexWidth / 2;
+  localparam int unsigned StepWidth = 11;  // distance bits kept, sign included
+  localparam int unsigned LagStepWidth = 13;
   localparam int unsigned Window = 8;
   localparam int unsigned LateSpan = 128;
+  localparam logic [Half-1:0] CarryArm = '1 - 2 * Half'(SamplesPerClk) + 1'b1;
+  localparam logic [Half-1:0] CarryNow = '1 - Half'(SamplesPerClk) + 1'b1;
 
-  // Reference point, one clock after the combiner output
-  index_t ref_index_q;
-  index_t frame_index_q;
-  logic   frame_seen_q;
+  typedef logic signed [LagStepWidth-1:0] step_t;
 
-  always_ff @(posedge clk) begin
-    ref_index_q <= local_index;
-  end
+  // Clocks since the last local frame passed the reference point, one clock
+  // after the combiner output
+  logic [LagMeasWidth-1:0] since_frame_q;
+  logic                    frame_seen_q;
+  index_t                  frame_index_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_index_q <= '0;
+      since_frame_q <= '1;
       frame_seen_q  <= 1'b0;
+      frame_index_q <= '0;
     end else if (local_frame) begin
-      frame_index_q <= local_index;
+      since_frame_q <= '0;
       frame_seen_q  <= 1'b1;
+      frame_index_q <= local_index;
+    end else if (since_frame_q != '1) begin
+      since_frame_q <= since_frame_q + 1'b1;
     end
   end
 
   // Input flops, with the local view in the clock of arrival
-  logic                 in_valid_q;
-  logic                 in_marker_q;
-  index_t               in_index_q;
-  logic [DataWidth-1:0] in_data_q;
-  index_t               arrive_index_q;
-  index_t               arrive_frame_q;
-  logic                 arrive_seen_q;
+  logic                    in_valid_q;
+  logic                    in_marker_q;
+  index_t                  in_index_q;
+  logic [   DataWidth-1:0] in_data_q;
+  logic [LagMeasWidth-1:0] in_since_q;
+  logic                    in_recent_q;
+  index_t                  in_frame_index_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_valid_q    <= 1'b0;
-      in_marker_q   <= 1'b0;
-      arrive_seen_q <= 1'b0;
+      in_valid_q  <= 1'b0;
+      in_recent_q <= 1'b0;
     end else begin
-      in_valid_q    <= link_valid && enable && !soft_rst;
-      in_marker_q   <= link_marker;
-      arrive_seen_q <= frame_seen_q;
+      in_valid_q  <= link_valid && enable && !soft_rst;
+      in_recent_q <= frame_seen_q && !since_frame_q[LagMeasWidth-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    in_index_q     <= link_index;
-    in_data_q      <= link_data;
-    arrive_index_q <= ref_index_q;
-    arrive_frame_q <= frame_index_q;
+    in_marker_q      <= link_marker;
+    in_index_q       <= link_index;
+    in_data_q        <= link_data;
+    in_since_q       <= since_frame_q;
+    in_frame_index_q <= frame_index_q;
   end
 
-  // Distances, free of the offset so that a beat right behind an aligning
-  // one sees the new offset in the next stage
-  logic                 check_valid_q;
-  logic                 check_marker_q;
-  logic                 check_seen_q;
-  index_t               distance_q;  // N - i
-  index_t               pair_distance_q;  // N - last local frame
-  index_t               pair_offset_q;  // i - last local frame
-  logic [KeyWidth:0]    check_index_q;
+  // Expected upstream index of a beat arriving with the aligning lag, a
+  // counter split at the half like the ingest's index
+  logic            learn;
+  logic            learn_q;
+  logic [Half-1:0] expect_lo_q;
+  logic [Half-1:0] expect_hi_q;
+  logic            expect_carry_q;
+  logic [Half-1:0] load_lo;
+  logic [Half-1:0] load_hi;
+
+  always_ff @(posedge clk) begin
+    if (learn) begin
+      expect_lo_q    <= load_lo;
+      expect_hi_q    <= load_hi;
+      expect_carry_q <= load_lo == CarryNow;
+    end else begin
+      expect_lo_q    <= expect_lo_q + Half'(SamplesPerClk);
+      expect_carry_q <= expect_lo_q == CarryArm;
+      if (expect_carry_q) begin
+        expect_hi_q <= expect_hi_q + 1'b1;
+      end
+    end
+  end
+
+  // First stage: distances of the arriving index to the counter and, for a
+  // beat right behind an aligning one, to that beat's index plus one step
+  typedef struct packed {
+    logic [Half:0] low;  // with the borrow on top
+    logic hi_same;
+    logic hi_above;  // minuend high half one above
+    logic hi_below;
+  } distance_t;
+
+  function automatic distance_t distance(input logic [Half-1:0] minuend_lo,
+                                         input logic [Half-1:0] minuend_hi, input index_t index);
+    distance_t result;
+    result.low      = {1'b0, minuend_lo} - {1'b0, index[Half-1:0]};
+    result.hi_same  = minuend_hi == index[IndexWidth-1:Half];
+    result.hi_above = minuend_hi == index[IndexWidth-1:Half] + 1'b1;
+    result.hi_below = minuend_hi + 1'b1 == index[IndexWidth-1:Half];
+    return result;
+  endfunction
+
+  logic            check_valid_q;
+  logic            check_marker_q;
+  logic [Half-1:0] check_index_lo_q;
+  logic [Half-1:0] check_index_hi_q;
+  logic [Half:0]   check_plus_one_q;  // low half plus one step, with carry
+  logic [Half:0]   check_plus_two_q;
+  logic [Half-1:0] check_hi_plus_q;
   logic [DataWidth-1:0] check_data_q;
+  logic [LagMeasWidth-1:0] check_since_q;
+  logic            check_recent_q;
+  index_t          check_frame_index_q;
+  distance_t       to_counter_q;
+  distance_t       to_previous_q;
+  logic [Half-1:0] next_lo;
+  logic [Half-1:0] next_hi;
+
+  // The beat now in the second stage, one step on, for the bypass
+  assign next_lo = check_plus_one_q[Half-1:0];
+  assign next_hi = check_plus_one_q[Half] ? check_hi_plus_q : check_index_hi_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
@@ -117,46 +178,63 @@ module ndb_cascade_rx
   end
 
   always_ff @(posedge clk) begin
-    check_marker_q  <= in_marker_q;
-    check_seen_q    <= arrive_seen_q;
-    distance_q      <= arrive_index_q - in_index_q;
-    pair_distance_q <= arrive_index_q - arrive_frame_q;
-    pair_offset_q   <= in_index_q - arrive_frame_q;
-    check_index_q   <= in_index_q[KeyWidth:0];
-    check_data_q    <= in_data_q;
+    check_marker_q      <= in_marker_q;
+    check_index_lo_q    <= in_index_q[Half-1:0];
+    check_index_hi_q    <= in_index_q[IndexWidth-1:Half];
+    check_plus_one_q    <= {1'b0, in_index_q[Half-1:0]} + (Half + 1)'(SamplesPerClk);
+    check_plus_two_q    <= {1'b0, in_index_q[Half-1:0]} + (Half + 1)'(2 * SamplesPerClk);
+    check_hi_plus_q     <= in_index_q[IndexWidth-1:Half] + 1'b1;
+    check_data_q        <= in_data_q;
+    check_since_q       <= in_since_q;
+    check_recent_q      <= in_recent_q;
+    check_frame_index_q <= in_frame_index_q;
+    to_counter_q        <= distance(expect_lo_q, expect_hi_q, in_index_q);
+    to_previous_q       <= distance(next_lo, next_hi, in_index_q);
   end
 
-  // Lag of an aligned beat, 2λ = N - i + offset
-  logic                         aligned_q;
-  index_t                       offset_q;
-  index_t                       twice_lag;
-  logic                         lag_in_range;
-  logic signed [  LamWidth-1:0] beat_lag;
-  logic signed [  LamWidth-1:0] window_low;
-  logic signed [  LamWidth-1:0] window_high;
-  logic signed [  LamWidth-1:0] late_high;
-  logic                         on_time;
-  logic                         is_late;
-  logic                         bad_index;
-  logic                         local_marker;
-  logic                         marker_known;
-  logic                         marker_bad;
+  // Second stage: lag of an aligned beat, λ = aligning lag + distance / 2
+  logic                    aligned_q;
+  logic [LagMeasWidth-1:0] align_lag_q;
+  distance_t               gap;
+  logic                    gap_small;
+  step_t                   beat_lag;
+  step_t                   window_high;
+  step_t                   window_low;
+  step_t                   late_high;
+  logic                    on_time;
+  logic                    is_late;
+  logic                    bad_index;
+  logic                    marker_known;
+  logic                    local_marker;
+  logic                    marker_bad;
 
-  assign twice_lag    = distance_q + offset_q;
-  assign lag_in_range = twice_lag[IndexWidth-1:LamWidth] == {(IndexWidth - LamWidth){twice_lag[LamWidth]}};
-  assign beat_lag     = $signed(twice_lag[LamWidth:1]);
-  assign window_high  = $signed(LamWidth'(cas_lag));
-  assign window_low   = window_high - LamWidth'(Window - 1);
-  assign late_high    = window_high + LamWidth'(LateSpan);
+  assign gap = learn_q ? to_previous_q : to_counter_q;
 
-  assign on_time      = lag_in_range && !twice_lag[0] && beat_lag >= window_low && beat_lag <= window_high;
-  assign is_late      = lag_in_range && !twice_lag[0] && beat_lag > window_high && beat_lag <= late_high;
+  // The distance is small when its high half is the sign extension of the
+  // low one. With a borrow out of the low half, a high half one above means
+  // zero and an equal one means all ones.
+  logic hi_zero;
+  logic hi_ones;
+
+  assign hi_zero    = gap.low[Half] ? gap.hi_above : gap.hi_same;
+  assign hi_ones    = gap.low[Half] ? gap.hi_same : gap.hi_below;
+  assign gap_small = (hi_zero && gap.low[Half-1:StepWidth-1] == '0) ||
+      (hi_ones && gap.low[Half-1:StepWidth-1] == '1);
+
+  assign beat_lag     = step_t'(align_lag_q) + step_t'($signed(gap.low[StepWidth-1:1]));
+  assign window_high  = step_t'(cas_lag);
+  assign window_low   = window_high - step_t'(Window - 1);
+  assign late_high    = window_high + step_t'(LateSpan);
+
+  assign on_time      = gap_small && !gap.low[0] && beat_lag >= window_low &&
+      beat_lag <= window_high;
+  assign is_late      = gap_small && !gap.low[0] && beat_lag > window_high && beat_lag <= late_high;
   assign bad_index    = !on_time && !is_late;
 
   // The last local frame is the instant's own frame when the lag is not
   // negative, because frames are at least 128 clocks apart
-  assign marker_known = !beat_lag[LamWidth-1];
-  assign local_marker = check_seen_q && pair_offset_q == offset_q;
+  assign marker_known = !beat_lag[StepWidth-1];
+  assign local_marker = check_recent_q && step_t'(check_since_q) == beat_lag;
   assign marker_bad   = marker_known && check_marker_q != local_marker;
 
   logic aligned_beat;
@@ -168,46 +246,82 @@ module ndb_cascade_rx
   assign lose          = aligned_beat && (bad_index || (on_time && marker_bad));
 
   // Pairing with the latest local frame
-  logic                    pairs;
-  logic [LagMeasWidth-1:0] pair_lag;
-  logic                    pair_fits;
-  logic                    learn;
+  logic pairs;
+  logic pair_fits;
 
-  assign pairs = check_valid_q && check_marker_q && (!aligned_q || lose) && check_seen_q &&
-      pair_distance_q[IndexWidth-1:LagWidth+1] == '0;
-  assign pair_lag = LagMeasWidth'(pair_distance_q[LagWidth:1]);
-  assign pair_fits = pair_lag <= LagMeasWidth'(cas_lag) &&
-      LagMeasWidth'(pair_lag) + LagMeasWidth'(Window - 1) >= LagMeasWidth'(cas_lag);
-  assign learn = pairs && pair_fits;
+  assign pairs = check_valid_q && check_marker_q && (!aligned_q || lose) && check_recent_q;
+  assign pair_fits = check_since_q <= LagMeasWidth'(cas_lag) &&
+      check_since_q + LagMeasWidth'(Window - 1) >= LagMeasWidth'(cas_lag);
+  assign learn = pairs && pair_fits && !soft_rst;
+
+  // Counter load: the aligning beat's index plus one step for every clock
+  // from its arrival to the counter's first clock
+  assign load_lo = check_plus_two_q[Half-1:0];
+  assign load_hi = check_plus_two_q[Half] ? check_hi_plus_q : check_index_hi_q;
 
   // Link state
   logic [3:0] arm_wait_q;
   logic       lag_valid_q;
   logic [LagMeasWidth-1:0] lag_q;
+  logic [KeyWidth:0] offset_key_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst || !enable) begin
       aligned_q <= 1'b0;
-    end else if (learn) begin
-      aligned_q <= 1'b1;
-    end else if (lose || late_marker_err) begin
-      aligned_q <= 1'b0;
+      learn_q   <= 1'b0;
+    end else begin
+      learn_q <= learn;
+      if (learn) begin
+        aligned_q <= 1'b1;
+      end else if (lose || late_marker_err) begin
+        aligned_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      offset_q    <= '0;
-      lag_q       <= '0;
-      lag_valid_q <= 1'b0;
+      lag_q        <= '0;
+      lag_valid_q  <= 1'b0;
+      align_lag_q  <= '0;
+      offset_key_q <= '0;
     end else begin
       if (learn) begin
-        offset_q <= pair_offset_q;
+        align_lag_q  <= check_since_q;
+        offset_key_q <= check_index_lo_q[KeyWidth:0] - check_frame_index_q[KeyWidth:0];
       end
-      if (pairs) begin
-        lag_q       <= pair_lag;
+      if (pairs && !soft_rst) begin
+        lag_q       <= check_since_q;
         lag_valid_q <= 1'b1;
       end
+    end
+  end
+
+  // Hop offset for the register file, upstream index less the local frame
+  // index of the pair, formed in halves over the two clocks after alignment
+  logic            offset_step_q;
+  logic [Half:0]   offset_lo_q;
+  logic [Half-1:0] offset_hi_a_q;
+  logic [Half-1:0] offset_hi_b_q;
+  index_t          offset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offset_step_q <= 1'b0;
+      offset_q      <= '0;
+    end else begin
+      offset_step_q <= learn;
+      if (offset_step_q) begin
+        offset_q <= {offset_hi_a_q - offset_hi_b_q - Half'(offset_lo_q[Half]), offset_lo_q[Half-1:0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (learn) begin
+      offset_lo_q   <= {1'b0, check_index_lo_q} - {1'b0, check_frame_index_q[Half-1:0]};
+      offset_hi_a_q <= check_index_hi_q;
+      offset_hi_b_q <= check_frame_index_q[IndexWidth-1:Half];
     end
   end
 
@@ -217,7 +331,7 @@ module ndb_cascade_rx
     if (!rst_n || soft_rst) begin
       arm_wait_q <= '0;
     end else if (learn) begin
-      arm_wait_q <= 4'(32'(cas_lag) + 1 - 32'(pair_lag));
+      arm_wait_q <= 4'(32'(cas_lag) + 1 - 32'(check_since_q));
     end else if (arm_wait_q != '0) begin
       arm_wait_q <= arm_wait_q - 1'b1;
     end
@@ -233,7 +347,7 @@ module ndb_cascade_rx
       index_err   <= 1'b0;
       marker_lost <= 1'b0;
     end else begin
-      align_done  <= learn && !soft_rst;
+      align_done  <= learn;
       late        <= aligned_beat && is_late && !soft_rst;
       index_err   <= aligned_beat && bad_index && !soft_rst;
       marker_lost <= ((aligned_beat && on_time && marker_bad) || late_marker_err) && !soft_rst;
@@ -241,11 +355,12 @@ module ndb_cascade_rx
   end
 
   // Beats to the elastic buffer, keyed by their local index
-  index_t key_offset;
+  logic [KeyWidth:0] key_offset;
 
-  assign key_offset   = learn ? pair_offset_q : offset_q;
+  assign key_offset   = learn ? check_index_lo_q[KeyWidth:0] - check_frame_index_q[KeyWidth:0] :
+      offset_key_q;
   assign write        = (learn || store_aligned) && !soft_rst;
-  assign write_key    = check_index_q[KeyWidth:1] - key_offset[KeyWidth:1];
+  assign write_key    = check_index_lo_q[KeyWidth:1] - key_offset[KeyWidth:1];
   assign write_marker = check_marker_q;
   assign write_check  = !learn && !marker_known;
   assign write_data   = check_data_q;
@@ -256,7 +371,6 @@ module ndb_cascade_rx
   assign lag_valid = lag_valid_q;
 
   logic unused;
-  assign unused = ^{check_index_q[0], key_offset[IndexWidth-1:KeyWidth+1], key_offset[0],
-                    pair_distance_q[0], twice_lag[LamWidth-1:LamWidth-1]};
+  assign unused = ^{check_index_lo_q[0], key_offset[0]};
 
 endmodule
