@@ -50,9 +50,9 @@ for group in AO INVBUF OA SIMPLE; do
   CELL_LIBS+=("$unpacked")
 done
 DFF_LIB=$NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-MACRO_LIB=$NLDM/fakeram7_256x256.lib
+MACRO_LIB="$NLDM/fakeram7_256x256.lib $NLDM/fakeregfile_128x64.lib"
 CELL_LIBS+=("$DFF_LIB")
-for lib in "${CELL_LIBS[@]}" "$MACRO_LIB"; do
+for lib in "${CELL_LIBS[@]}" $MACRO_LIB; do
   [[ -s $lib ]] || { echo "synth: missing Liberty file $lib" >&2; exit 1; }
 done
 

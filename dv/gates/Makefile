@@ -28,7 +28,7 @@ CELL_VERILOG_DIR := $(PLATFORM_DIR)/verilog/stdcell
 CELL_GROUPS := AO INVBUF OA SIMPLE
 CELL_LIBS := $(foreach group,$(CELL_GROUPS),$(BUILD)/lib/asap7sc7p5t_$(group)_RVT_SS.lib)
 DFF_LIB := $(NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-MACRO_LIB := $(NLDM)/fakeram7_256x256.lib
+MACRO_LIB := $(NLDM)/fakeram7_256x256.lib $(NLDM)/fakeregfile_128x64.lib
 CELL_VERILOG = $(wildcard $(CELL_VERILOG_DIR)/*RVT*.v) $(CELL_VERILOG_DIR)/empty.v
 
 NETLIST := $(BUILD)/netlist/ndb_top_gates.v
@@ -39,7 +39,7 @@ TB_DIR := $(ROOT)/dv/tb
 MODEL_DIR := $(ROOT)/dv/model
 GATES_DIR := $(ROOT)/dv/gates
 PACKAGES := $(ROOT)/rtl/pkg/ndb_pkg.sv $(ROOT)/rtl/pkg/ndb_regmap_pkg.sv
-RAM_MODEL := $(ROOT)/dv/models/fakeram7_256x256.sv
+RAM_MODEL := $(ROOT)/dv/models/fakeram7_256x256.sv $(ROOT)/dv/models/fakeregfile_128x64.sv
 TB := $(TB_DIR)/ndb_tb_if.sv $(TB_DIR)/ndb_tb_pkg.sv $(TB_DIR)/ndb_tb_protocol.sv \
       $(TB_DIR)/ndb_tb_top.sv
 CSRC := $(MODEL_DIR)/ndb_model.c $(MODEL_DIR)/ndb_dpi.c $(MODEL_DIR)/ndb_scene.c \
@@ -93,7 +93,7 @@ $(NETLIST): $(CELL_LIBS) $(ROOT)/syn/gates.tcl $(shell sed -e 's|^|$(ROOT)/|' $(
 	  GATES_OUT=$(@D) \
 	  GATES_CELL_LIBS="$(CELL_LIBS) $(DFF_LIB)" \
 	  GATES_DFF_LIB=$(DFF_LIB) \
-	  GATES_MACRO_LIBS=$(MACRO_LIB) \
+	  GATES_MACRO_LIBS="$(MACRO_LIB)" \
 	  GATES_EXTRA_MAP=$(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
 	  /usr/bin/time -f '%e s, %M kB' -o $(@D)/gates.time \
 	  $(YOSYS) -q -l $(@D)/gates.log -c syn/gates.tcl

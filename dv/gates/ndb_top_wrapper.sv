@@ -61,7 +61,23 @@ module ndb_top
     input  logic                  m_axi_rlast,
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
-    output logic                  irq
+    output logic                  irq,
+    input  logic                  cas_in_valid,
+    input  logic                  cas_in_marker,
+    input  logic [          63:0] cas_in_index,
+    input  logic [NumBeam*96-1:0] cas_in_data,
+    input  logic                  cas_in_rec_valid,
+    input  logic [          31:0] cas_in_rec,
+    output logic                  cas_out_valid,
+    output logic                  cas_out_marker,
+    output logic [          63:0] cas_out_index,
+    output logic [NumBeam*96-1:0] cas_out_data,
+    output logic                  cas_out_rec_valid,
+    output logic [          31:0] cas_out_rec,
+    input  logic                  ret_in_valid,
+    input  logic [          31:0] ret_in_rec,
+    output logic                  ret_out_valid,
+    output logic [          31:0] ret_out_rec
 );
 
   // The netlist was mapped at one size only
@@ -130,7 +146,23 @@ module ndb_top
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
-      .irq          (irq)
+      .irq          (irq),
+      .cas_in_valid     (cas_in_valid),
+      .cas_in_marker    (cas_in_marker),
+      .cas_in_index     (cas_in_index),
+      .cas_in_data      (cas_in_data),
+      .cas_in_rec_valid (cas_in_rec_valid),
+      .cas_in_rec       (cas_in_rec),
+      .cas_out_valid    (cas_out_valid),
+      .cas_out_marker   (cas_out_marker),
+      .cas_out_index    (cas_out_index),
+      .cas_out_data     (cas_out_data),
+      .cas_out_rec_valid(cas_out_rec_valid),
+      .cas_out_rec      (cas_out_rec),
+      .ret_in_valid     (ret_in_valid),
+      .ret_in_rec       (ret_in_rec),
+      .ret_out_valid    (ret_out_valid),
+      .ret_out_rec      (ret_out_rec)
   );
 
 endmodule
