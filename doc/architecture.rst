@@ -20,7 +20,7 @@ Data flow
 
 ::
 
-   lanes ─► ingest ─► equalizer ─┬─► combiner ─► beam out ─► 4 × AXI4-Stream
+   lanes ─► ingest ─► equalizer ─┬─► combiner ─► cascade ─► beam out ─► 4 × AXI4-Stream
    frame      ▲          ▲       │      ▲
               │          │       ├─► snapshot former ─► engine ─► commit
               │          │       │       (pages in the constraint store)   │
@@ -56,7 +56,12 @@ Units
      - 8-tap complex FIR per element, shadow and active coefficient banks
    * - Space-time combiner
      - ``ndb_combiner``
-     - 512 complex multipliers, pipelined adder trees, shift, round, saturate
+     - 512 complex multipliers, pipelined adder trees, shift and saturation to
+       the 24-bit link format
+   * - Cascade
+     - ``ndb_cascade``
+     - Partial-sum link receive and transmit, alignment delay, elastic buffer,
+       partial-sum adder, final rounding and saturation, record-word forwarding
    * - Weight banks
      - ``ndb_weight_bank``
      - Shadow and active bank per beam in flops, swaps at exact samples
@@ -77,7 +82,7 @@ Units
      - APB4 slave, configuration, counters, interrupt, window routing
 
 Units are connected through SystemVerilog interfaces (``ndb_elem_if`` for the
-element stream, ``ndb_beam_if``, ``ndb_weight_if``, ``ndb_event_if``,
+element stream, ``ndb_part_if`` for the combiner's partial beams, ``ndb_beam_if``, ``ndb_weight_if``, ``ndb_event_if``,
 ``ndb_snap_if``, ``ndb_page_if``, ``ndb_commit_if``, ``ndb_traj_if``,
 ``ndb_playback_if`` and ``ndb_mem_if`` for register and window accesses). The
 register file talks to each unit through packed configuration and status
@@ -152,4 +157,94 @@ Memories
 
 Arrays of up to 4,096 bits are flops. Larger ones go through ``ndb_ram_sp``,
 which builds them from the single-port 256 × 256 macros of the ASAP7 platform.
-The constraint store is 8 pages of 64 words of 2,048 bits, 16 macros.
+The constraint store is 8 pages of 64 words of 2,048 bits, 16 macros. The
+cascade's alignment RAM needs a write and a read in every clock, so it goes
+through ``ndb_ram_2p``, which tiles the 128 × 64 one-read-one-write register
+file (``fakeregfile_128x64``) in the same way. At full size it is six macros.
+
+Cascade
+-------
+
+The cascade unit sits between the combiner and the beam output. The combiner
+no longer rounds. It floors each exact sum to four guard bits below the output
+LSB and saturates it to 24 bits, which is the link sample ``L`` of
+doc/interface.rst. The cascade adds the upstream partial ``U`` when the role
+asks for it and then rounds half up and saturates to 16 bits, with the
+saturation flag, in one final stage. In the standalone and first roles that
+stage takes ``L`` straight from the combiner. The combiner's shift and its
+24-bit saturation now share one stage, so the standalone path keeps its
+number of stages and its latency.
+
+::
+
+   combiner ─┬──────────────────────────────────────────► final ─► beam out
+             │                                             round
+             ├─► delay (RAM, CAS_LAG + 4) ─► adder ─► sum ───┘
+             │                                 ▲  └──────────► cas_out (middle)
+   cas_in ─► receive ─► elastic buffer ────────┘
+             └────────────────────────────────────────────────► cas_out (first)
+
+The unit is split into ``ndb_cascade_rx`` (receive and alignment),
+``ndb_cascade_elastic``, ``ndb_cascade_delay``, ``ndb_cascade_sum`` (adder,
+transmit and final rounding) and ``ndb_cascade_rec`` (one record link), with
+``ndb_cascade`` around them. Its types are in ``ndb_cascade_pkg``.
+
+**Delay.** A middle or last chip writes every combiner beat into the alignment
+RAM and reads it back ``CAS_LAG`` clocks later. The index runs on every
+clock, so the delay is counted in clocks, and the delayed beat's index is the
+current one less the delay. Two write registers, the RAM read and an output
+register make the beat reach the adder exactly ``CAS_LAG + 4`` clocks after it
+left the combiner, that is ``CAS_LAG + 3`` clocks after its reference point.
+A lag of zero would read the word being written, so it takes a bypass
+register instead of the RAM. The sideband of each beat (valid, frame, bank,
+overrange and capture flags, 14 bits at full size) sits in a 128-entry flop
+array beside the RAM. An entry is cleared as it is read, and a soft reset
+clears the whole array. New-bank flags that a soft reset clears go with the
+next valid beat, as in the combiner.
+
+**Receive.** Link inputs are registered, and two stages follow. The first
+takes the distances of the arriving index to two references, and the second
+forms the lag and sorts the beat. A local counter gives the clocks since the
+last local frame passed the reference point, so pairing a marked beat needs
+no index arithmetic. When the pair aligns the link, a counter is loaded with
+the upstream index that a beat of the same lag would carry in each later
+clock, and the lag of every later beat is the aligning lag plus half its
+index distance to that counter. The beat right behind the aligning one uses
+the aligning beat's index plus one step instead, because the counter loads in
+that clock. Every index operation is split into 32-bit halves, as elsewhere
+on the index path. The hop offset for ``CAS_OFFSET`` is formed in the two
+clocks after alignment, and its two halves change in the same clock.
+
+With frames at least 128 clocks apart, the local beat of an instant carried
+the frame marker exactly when the lag equals the clocks since the last local
+frame, so the marker check needs no index compare either. This holds for a
+lag of zero or more. A beat that arrives ahead of its reference point (only
+possible with ``CAS_LAG`` below 7) is stored with a flag, and the adder
+compares its marker with the delayed local beat's.
+
+**Elastic buffer.** Eight slots of 384 bits in flops, picked by bits [3:1] of
+the beat's local index, with bits [7:4] as a tag. A beat is written two
+clocks after it reaches the input flops, and the delayed local beat of the
+same index reads it between one and eight clocks later. Every slot is read,
+and cleared, once every eight clocks, so a beat outside the window cannot
+match.
+
+**Adder and transmit.** The adder stage adds ``U`` (or zero) to the delayed
+local partial. A middle chip registers the 24-bit saturated sum onto
+``cas_out`` when the beat is complete and sends nothing otherwise, so it drives
+beat ``n`` in clock ``r + CAS_LAG + 4`` (``M = 4``). A first chip registers its
+own combiner beat onto ``cas_out``, so its reference point is the clock in
+which the beat is on ``cas_out``. The 25-bit sum is registered for the final
+stage, which widens it by one bit before adding the rounding half.
+
+**Record words.** Each link has one ``ndb_cascade_rec``. It checks the 3-bit
+sequence number of every word and, where the role forwards, registers the
+word onto the output, one clock later.
+
+**Latency.** Standalone and first chips keep the single chip's 20 clocks
+from the latest lane to the beam output (``uc2_bitexact`` in ``make test``
+reports it). A middle or last chip adds the delay and the sum register.
+Counting the stages above, with every ``CAS_LAG`` set to its measured lag,
+the last of four chips on 16-clock hops has lags of 16, 36 and 56 and drives
+its beam output 61 clocks after the first chip's reference point, 81 clocks
+after the latest lane. No test measures this figure yet.
