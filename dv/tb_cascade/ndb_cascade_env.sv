@@ -91,6 +91,8 @@ class ndb_cas_env;
       bit ready;
       ready = 1;
       for (int b = 0; b < num_beam; b++) if (chip.outs[b].size() == 0) ready = 0;
+      // beats wait for the index of every chip up to this one
+      for (int k = 0; k <= c; k++) if (scoring && !chips[k].index_known) ready = 0;
       if (!ready) return;
       for (int b = 0; b < num_beam; b++) beat[b] = chip.outs[b].pop_front();
       if (!scoring || chip.ranges.size() == 0) continue;
@@ -126,6 +128,7 @@ class ndb_cas_env;
         continue;
       end
       chip.checked++;
+      if (beat[0].data != '0) chip.nonzero++;
       for (int b = 0; b < num_beam; b++) begin
         logic [63:0] data;
         logic [7:0] user;
@@ -381,8 +384,8 @@ class ndb_cas_env;
     if (finished) return;
     finished = 1;
     for (int c = 0; c < num_chips; c++)
-      ndb_log::info($sformatf("chip %0d: %0d beats checked, latency %0d", c, chips[c].checked,
-                              chips[c].latency));
+      ndb_log::info($sformatf("chip %0d: %0d beats checked, %0d of them not zero, latency %0d", c,
+                              chips[c].checked, chips[c].nonzero, chips[c].latency));
     if (ndb_log::errors == 0) $display("TEST %s PASSED", name);
     else $display("TEST %s FAILED with %0d errors", name, ndb_log::errors);
     $finish;

@@ -113,8 +113,9 @@ class ndb_cas_tests;
     env.wait_u(finish_u);
     for (int c = 0; c < env.num_chips; c++) begin
       expect_clean(c);
-      env.check(env.chips[c].checked > 2000, $sformatf("chip %0d: only %0d beats checked", c,
-                                                       env.chips[c].checked));
+      env.check(env.chips[c].checked > 2000 && env.chips[c].nonzero > 2000, $sformatf(
+                "chip %0d: only %0d beats checked, %0d not zero", c, env.chips[c].checked,
+                env.chips[c].nonzero));
     end
     all_16 = 1;
     for (int k = 1; k < env.num_chips; k++) if (env.hop_latency[k] != 16) all_16 = 0;
@@ -314,6 +315,12 @@ class ndb_cas_tests;
     expect_error("lost marker", k, 0, 0, 0, 1, u, FramePeriod, FramePeriod);
     link.clear_faults();
     check_links();
+
+    // every hop has 16 clocks here, so the cascade latency limit applies to four chips
+    ndb_log::info($sformatf("latency of the last chip %0d clocks with 16-clock hops", env.last().latency));
+    if (env.num_chips == 4)
+      env.check(env.last().latency <= CasLatencyLimit, $sformatf(
+                "cascade latency %0d clocks over the limit of %0d", env.last().latency, CasLatencyLimit));
   endtask
 
   // Record words forwarded in order, and sequence errors counted on every later hop
@@ -453,6 +460,7 @@ class ndb_cas_tests;
     check_links();
     swap = 0;
     env.load_weights(swap);
+    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
     env.wait_u(now_u() + 2000);
     for (int c = 0; c < env.num_chips; c++) expect_clean(c);
   endtask
@@ -462,6 +470,7 @@ class ndb_cas_tests;
     longint first;
     longint second;
     start(-1);
+    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
     first = 0;
     env.load_weights(first);
     env.wait_u(first + 200);

@@ -18,7 +18,7 @@ module ndb_top_chk
     input logic [           AxiBits-1:0] axi_handshake
 );
 
-  localparam int unsigned TuserSpare = TuserWidth - TuserOverrange - SamplesPerClk;
+  localparam int unsigned TuserSpare = TuserWidth - TuserOverrange - SamplesPerClk - 1;
 
   // Ingest output to beam port: equalizer 6, combiner 9 and the holding register
   localparam int unsigned PipeClocks = 16;
@@ -66,7 +66,7 @@ module ndb_top_chk
     a_tuser_spare_zero :
     assert property (@(posedge clk) disable iff (!rst_sync_n)
         m_axis_tvalid[b]
-        |-> m_axis_tuser[b*TuserWidth+TuserOverrange+SamplesPerClk+:TuserSpare] == '0)
+        |-> m_axis_tuser[b*TuserWidth+TuserOverrange+SamplesPerClk+1+:TuserSpare] == '0)
     else $error("ndb_top_chk: beam %0d spare tuser bits set", b);
   end
 
