@@ -246,3 +246,98 @@ specification, and the test that covers it. A test named here runs in
      - RTL assertions in every top-level test (``ndb_sideband_chk`` in both
        units, ``ndb_top_chk`` on the beam ports). No top-level test yet runs a
        soft reset shorter than 6 clocks with a stream running.
+
+The multi-chip cascade was reviewed the same way before its design work.
+Its tests run in the multi-chip testbench (``make -C dv/tb_cascade test``),
+which is not yet part of ``make test``. The distributed adaptation is a later
+step, so the rows that fix it are not yet built. Their record fields are
+already fixed in the specification's Multi-chip cascade section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - Four chips, four beams at ``L = 63``, snapshots every 64 clocks. The
+       first chip got each update 72 clocks after the last chip, so its
+       write-backs, pass starts and buffer releases ran late, and from about
+       clock 832 the two halves of the chain dropped different snapshots.
+       Every merge was then void and no beam updated for over 600 clocks.
+     - high
+     - The engines run in lockstep. Each update record carries an apply
+       index (``APPLY``, the last chip's index plus ``CAS_APPLY_LEAD``,
+       translated per hop), and every chip starts the write-back there.
+     - Not yet built (distributed adaptation)
+   * - CR-2
+     - Commits reached the shadow bank at a different time on each chip and
+       swapped later at a separate index. A freeze showed before the armed
+       swap, and a swap scheduled between two chips' commit writes put commit
+       k live on one chip and k − 1 on another.
+     - high
+     - Commits are written at the apply index on every chip and swap on the
+       next clock, and a frozen beam's shadow passes to firmware only after
+       every earlier update is applied.
+     - Not yet built (distributed adaptation)
+   * - CR-3
+     - The link carried 16 index bits, so the hop offset was known only
+       modulo 65,536 samples. After a chip's reset released 1 ms late,
+       firmware programmed ``SNAP_NEXT`` 720,896 samples off, and every merge
+       went void.
+     - high
+     - Every link beat carries the sender's full 64-bit index, and
+       ``CAS_OFFSET`` is 64 bits.
+     - ``cas_late_release`` (chip 2 of four released 368,640 clocks late,
+       both of its offsets read back exactly), ``cas_bitexact`` (offsets of
+       randomly spread releases)
+   * - CR-4
+     - A return link that dropped for a few microseconds, or a soft reset of a
+       chip holding an update, left two chips without updates that the others
+       applied, with no error.
+     - high
+     - Contribution records carry each chip's applied-update count
+       (``APPLIED``), record words carry sequence numbers, and any
+       disagreement at a merge trips the beam on every chip.
+     - Sequence numbers: ``cas_records`` (a lost and a repeated word counted
+       on every later hop of both links). The merge and its trips are not
+       yet built
+   * - CR-5
+     - The leakage shift switched from acquisition to tracking on a count
+       that only the last chip kept, so the first chip kept leaking or never
+       leaked.
+     - medium
+     - The update record carries the leakage shift of the current setting
+       (``LEAK``).
+     - Not yet built (distributed adaptation)
+   * - CR-6
+     - A trip's commit-only pass needs a free pass slot and 65 clocks after
+       the trip record, which a lead sized for ordinary commits did not
+       cover, so every chip swapped late at a different sample.
+     - low
+     - The commit-only pass starts at the first free pass slot at or after
+       the apply index, the same on every lockstep chip.
+     - Not yet built (distributed adaptation)
+   * - CR-7
+     - Floor to the link then one final rounding equals one rounding only for
+       round half up. Convergent rounding fails (shift 5, ``G = 4``, sum 81
+       gives 3 against 2).
+     - low
+     - The final rounding stays half up, and the specification states the
+       identity for every shift from 0 to 31.
+     - ``make -C dv/model test`` (``cascade_test``: the identity for every
+       shift, the counterexample, one chip against standalone),
+       ``cas_bitexact``
+   * - CR-8
+     - Holding ``u_c`` and the formed commit per beam until the update
+       arrives was missing from the memory budget, and the cascade latency on
+       the last of four chips (about 100 clocks) exceeded the single-chip
+       48-clock limit with no cascade figure.
+     - low
+     - Held commits (8 kbit of flops) are budgeted, and the cascade latency
+       limit is 128 clocks on the last of four chips with 16-clock hops.
+     - Latency: ``cas_link_errors`` on four reduced chips with 16-clock
+       hops. The held commits are not yet built

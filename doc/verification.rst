@@ -1413,6 +1413,123 @@ Open points of these tests
   ``drain_fill``. The filled rows are read back through the window rather
   than by playback, because playback uses only the low 12 bits of each half.
 
+Multi-chip cascade tests
+------------------------
+
+The cascade is tested in its own testbench in ``dv/tb_cascade``, which puts
+two full-size chips, or four reduced chips (``NumElem = 4``, ``NumBeam =
+1``), of ``ndb_top`` in a chain. It reuses the APB master, the logging and
+the interfaces of the top-level testbench and the model of ``dv/model``. The
+model, the link models and the tests were written from the Multi-chip
+cascade section of the specification without reading the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Part
+     - What it does
+   * - ``ndb_cascade_model.c``
+     - One chip's cascade stage and a chain of chips: the chip's own link
+       samples, the middle chip's saturated sums and the rule that it sends
+       only complete beats, the final half-up rounding and saturation, the
+       saturation flags and the incomplete bit
+   * - ``ndb_cascade_dpi.c``
+     - One full-rate model per chip, lane stimulus per chip (random, or a
+       plane-wave tone across the whole array), the chain's expected beam
+       beat of any chip at any stream position, and the quantized LCMV
+       weights of the whole array
+   * - ``ndb_cascade_link.sv``
+     - One hop: a fixed latency of 0 to 16 clocks, dropped beats, late beats
+       (which take the slot of a later beat), corrupted indices, cleared
+       frame markers, injected record words and dropped record words on
+       both links
+   * - ``ndb_cascade_env.sv``
+     - Power-on with each chip's ``rst_n`` released at its own clock, the
+       firmware bring-up (roles, a measured lag per hop in chain order, then
+       one common start) and the scoreboard
+   * - ``ndb_cascade_tests.sv``
+     - The tests below
+
+Each chip gets its own lanes. The frame pulse and the lane markers come at
+every 512th clock on all chips, as a shared SYSREF gives them. The
+scoreboard gives every beam beat of every chip its stream position from the
+chip's latency, which it learns at the first beat after the common start.
+It checks that no position repeats or goes missing while the chip's stream
+is valid, and compares data and ``tuser`` with the chain model. A beat
+without ``tuser[6]`` is compared with the whole chain up to that chip, and a
+beat with it with the chip's own partial alone. Which beats are incomplete
+is then checked on its own, against the set that the specification gives
+for each link error. The chain model uses each chip's index, which the test
+learns from ``FRAME_INDEX`` after the common start. Hop offsets are checked
+against twice the difference of the release clocks, which needs no DUT
+reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``cas_bitexact``
+     - Random firmware weights on every chip, swapped in at one instant, and
+       random shifts (the same on every chip). Every beam beat of every chip
+       must match the chain model for at least 2,000 beats, none may be
+       incomplete, lost or repeated, and every cascade counter must stay
+       zero. ``CAS_OFFSET`` must equal the release-clock difference, the lag
+       after a first chip the link latency, and a middle chip's extra delay
+       must be the same on every hop and at most 4. Hop latencies are random
+       from 0 to 16 unless ``+HOP=n`` is given. The first chip must keep the
+       standalone latency limit
+   * - ``cas_roles``
+     - Reset values of the cascade registers, PSLVERR and no change for a
+       ``ROLE`` or ``CAS_LAG`` write outside soft reset, no error for a
+       write of the held value or in soft reset, 0x714 and 0x718 unmapped,
+       an absent beam's counter unmapped, and zero link outputs for 1,536
+       clocks in the standalone and last roles
+   * - ``cas_first_access``
+     - A ``CAS_LAG`` write back to back with the ``CTRL`` write that ends a
+       soft reset (rejected), and a read started in the first clock after
+       ``rst_n`` is released (reset value)
+   * - ``cas_link_errors``
+     - Hops of 16 clocks. On one hop (the first of two chips, the middle of
+       four) a dropped beat, a beat 10 clocks late that takes the slot of a
+       later beat, a corrupted index and a cleared frame marker, each on its
+       own. Every chip from that hop on must show the exact missing, late,
+       index, marker and alignment counts, the incomplete count per beam,
+       ``IRQ_STATUS.CAS_LINK_ERR`` and ``irq``, and exactly the incomplete
+       beats the specification names (the dropped beat; the late and the
+       displaced beat; from the bad index to the next marker; one frame).
+       Chips before the hop must stay clean. The link must realign with
+       its old offset and lag, and with four chips the last chip's latency
+       must meet 128 clocks
+   * - ``cas_records``
+     - 40 record words down the chain and 40 back up must arrive in order at
+       the far end, with no sequence error. Then one word lost on the first
+       hop must count once on every later chip, one word lost on the last
+       return hop once on every earlier chip, and two repeated words twice on
+       every later chip
+   * - ``cas_soft_reset``
+     - A soft reset of the first chip (two chips) or the first middle chip
+       (four) for 200 clocks mid-stream. Chips before it stay clean, the
+       chips after it see one run of incomplete beats that ends exactly at
+       the frame marker where it rejoins, their missing and incomplete counts
+       equal that run, and every offset is unchanged
+   * - ``cas_late_release``
+     - Four reduced chips, chip 2 released 368,640 clocks (1 ms of samples)
+       after the others. Both of its hop offsets (about ±737,280) must read
+       back exactly, and the chain must then run bit-exact and clean
+   * - ``cas_bank_swap``
+     - Two weight loads, each swapped in at one stream position on every
+       chip. The new-bank flags of every chip must sit at exactly those two
+       positions, and the beats around them must match the model
+   * - ``cas_null``
+     - Two full-size chips with the quantized LCMV weights of the
+       32-element array (dv/model/ndb_cascade_optimum.c) at shift 20. Tones
+       at the user and the two interferer angles at −200, 0 and 200 MHz,
+       measured on the last chip's beam 0 over 2,048 samples each. Every null
+       must lie at least 50 dB below the main lobe
+
 Coverage
 --------
 
