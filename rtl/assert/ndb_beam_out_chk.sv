@@ -53,7 +53,9 @@ module ndb_beam_out_chk
     a_incomplete :
     assert property (@(posedge clk) disable iff (!rst_n)
         offered && (!m_axis_tvalid[b] || m_axis_tready[b])
-        |=> m_axis_tuser[b*TuserWidth+TuserIncomplete] == $past(in_incomplete))
+        |=> m_axis_tuser[b*TuserWidth+TuserIncomplete] == $past(
+        in_incomplete
+    ))
     else $error("ndb_beam_out_chk: beam %0d cascade-incomplete bit wrong", b);
 
     a_tuser_pad :

@@ -7,19 +7,19 @@ module ndb_cascade_delay_chk
     parameter int unsigned NumBeam = 4,
     parameter int unsigned FixedDelay = 4
 ) (
-    input logic                                                      clk,
-    input logic                                                      rst_n,
-    input logic                                                      soft_rst,
-    input logic                                                      enable,
-    input logic   [LagWidth-1:0]                                     lag,
-    input logic                                                      in_valid,
-    input index_t                                                    in_index,
-    input logic                                                      in_frame,
-    input logic   [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] in_data,
-    input logic                                                      out_valid,
-    input index_t                                                    out_index,
-    input logic                                                      out_frame,
-    input logic   [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] out_data
+    input logic                                                         clk,
+    input logic                                                         rst_n,
+    input logic                                                         soft_rst,
+    input logic                                                         enable,
+    input logic   [LagWidth-1:0]                                        lag,
+    input logic                                                         in_valid,
+    input index_t                                                       in_index,
+    input logic                                                         in_frame,
+    input logic   [ NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] in_data,
+    input logic                                                         out_valid,
+    input index_t                                                       out_index,
+    input logic                                                         out_frame,
+    input logic   [ NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] out_data
 );
 
   localparam int unsigned HistDepth = 2 ** LagWidth + FixedDelay;
@@ -33,11 +33,11 @@ module ndb_cascade_delay_chk
   } probe_t;
 
   // Beats entered, newest first, and clocks since the last disturbance
-  probe_t [HistDepth-1:0] hist_q;
-  int unsigned            settled_q;
-  probe_t                 now_in;
-  probe_t                 expected;
-  int unsigned            delay;
+  probe_t      [HistDepth-1:0] hist_q;
+  int unsigned                 settled_q;
+  probe_t                      now_in;
+  probe_t                      expected;
+  int unsigned                 delay;
 
   always_comb begin
     now_in.valid = in_valid && enable && !soft_rst;
@@ -73,13 +73,21 @@ module ndb_cascade_delay_chk
       out_frame == expected.frame && out_index == expected.index &&
       out_data[0][0][0] == expected.first &&
       out_data[NumBeam-1][SamplesPerClk-1][1] == expected.last)
-  else $error("ndb_cascade_delay_chk: delayed beat differs from the beat entered %0d clocks before",
-              delay);
+  else
+    $error(
+        "ndb_cascade_delay_chk: delayed beat differs from the beat entered %0d clocks before", delay
+    );
 
   a_index_runs :
   assert property (@(posedge clk) disable iff (!rst_n)
       enable && !soft_rst && settled_q >= delay |-> out_index == expected.index)
-  else $error("ndb_cascade_delay_chk: delayed index %0h, expected %0h (lag %0d)", out_index, expected.index, lag);
+  else
+    $error(
+        "ndb_cascade_delay_chk: delayed index %0h, expected %0h (lag %0d)",
+        out_index,
+        expected.index,
+        lag
+    );
 
   a_quiet_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !enable && $past(!enable, 4) |-> !out_valid)

@@ -32,8 +32,11 @@ module ndb_cascade_elastic_chk #(
   end
 
   a_keys_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({write, read_key}) &&
-      (!write || !$isunknown(write_key)))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {write, read_key}
+  ) && (!write || !$isunknown(
+      write_key
+  )))
   else $error("ndb_cascade_elastic_chk: unknown key or write");
 
   a_full :

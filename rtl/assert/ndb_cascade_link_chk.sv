@@ -8,27 +8,27 @@ module ndb_cascade_link_chk
     parameter int unsigned NumBeam = 4,
     localparam int unsigned LinkDataWidth = NumBeam * SamplesPerClk * 2 * LinkWidth
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     soft_rst,
-    input cas_role_e                role,
-    input logic                     part_valid,
-    input logic                     part_frame,
-    input index_t                   part_index,
-    input logic                     cas_in_rec_valid,
-    input logic [     RecWidth-1:0] cas_in_rec,
-    input logic                     cas_out_valid,
-    input logic                     cas_out_marker,
-    input index_t                   cas_out_index,
-    input logic [LinkDataWidth-1:0] cas_out_data,
-    input logic                     cas_out_rec_valid,
-    input logic [     RecWidth-1:0] cas_out_rec,
-    input logic                     ret_in_valid,
-    input logic [     RecWidth-1:0] ret_in_rec,
-    input logic                     ret_out_valid,
-    input logic [     RecWidth-1:0] ret_out_rec,
-    input logic                     out_valid,
-    input logic                     out_incomplete
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          soft_rst,
+    input cas_role_e                     role,
+    input logic                          part_valid,
+    input logic                          part_frame,
+    input index_t                        part_index,
+    input logic                          cas_in_rec_valid,
+    input logic      [     RecWidth-1:0] cas_in_rec,
+    input logic                          cas_out_valid,
+    input logic                          cas_out_marker,
+    input index_t                        cas_out_index,
+    input logic      [LinkDataWidth-1:0] cas_out_data,
+    input logic                          cas_out_rec_valid,
+    input logic      [     RecWidth-1:0] cas_out_rec,
+    input logic                          ret_in_valid,
+    input logic      [     RecWidth-1:0] ret_in_rec,
+    input logic                          ret_out_valid,
+    input logic      [     RecWidth-1:0] ret_out_rec,
+    input logic                          out_valid,
+    input logic                          out_incomplete
 );
 
   logic link_quiet;
@@ -53,31 +53,42 @@ module ndb_cascade_link_chk
   else $error("ndb_cascade_link_chk: marker without a beat");
 
   a_beat_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cas_out_valid |-> !$isunknown({cas_out_marker, cas_out_index, cas_out_data}))
+  assert property (@(posedge clk) disable iff (!rst_n) cas_out_valid |-> !$isunknown(
+      {cas_out_marker, cas_out_index, cas_out_data}
+  ))
   else $error("ndb_cascade_link_chk: unknown value on a sent beat");
 
   // A first chip sends every local beat one clock after the combiner
   a_first_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      role == RoleFirst && !soft_rst && $past(role == RoleFirst && !soft_rst && rst_n) |->
-      cas_out_valid == $past(part_valid) && cas_out_marker == $past(part_valid && part_frame) &&
-      cas_out_index == $past(part_index))
+  assert property (@(posedge clk) disable iff (!rst_n) role == RoleFirst && !soft_rst && $past(
+      role == RoleFirst && !soft_rst && rst_n
+  ) |-> cas_out_valid == $past(
+      part_valid
+  ) && cas_out_marker == $past(
+      part_valid && part_frame
+  ) && cas_out_index == $past(
+      part_index
+  ))
   else $error("ndb_cascade_link_chk: first chip beat does not follow its combiner");
 
   // Sent indices run with the clock
   a_index_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cas_out_valid && $past(cas_out_valid && !soft_rst) |->
-      cas_out_index == $past(cas_out_index) + IndexWidth'(SamplesPerClk))
+  assert property (@(posedge clk) disable iff (!rst_n) cas_out_valid && $past(
+      cas_out_valid && !soft_rst
+  ) |-> cas_out_index == $past(
+      cas_out_index
+  ) + IndexWidth'(SamplesPerClk))
   else $error("ndb_cascade_link_chk: sent index does not step by one beat per clock");
 
   // Record words
   a_rec_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      role == RoleMiddle && !soft_rst && $past(role == RoleMiddle && !soft_rst && rst_n) |->
-      cas_out_rec_valid == $past(cas_in_rec_valid) &&
-      (!cas_out_rec_valid || cas_out_rec == $past(cas_in_rec)))
+  assert property (@(posedge clk) disable iff (!rst_n) role == RoleMiddle && !soft_rst && $past(
+      role == RoleMiddle && !soft_rst && rst_n
+  ) |-> cas_out_rec_valid == $past(
+      cas_in_rec_valid
+  ) && (!cas_out_rec_valid || cas_out_rec == $past(
+      cas_in_rec
+  )))
   else $error("ndb_cascade_link_chk: middle chip record word not forwarded unchanged");
 
   a_rec_dropped :
@@ -87,8 +98,13 @@ module ndb_cascade_link_chk
   a_ret_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
       (role == RoleMiddle || role == RoleLast) && !soft_rst &&
-      $past((role == RoleMiddle || role == RoleLast) && !soft_rst && rst_n) |->
-      ret_out_valid == $past(ret_in_valid) && (!ret_out_valid || ret_out_rec == $past(ret_in_rec)))
+      $past(
+      (role == RoleMiddle || role == RoleLast) && !soft_rst && rst_n
+  ) |-> ret_out_valid == $past(
+      ret_in_valid
+  ) && (!ret_out_valid || ret_out_rec == $past(
+      ret_in_rec
+  )))
   else $error("ndb_cascade_link_chk: return-link word not forwarded unchanged");
 
   a_ret_dropped :

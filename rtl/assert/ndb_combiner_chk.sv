@@ -54,7 +54,7 @@ module ndb_combiner_chk
           logic signed [ExactWidth-1:0] exact;
           logic signed [ExactWidth-1:0] floored;
 
-          exact = ExactWidth'($signed(tree_sum[b][s][part])) * 16;
+          exact   = ExactWidth'($signed(tree_sum[b][s][part])) * 16;
           floored = exact >>> link_shift[b];
           if (floored > LinkMax) begin
             expect_data[b][s][part] = LinkMax[LinkWidth-1:0];
@@ -160,8 +160,9 @@ module ndb_combiner_chk
   else $error("ndb_combiner_chk: link sample is not the floored and clamped sum");
 
   c_link_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      out_valid && $past(expect_data[0][0][0]) == LinkMax[LinkWidth-1:0]);
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && $past(
+      expect_data[0][0][0]
+  ) == LinkMax[LinkWidth-1:0]);
 
   c_new_bank_on_sample_1 :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && out_new_bank[0] == 2'b10);

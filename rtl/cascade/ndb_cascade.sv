@@ -11,29 +11,29 @@ module ndb_cascade
     parameter int unsigned NumBeam = 4,
     localparam int unsigned LinkDataWidth = NumBeam * SamplesPerClk * 2 * LinkWidth
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     soft_rst,
-    input  cas_cfg_t                 cfg,
-    output cas_stat_t                stat,
-           ndb_part_if.sink          part,
-           ndb_beam_if.source        out,
-    input  logic                     cas_in_valid,
-    input  logic                     cas_in_marker,
-    input  logic [   IndexWidth-1:0] cas_in_index,
-    input  logic [LinkDataWidth-1:0] cas_in_data,
-    input  logic                     cas_in_rec_valid,
-    input  logic [     RecWidth-1:0] cas_in_rec,
-    output logic                     cas_out_valid,
-    output logic                     cas_out_marker,
-    output logic [   IndexWidth-1:0] cas_out_index,
-    output logic [LinkDataWidth-1:0] cas_out_data,
-    output logic                     cas_out_rec_valid,
-    output logic [     RecWidth-1:0] cas_out_rec,
-    input  logic                     ret_in_valid,
-    input  logic [     RecWidth-1:0] ret_in_rec,
-    output logic                     ret_out_valid,
-    output logic [     RecWidth-1:0] ret_out_rec
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  soft_rst,
+    input  cas_cfg_t                              cfg,
+    output cas_stat_t                             stat,
+           ndb_part_if.sink                       part,
+           ndb_beam_if.source                     out,
+    input  logic                                  cas_in_valid,
+    input  logic                                  cas_in_marker,
+    input  logic              [   IndexWidth-1:0] cas_in_index,
+    input  logic              [LinkDataWidth-1:0] cas_in_data,
+    input  logic                                  cas_in_rec_valid,
+    input  logic              [     RecWidth-1:0] cas_in_rec,
+    output logic                                  cas_out_valid,
+    output logic                                  cas_out_marker,
+    output logic              [   IndexWidth-1:0] cas_out_index,
+    output logic              [LinkDataWidth-1:0] cas_out_data,
+    output logic                                  cas_out_rec_valid,
+    output logic              [     RecWidth-1:0] cas_out_rec,
+    input  logic                                  ret_in_valid,
+    input  logic              [     RecWidth-1:0] ret_in_rec,
+    output logic                                  ret_out_valid,
+    output logic              [     RecWidth-1:0] ret_out_rec
 );
 
   localparam int unsigned KeyWidth = LagWidth;
@@ -51,14 +51,14 @@ module ndb_cascade
   assign checks_returns = cfg.role != RoleStandalone;
 
   // Alignment delay of the own partial
-  logic                                  local_valid;
-  index_t                                local_index;
-  logic                                  local_frame;
-  link_beat_t                            local_data;
-  logic       [NumBeam-1:0][SamplesPerClk-1:0] local_new_bank;
-  logic       [SamplesPerClk-1:0]        local_overrange;
-  logic       [SamplesPerClk-1:0]        local_ev_capture;
-  logic       [NumBeam-1:0]              flushed_new_bank;
+  logic                                              local_valid;
+  index_t                                            local_index;
+  logic                                              local_frame;
+  link_beat_t                                        local_data;
+  logic       [      NumBeam-1:0][SamplesPerClk-1:0] local_new_bank;
+  logic       [SamplesPerClk-1:0]                    local_overrange;
+  logic       [SamplesPerClk-1:0]                    local_ev_capture;
+  logic       [      NumBeam-1:0]                    flushed_new_bank;
 
   ndb_cascade_delay #(
       .NumBeam(NumBeam)
@@ -80,18 +80,18 @@ module ndb_cascade
   );
 
   // Link receive and elastic buffer
-  logic                write;
-  logic [KeyWidth-1:0] write_key;
-  logic                write_marker;
-  logic                write_check;
-  link_beat_t          write_data;
-  logic [KeyWidth-1:0] read_key;
-  logic                read_hit;
-  logic                read_marker;
-  logic                read_check;
-  link_beat_t          read_data;
-  logic                armed;
-  logic                marker_err;
+  logic                      write;
+  logic       [KeyWidth-1:0] write_key;
+  logic                      write_marker;
+  logic                      write_check;
+  link_beat_t                write_data;
+  logic       [KeyWidth-1:0] read_key;
+  logic                      read_hit;
+  logic                      read_marker;
+  logic                      read_check;
+  link_beat_t                read_data;
+  logic                      armed;
+  logic                      marker_err;
 
   ndb_cascade_rx #(
       .NumBeam (NumBeam),
@@ -219,7 +219,7 @@ module ndb_cascade
   // Link outputs, forced to zero in the first clock of a reset or soft reset
   logic quiet;
 
-  assign quiet = !rst_n || soft_rst;
+  assign quiet             = !rst_n || soft_rst;
 
   assign cas_out_valid     = tx_valid && !quiet;
   assign cas_out_marker    = tx_marker && !quiet;

@@ -11,20 +11,20 @@ module ndb_cascade_delay
 #(
     parameter int unsigned NumBeam = 4
 ) (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    input  logic                                                   soft_rst,
-    input  logic                                                   enable,
-    input  logic   [LagWidth-1:0]                                  lag,
-           ndb_part_if.sink                                        in,
-    output logic                                                   out_valid,
-    output index_t                                                 out_index,
-    output logic                                                   out_frame,
-    output logic   [ NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] out_data,
-    output logic   [ NumBeam-1:0][SamplesPerClk-1:0]               out_new_bank,
-    output logic   [SamplesPerClk-1:0]                             out_overrange,
-    output logic   [SamplesPerClk-1:0]                             out_ev_capture,
-    output logic   [ NumBeam-1:0]                                  flushed_new_bank
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input logic enable,
+    input logic [LagWidth-1:0] lag,
+    ndb_part_if.sink in,
+    output logic out_valid,
+    output index_t out_index,
+    output logic out_frame,
+    output logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] out_data,
+    output logic [NumBeam-1:0][SamplesPerClk-1:0] out_new_bank,
+    output logic [SamplesPerClk-1:0] out_overrange,
+    output logic [SamplesPerClk-1:0] out_ev_capture,
+    output logic [NumBeam-1:0] flushed_new_bank
 );
 
   localparam int unsigned Depth = 2 ** LagWidth;
@@ -137,10 +137,10 @@ module ndb_cascade_delay
   // combiner output less the delay, subtracted in halves over two clocks.
   localparam int unsigned Half = IndexWidth / 2;
 
-  logic [LagWidth+1:0] back;
-  logic [    Half:0]   index_lo_q;
-  logic [  Half-1:0]   index_hi_q;
-  index_t              index_q;
+  logic   [LagWidth+1:0] back;
+  logic   [      Half:0] index_lo_q;
+  logic   [    Half-1:0] index_hi_q;
+  index_t                index_q;
 
   assign back = {1'b0, lag, 1'b0} + (LagWidth + 2)'(2 * FixedDelay - 2 * 2);
 

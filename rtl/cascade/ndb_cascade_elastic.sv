@@ -14,18 +14,18 @@ module ndb_cascade_elastic
     parameter int unsigned KeyWidth = 7,
     localparam int unsigned SlotWidth = $clog2(Depth)
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    input  logic                                                        soft_rst,
-    input  logic                                                        write,
-    input  logic [KeyWidth-1:0]                                         write_key,
-    input  logic                                                        write_marker,
-    input  logic                                                        write_check,
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       soft_rst,
+    input  logic                                                       write,
+    input  logic [KeyWidth-1:0]                                        write_key,
+    input  logic                                                       write_marker,
+    input  logic                                                       write_check,
     input  logic [ NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] write_data,
-    input  logic [KeyWidth-1:0]                                         read_key,
-    output logic                                                        read_hit,
-    output logic                                                        read_marker,
-    output logic                                                        read_check,
+    input  logic [KeyWidth-1:0]                                        read_key,
+    output logic                                                       read_hit,
+    output logic                                                       read_marker,
+    output logic                                                       read_check,
     output logic [ NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] read_data
 );
 

@@ -17,35 +17,35 @@ module ndb_cascade_rx
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
 #(
-    parameter int unsigned NumBeam = 4,
+    parameter int unsigned NumBeam  = 4,
     parameter int unsigned KeyWidth = 7
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    input  logic                                                        soft_rst,
-    input  logic                                                        enable,
-    input  logic   [LagWidth-1:0]                                       cas_lag,
-    input  logic                                                        link_valid,
-    input  logic                                                        link_marker,
-    input  index_t                                                      link_index,
-    input  logic   [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] link_data,
-    input  index_t                                                      local_index,
-    input  logic                                                        local_frame,
-    input  logic                                                        late_marker_err,
-    output logic                                                        write,
-    output logic   [KeyWidth-1:0]                                       write_key,
-    output logic                                                        write_marker,
-    output logic                                                        write_check,
-    output logic   [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] write_data,
-    output logic                                                        aligned,
-    output logic                                                        armed,
-    output index_t                                                      offset,
-    output logic   [LagMeasWidth-1:0]                                   lag,
-    output logic                                                        lag_valid,
-    output logic                                                        align_done,
-    output logic                                                        late,
-    output logic                                                        index_err,
-    output logic                                                        marker_lost
+    input  logic                                                             clk,
+    input  logic                                                             rst_n,
+    input  logic                                                             soft_rst,
+    input  logic                                                             enable,
+    input  logic   [    LagWidth-1:0]                                        cas_lag,
+    input  logic                                                             link_valid,
+    input  logic                                                             link_marker,
+    input  index_t                                                           link_index,
+    input  logic   [     NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] link_data,
+    input  index_t                                                           local_index,
+    input  logic                                                             local_frame,
+    input  logic                                                             late_marker_err,
+    output logic                                                             write,
+    output logic   [    KeyWidth-1:0]                                        write_key,
+    output logic                                                             write_marker,
+    output logic                                                             write_check,
+    output logic   [     NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] write_data,
+    output logic                                                             aligned,
+    output logic                                                             armed,
+    output index_t                                                           offset,
+    output logic   [LagMeasWidth-1:0]                                        lag,
+    output logic                                                             lag_valid,
+    output logic                                                             align_done,
+    output logic                                                             late,
+    output logic                                                             index_err,
+    output logic                                                             marker_lost
 );
 
   localparam int unsigned DataWidth = NumBeam * SamplesPerClk * 2 * LinkWidth;
@@ -61,9 +61,9 @@ module ndb_cascade_rx
 
   // Clocks since the last local frame passed the reference point, one clock
   // after the combiner output
-  logic [LagMeasWidth-1:0] since_frame_q;
-  logic                    frame_seen_q;
-  index_t                  frame_index_q;
+  logic   [LagMeasWidth-1:0] since_frame_q;
+  logic                      frame_seen_q;
+  index_t                    frame_index_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -80,13 +80,13 @@ module ndb_cascade_rx
   end
 
   // Input flops, with the local view in the clock of arrival
-  logic                    in_valid_q;
-  logic                    in_marker_q;
-  index_t                  in_index_q;
-  logic [   DataWidth-1:0] in_data_q;
-  logic [LagMeasWidth-1:0] in_since_q;
-  logic                    in_recent_q;
-  index_t                  in_frame_index_q;
+  logic                      in_valid_q;
+  logic                      in_marker_q;
+  index_t                    in_index_q;
+  logic   [   DataWidth-1:0] in_data_q;
+  logic   [LagMeasWidth-1:0] in_since_q;
+  logic                      in_recent_q;
+  index_t                    in_frame_index_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -149,21 +149,21 @@ module ndb_cascade_rx
     return result;
   endfunction
 
-  logic            check_valid_q;
-  logic            check_marker_q;
-  logic [Half-1:0] check_index_lo_q;
-  logic [Half-1:0] check_index_hi_q;
-  logic [Half:0]   check_plus_one_q;  // low half plus one step, with carry
-  logic [Half:0]   check_plus_two_q;
-  logic [Half-1:0] check_hi_plus_q;
-  logic [DataWidth-1:0] check_data_q;
-  logic [LagMeasWidth-1:0] check_since_q;
-  logic            check_recent_q;
-  index_t          check_frame_index_q;
-  distance_t       to_counter_q;
-  distance_t       to_previous_q;
-  logic [Half-1:0] next_lo;
-  logic [Half-1:0] next_hi;
+  logic                         check_valid_q;
+  logic                         check_marker_q;
+  logic      [        Half-1:0] check_index_lo_q;
+  logic      [        Half-1:0] check_index_hi_q;
+  logic      [          Half:0] check_plus_one_q;  // low half plus one step, with carry
+  logic      [          Half:0] check_plus_two_q;
+  logic      [        Half-1:0] check_hi_plus_q;
+  logic      [   DataWidth-1:0] check_data_q;
+  logic      [LagMeasWidth-1:0] check_since_q;
+  logic                         check_recent_q;
+  index_t                       check_frame_index_q;
+  distance_t                    to_counter_q;
+  distance_t                    to_previous_q;
+  logic      [        Half-1:0] next_lo;
+  logic      [        Half-1:0] next_hi;
 
   // The beat now in the second stage, one step on, for the bypass
   assign next_lo = check_plus_one_q[Half-1:0];
@@ -193,20 +193,20 @@ module ndb_cascade_rx
   end
 
   // Second stage: lag of an aligned beat, λ = aligning lag + distance / 2
-  logic                    aligned_q;
-  logic [LagMeasWidth-1:0] align_lag_q;
-  distance_t               gap;
-  logic                    gap_small;
-  step_t                   beat_lag;
-  step_t                   window_high;
-  step_t                   window_low;
-  step_t                   late_high;
-  logic                    on_time;
-  logic                    is_late;
-  logic                    bad_index;
-  logic                    marker_known;
-  logic                    local_marker;
-  logic                    marker_bad;
+  logic                         aligned_q;
+  logic      [LagMeasWidth-1:0] align_lag_q;
+  distance_t                    gap;
+  logic                         gap_small;
+  step_t                        beat_lag;
+  step_t                        window_high;
+  step_t                        window_low;
+  step_t                        late_high;
+  logic                         on_time;
+  logic                         is_late;
+  logic                         bad_index;
+  logic                         marker_known;
+  logic                         local_marker;
+  logic                         marker_bad;
 
   assign gap = learn_q ? to_previous_q : to_counter_q;
 
@@ -216,26 +216,25 @@ module ndb_cascade_rx
   logic hi_zero;
   logic hi_ones;
 
-  assign hi_zero    = gap.low[Half] ? gap.hi_above : gap.hi_same;
-  assign hi_ones    = gap.low[Half] ? gap.hi_same : gap.hi_below;
+  assign hi_zero = gap.low[Half] ? gap.hi_above : gap.hi_same;
+  assign hi_ones = gap.low[Half] ? gap.hi_same : gap.hi_below;
   assign gap_small = (hi_zero && gap.low[Half-1:StepWidth-1] == '0) ||
       (hi_ones && gap.low[Half-1:StepWidth-1] == '1);
 
-  assign beat_lag     = step_t'(align_lag_q) + step_t'($signed(gap.low[StepWidth-1:1]));
-  assign window_high  = step_t'(cas_lag);
-  assign window_low   = window_high - step_t'(Window - 1);
-  assign late_high    = window_high + step_t'(LateSpan);
+  assign beat_lag = step_t'(align_lag_q) + step_t'($signed(gap.low[StepWidth-1:1]));
+  assign window_high = step_t'(cas_lag);
+  assign window_low = window_high - step_t'(Window - 1);
+  assign late_high = window_high + step_t'(LateSpan);
 
-  assign on_time      = gap_small && !gap.low[0] && beat_lag >= window_low &&
-      beat_lag <= window_high;
-  assign is_late      = gap_small && !gap.low[0] && beat_lag > window_high && beat_lag <= late_high;
-  assign bad_index    = !on_time && !is_late;
+  assign on_time = gap_small && !gap.low[0] && beat_lag >= window_low && beat_lag <= window_high;
+  assign is_late = gap_small && !gap.low[0] && beat_lag > window_high && beat_lag <= late_high;
+  assign bad_index = !on_time && !is_late;
 
   // The last local frame is the instant's own frame when the lag is not
   // negative, because frames are at least 128 clocks apart
   assign marker_known = !beat_lag[StepWidth-1];
   assign local_marker = check_recent_q && step_t'(check_since_q) == beat_lag;
-  assign marker_bad   = marker_known && check_marker_q != local_marker;
+  assign marker_bad = marker_known && check_marker_q != local_marker;
 
   logic aligned_beat;
   logic store_aligned;
@@ -260,10 +259,10 @@ module ndb_cascade_rx
   assign load_hi = check_plus_two_q[Half] ? check_hi_plus_q : check_index_hi_q;
 
   // Link state
-  logic [3:0] arm_wait_q;
-  logic       lag_valid_q;
+  logic [             3:0] arm_wait_q;
+  logic                    lag_valid_q;
   logic [LagMeasWidth-1:0] lag_q;
-  logic [KeyWidth:0] offset_key_q;
+  logic [      KeyWidth:0] offset_key_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst || !enable) begin
@@ -299,11 +298,11 @@ module ndb_cascade_rx
 
   // Hop offset for the register file, upstream index less the local frame
   // index of the pair, formed in halves over the two clocks after alignment
-  logic            offset_step_q;
-  logic [Half:0]   offset_lo_q;
-  logic [Half-1:0] offset_hi_a_q;
-  logic [Half-1:0] offset_hi_b_q;
-  index_t          offset_q;
+  logic              offset_step_q;
+  logic   [  Half:0] offset_lo_q;
+  logic   [Half-1:0] offset_hi_a_q;
+  logic   [Half-1:0] offset_hi_b_q;
+  index_t            offset_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -312,7 +311,9 @@ module ndb_cascade_rx
     end else begin
       offset_step_q <= learn;
       if (offset_step_q) begin
-        offset_q <= {offset_hi_a_q - offset_hi_b_q - Half'(offset_lo_q[Half]), offset_lo_q[Half-1:0]};
+        offset_q <= {
+          offset_hi_a_q - offset_hi_b_q - Half'(offset_lo_q[Half]), offset_lo_q[Half-1:0]
+        };
       end
     end
   end
@@ -359,15 +360,15 @@ module ndb_cascade_rx
 
   assign key_offset   = learn ? check_index_lo_q[KeyWidth:0] - check_frame_index_q[KeyWidth:0] :
       offset_key_q;
-  assign write        = (learn || store_aligned) && !soft_rst;
-  assign write_key    = check_index_lo_q[KeyWidth:1] - key_offset[KeyWidth:1];
+  assign write = (learn || store_aligned) && !soft_rst;
+  assign write_key = check_index_lo_q[KeyWidth:1] - key_offset[KeyWidth:1];
   assign write_marker = check_marker_q;
-  assign write_check  = !learn && !marker_known;
-  assign write_data   = check_data_q;
+  assign write_check = !learn && !marker_known;
+  assign write_data = check_data_q;
 
-  assign aligned   = aligned_q;
-  assign offset    = offset_q;
-  assign lag       = lag_q;
+  assign aligned = aligned_q;
+  assign offset = offset_q;
+  assign lag = lag_q;
   assign lag_valid = lag_valid_q;
 
   logic unused;

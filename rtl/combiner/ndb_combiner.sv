@@ -178,10 +178,10 @@ module ndb_combiner
   localparam logic signed [WideWidth-1:0] LinkMax = WideWidth'(2 ** (LinkWidth - 1) - 1);
   localparam logic signed [WideWidth-1:0] LinkMin = -WideWidth'(2 ** (LinkWidth - 1));
 
-  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][ SumWidth-1:0] tree_sum;
-  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][WideWidth-1:0] shifted;
-  logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] link_data;
-  logic [NumBeam-1:0][BeamShiftWidth-1:0]                    link_shift;
+  logic [NumBeam-1:0][ SamplesPerClk-1:0][1:0][ SumWidth-1:0] tree_sum;
+  logic [NumBeam-1:0][ SamplesPerClk-1:0][1:0][WideWidth-1:0] shifted;
+  logic [NumBeam-1:0][ SamplesPerClk-1:0][1:0][LinkWidth-1:0] link_data;
+  logic [NumBeam-1:0][BeamShiftWidth-1:0]                     link_shift;
 
   assign link_shift = sideband_q[TreeLevels+1].shift;
 
@@ -201,7 +201,7 @@ module ndb_combiner
         );
 
         assign tree_sum[b][s][part] = sum;
-        assign shifted[b][s][part] = $signed({sum, GuardBits'(0)}) >>> link_shift[b];
+        assign shifted[b][s][part]  = $signed({sum, GuardBits'(0)}) >>> link_shift[b];
 
         always_ff @(posedge clk) begin
           if ($signed(shifted[b][s][part]) > LinkMax) begin

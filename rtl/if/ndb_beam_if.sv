@@ -13,8 +13,6 @@ interface ndb_beam_if #(
   logic [SamplesPerClk-1:0] ev_capture;
   logic incomplete;  // an upstream partial of the cascade is missing
 
-  modport source(
-      output valid, index, data, saturated, new_bank, overrange, ev_capture, incomplete
-  );
+  modport source(output valid, index, data, saturated, new_bank, overrange, ev_capture, incomplete);
   modport sink(input valid, index, data, saturated, new_bank, overrange, ev_capture, incomplete);
 endinterface

@@ -8,21 +8,21 @@ module ndb_regs_cascade
 #(
     parameter int unsigned NumBeam = 4
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           soft_rst,
-    input  logic           [AddrWidth-1:0] decode_addr,
-    input  logic                           decode_write,
-    input  logic           [         31:0] decode_wdata,
-    output logic                           refuse,
-    input  logic                           write,
-    input  logic                           read,
-    input  target_t                        target,
-    input  logic           [AddrWidth-1:0] addr,
-    input  logic           [         31:0] wdata,
-    output logic           [         31:0] read_data,
-    output cas_cfg_t                       cas_cfg,
-    input  cas_stat_t                      cas_stat
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      soft_rst,
+    input  logic      [AddrWidth-1:0] decode_addr,
+    input  logic                      decode_write,
+    input  logic      [         31:0] decode_wdata,
+    output logic                      refuse,
+    input  logic                      write,
+    input  logic                      read,
+    input  target_t                   target,
+    input  logic      [AddrWidth-1:0] addr,
+    input  logic      [         31:0] wdata,
+    output logic      [         31:0] read_data,
+    output cas_cfg_t                  cas_cfg,
+    input  cas_stat_t                 cas_stat
 );
 
   localparam int unsigned NumWords = (32'(AddrCasRetSeqErrCnt) - 32'(AddrCasIncompleteCnt)) / 4 + 1;
@@ -39,8 +39,8 @@ module ndb_regs_cascade
 
   // Role and lag. The register file rejects a changing write outside soft
   // reset before it gets here.
-  cas_role_e           role_q;
-  logic [LagWidth-1:0] lag_q;
+  cas_role_e                role_q;
+  logic      [LagWidth-1:0] lag_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -70,10 +70,10 @@ module ndb_regs_cascade
   end
 
   // Counters
-  logic [WordWidth-1:0]            word;
-  logic [ NumWords-1:0][     31:0] count;
-  logic [ NumWords-1:0]            clear_one;
-  logic [ NumWords-1:0]            inc;
+  logic [WordWidth-1:0]       word;
+  logic [ NumWords-1:0][31:0] count;
+  logic [ NumWords-1:0]       clear_one;
+  logic [ NumWords-1:0]       inc;
 
   assign word = WordWidth'((addr - AddrCasIncompleteCnt) >> 2);
 
@@ -122,7 +122,7 @@ module ndb_regs_cascade
         AddrCasOffsetLo: read_data = cas_stat.offset[31:0];
         AddrCasOffsetHi: read_data = offset_hi_q;
         AddrCasStatus: begin
-          read_data[CasStatusAlignedLsb]  = cas_stat.aligned;
+          read_data[CasStatusAlignedLsb] = cas_stat.aligned;
           read_data[CasStatusLagValidLsb] = cas_stat.lag_valid;
           read_data[CasStatusLagLsb+:CasStatusLagWidth] = cas_stat.lag;
         end
