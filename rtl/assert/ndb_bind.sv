@@ -85,9 +85,10 @@ bind ndb_combiner ndb_combiner_chk #(
     .out_overrange (out.overrange),
     .out_ev_capture(out.ev_capture),
     .out_new_bank  (out.new_bank),
-    .shifted       (shifted),
-    .out_data      (out.data),
-    .out_saturated (out.saturated)
+    .tree_sum      (tree_sum),
+    .link_shift    (link_shift),
+    .out_frame     (out.frame),
+    .out_data      (out.data)
 );
 
 bind ndb_ingest_lane ndb_ingest_lane_chk #(
@@ -181,6 +182,7 @@ bind ndb_beam_out ndb_beam_out_chk #(
     .in_valid     (in.valid),
     .in_data      (in.data),
     .in_saturated (in.saturated),
+    .in_incomplete(in.incomplete),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
@@ -241,6 +243,7 @@ bind ndb_top ndb_top_chk #(
       u_ingest.rst_n,
       u_schedule.rst_n,
       u_beam_out.rst_n,
+      u_cascade.rst_n,
       u_snapshot.rst_n,
       u_capture.rst_n,
       u_equalizer.rst_n,
@@ -257,6 +260,7 @@ bind ndb_top ndb_top_chk #(
       u_ingest.rst_n,
       u_schedule.rst_n,
       u_beam_out.rst_n,
+      u_cascade.rst_n,
       u_snapshot.rst_n,
       u_capture.rst_n,
       u_equalizer.rst_n,
@@ -271,6 +275,7 @@ bind ndb_top ndb_top_chk #(
     .staged_soft_all (&{
       u_ingest.soft_rst,
       u_schedule.soft_rst,
+      u_cascade.soft_rst,
       u_beam_out.soft_rst,
       u_snapshot.soft_rst,
       u_equalizer.soft_rst,
@@ -282,6 +287,7 @@ bind ndb_top ndb_top_chk #(
     .staged_soft_any (|{
       u_ingest.soft_rst,
       u_schedule.soft_rst,
+      u_cascade.soft_rst,
       u_beam_out.soft_rst,
       u_snapshot.soft_rst,
       u_equalizer.soft_rst,
@@ -425,4 +431,74 @@ bind ndb_top ndb_cover #(
 ) u_cover (
     .*,
     .soft_rst(ingest_soft_rst)
+);
+
+bind ndb_ram_2p ndb_ram_2p_chk #(
+    .Depth(Depth)
+) u_ram_2p_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .we   (we),
+    .waddr(waddr),
+    .re   (re),
+    .raddr(raddr)
+);
+
+bind ndb_cascade ndb_cascade_link_chk #(
+    .NumBeam(NumBeam)
+) u_cascade_link_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .soft_rst         (soft_rst),
+    .role             (cfg.role),
+    .part_valid       (part.valid),
+    .part_frame       (part.frame),
+    .part_index       (part.index),
+    .cas_in_rec_valid (cas_in_rec_valid),
+    .cas_in_rec       (cas_in_rec),
+    .cas_out_valid    (cas_out_valid),
+    .cas_out_marker   (cas_out_marker),
+    .cas_out_index    (cas_out_index),
+    .cas_out_data     (cas_out_data),
+    .cas_out_rec_valid(cas_out_rec_valid),
+    .cas_out_rec      (cas_out_rec),
+    .ret_in_valid     (ret_in_valid),
+    .ret_in_rec       (ret_in_rec),
+    .ret_out_valid    (ret_out_valid),
+    .ret_out_rec      (ret_out_rec),
+    .out_valid        (out.valid),
+    .out_incomplete   (out.incomplete)
+);
+
+bind ndb_cascade_delay ndb_cascade_delay_chk #(
+    .NumBeam   (NumBeam),
+    .FixedDelay(FixedDelay)
+) u_cascade_delay_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .soft_rst (soft_rst),
+    .enable   (enable),
+    .lag      (lag),
+    .in_valid (in.valid),
+    .in_index (in.index),
+    .in_frame (in.frame),
+    .in_data  (in.data),
+    .out_valid(out_valid),
+    .out_index(out_index),
+    .out_frame(out_frame),
+    .out_data (out_data)
+);
+
+bind ndb_cascade_elastic ndb_cascade_elastic_chk #(
+    .Depth   (Depth),
+    .KeyWidth(KeyWidth)
+) u_cascade_elastic_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .soft_rst (soft_rst),
+    .write    (write),
+    .write_key(write_key),
+    .read_key (read_key),
+    .read_hit (read_hit),
+    .full     (full_q)
 );

@@ -1,0 +1,377 @@
+// Partial-sum link receive. While unaligned, a marked upstream beat is paired
+// with the latest local frame that passed the reference point in the 127
+// clocks before, and the clocks between them are the lag. A lag inside the
+// elastic window aligns the link, and from then on a counter runs with the
+// upstream index that a beat of the same lag would carry, so the lag of every
+// later beat is the marker's lag plus half the distance to that counter. The
+// lag sorts a beat into on time (stored in the elastic buffer), late or an
+// index error. A marker that disagrees with the local beat of the same
+// instant, or an index error, unaligns the link, and a marked beat then pairs
+// again in the same clock.
+//
+// Index arithmetic is split into 32-bit halves over the two stages. The local
+// marker of an instant is known here only for a lag of zero or more, so a
+// beat that arrives ahead of its reference point (CAS_LAG below 7) carries
+// its marker to the adder, which checks it there.
+module ndb_cascade_rx
+  import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
+#(
+    parameter int unsigned NumBeam  = 4,
+    parameter int unsigned KeyWidth = 7
+) (
+    input  logic                                                             clk,
+    input  logic                                                             rst_n,
+    input  logic                                                             soft_rst,
+    input  logic                                                             enable,
+    input  logic   [    LagWidth-1:0]                                        cas_lag,
+    input  logic                                                             link_valid,
+    input  logic                                                             link_marker,
+    input  index_t                                                           link_index,
+    input  logic   [     NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] link_data,
+    input  index_t                                                           local_index,
+    input  logic                                                             local_frame,
+    input  logic                                                             late_marker_err,
+    output logic                                                             write,
+    output logic   [    KeyWidth-1:0]                                        write_key,
+    output logic                                                             write_marker,
+    output logic                                                             write_check,
+    output logic   [     NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] write_data,
+    output logic                                                             aligned,
+    output logic                                                             armed,
+    output index_t                                                           offset,
+    output logic   [LagMeasWidth-1:0]                                        lag,
+    output logic                                                             lag_valid,
+    output logic                                                             align_done,
+    output logic                                                             late,
+    output logic                                                             index_err,
+    output logic                                                             marker_lost
+);
+
+  localparam int unsigned DataWidth = NumBeam * SamplesPerClk * 2 * LinkWidth;
+  localparam int unsigned Half = IndexWidth / 2;
+  localparam int unsigned StepWidth = 11;  // distance bits kept, sign included
+  localparam int unsigned LagStepWidth = 13;
+  localparam int unsigned Window = 8;
+  localparam int unsigned LateSpan = 128;
+  localparam logic [Half-1:0] CarryArm = '1 - 2 * Half'(SamplesPerClk) + 1'b1;
+  localparam logic [Half-1:0] CarryNow = '1 - Half'(SamplesPerClk) + 1'b1;
+
+  typedef logic signed [LagStepWidth-1:0] step_t;
+
+  // Clocks since the last local frame passed the reference point, one clock
+  // after the combiner output
+  logic   [LagMeasWidth-1:0] since_frame_q;
+  logic                      frame_seen_q;
+  index_t                    frame_index_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_frame_q <= '1;
+      frame_seen_q  <= 1'b0;
+      frame_index_q <= '0;
+    end else if (local_frame) begin
+      since_frame_q <= '0;
+      frame_seen_q  <= 1'b1;
+      frame_index_q <= local_index;
+    end else if (since_frame_q != '1) begin
+      since_frame_q <= since_frame_q + 1'b1;
+    end
+  end
+
+  // Input flops, with the local view in the clock of arrival
+  logic                      in_valid_q;
+  logic                      in_marker_q;
+  index_t                    in_index_q;
+  logic   [   DataWidth-1:0] in_data_q;
+  logic   [LagMeasWidth-1:0] in_since_q;
+  logic                      in_recent_q;
+  index_t                    in_frame_index_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q  <= 1'b0;
+      in_recent_q <= 1'b0;
+    end else begin
+      in_valid_q  <= link_valid && enable && !soft_rst;
+      in_recent_q <= frame_seen_q && !since_frame_q[LagMeasWidth-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_marker_q      <= link_marker;
+    in_index_q       <= link_index;
+    in_data_q        <= link_data;
+    in_since_q       <= since_frame_q;
+    in_frame_index_q <= frame_index_q;
+  end
+
+  // Expected upstream index of a beat arriving with the aligning lag, a
+  // counter split at the half like the ingest's index
+  logic            learn;
+  logic            learn_q;
+  logic [Half-1:0] expect_lo_q;
+  logic [Half-1:0] expect_hi_q;
+  logic            expect_carry_q;
+  logic [Half-1:0] load_lo;
+  logic [Half-1:0] load_hi;
+
+  always_ff @(posedge clk) begin
+    if (learn) begin
+      expect_lo_q    <= load_lo;
+      expect_hi_q    <= load_hi;
+      expect_carry_q <= load_lo == CarryNow;
+    end else begin
+      expect_lo_q    <= expect_lo_q + Half'(SamplesPerClk);
+      expect_carry_q <= expect_lo_q == CarryArm;
+      if (expect_carry_q) begin
+        expect_hi_q <= expect_hi_q + 1'b1;
+      end
+    end
+  end
+
+  // First stage: distances of the arriving index to the counter and, for a
+  // beat right behind an aligning one, to that beat's index plus one step
+  typedef struct packed {
+    logic [Half:0] low;  // with the borrow on top
+    logic hi_same;
+    logic hi_above;  // minuend high half one above
+    logic hi_below;
+  } distance_t;
+
+  function automatic distance_t distance(input logic [Half-1:0] minuend_lo,
+                                         input logic [Half-1:0] minuend_hi, input index_t index);
+    distance_t result;
+    result.low      = {1'b0, minuend_lo} - {1'b0, index[Half-1:0]};
+    result.hi_same  = minuend_hi == index[IndexWidth-1:Half];
+    result.hi_above = minuend_hi == index[IndexWidth-1:Half] + 1'b1;
+    result.hi_below = minuend_hi + 1'b1 == index[IndexWidth-1:Half];
+    return result;
+  endfunction
+
+  logic                         check_valid_q;
+  logic                         check_marker_q;
+  logic      [        Half-1:0] check_index_lo_q;
+  logic      [        Half-1:0] check_index_hi_q;
+  logic      [          Half:0] check_plus_one_q;  // low half plus one step, with carry
+  logic      [          Half:0] check_plus_two_q;
+  logic      [        Half-1:0] check_hi_plus_q;
+  logic      [   DataWidth-1:0] check_data_q;
+  logic      [LagMeasWidth-1:0] check_since_q;
+  logic                         check_recent_q;
+  index_t                       check_frame_index_q;
+  distance_t                    to_counter_q;
+  distance_t                    to_previous_q;
+  logic      [        Half-1:0] next_lo;
+  logic      [        Half-1:0] next_hi;
+
+  // The beat now in the second stage, one step on, for the bypass
+  assign next_lo = check_plus_one_q[Half-1:0];
+  assign next_hi = check_plus_one_q[Half] ? check_hi_plus_q : check_index_hi_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_marker_q      <= in_marker_q;
+    check_index_lo_q    <= in_index_q[Half-1:0];
+    check_index_hi_q    <= in_index_q[IndexWidth-1:Half];
+    check_plus_one_q    <= {1'b0, in_index_q[Half-1:0]} + (Half + 1)'(SamplesPerClk);
+    check_plus_two_q    <= {1'b0, in_index_q[Half-1:0]} + (Half + 1)'(2 * SamplesPerClk);
+    check_hi_plus_q     <= in_index_q[IndexWidth-1:Half] + 1'b1;
+    check_data_q        <= in_data_q;
+    check_since_q       <= in_since_q;
+    check_recent_q      <= in_recent_q;
+    check_frame_index_q <= in_frame_index_q;
+    to_counter_q        <= distance(expect_lo_q, expect_hi_q, in_index_q);
+    to_previous_q       <= distance(next_lo, next_hi, in_index_q);
+  end
+
+  // Second stage: lag of an aligned beat, λ = aligning lag + distance / 2
+  logic                         aligned_q;
+  logic      [LagMeasWidth-1:0] align_lag_q;
+  distance_t                    gap;
+  logic                         gap_small;
+  step_t                        beat_lag;
+  step_t                        window_high;
+  step_t                        window_low;
+  step_t                        late_high;
+  logic                         on_time;
+  logic                         is_late;
+  logic                         bad_index;
+  logic                         marker_known;
+  logic                         local_marker;
+  logic                         marker_bad;
+
+  assign gap = learn_q ? to_previous_q : to_counter_q;
+
+  // The distance is small when its high half is the sign extension of the
+  // low one. With a borrow out of the low half, a high half one above means
+  // zero and an equal one means all ones.
+  logic hi_zero;
+  logic hi_ones;
+
+  assign hi_zero = gap.low[Half] ? gap.hi_above : gap.hi_same;
+  assign hi_ones = gap.low[Half] ? gap.hi_same : gap.hi_below;
+  assign gap_small = (hi_zero && gap.low[Half-1:StepWidth-1] == '0) ||
+      (hi_ones && gap.low[Half-1:StepWidth-1] == '1);
+
+  assign beat_lag = step_t'(align_lag_q) + step_t'($signed(gap.low[StepWidth-1:1]));
+  assign window_high = step_t'(cas_lag);
+  assign window_low = window_high - step_t'(Window - 1);
+  assign late_high = window_high + step_t'(LateSpan);
+
+  assign on_time = gap_small && !gap.low[0] && beat_lag >= window_low && beat_lag <= window_high;
+  assign is_late = gap_small && !gap.low[0] && beat_lag > window_high && beat_lag <= late_high;
+  assign bad_index = !on_time && !is_late;
+
+  // The last local frame is the instant's own frame when the lag is not
+  // negative, because frames are at least 128 clocks apart
+  assign marker_known = !beat_lag[StepWidth-1];
+  assign local_marker = check_recent_q && step_t'(check_since_q) == beat_lag;
+  assign marker_bad = marker_known && check_marker_q != local_marker;
+
+  logic aligned_beat;
+  logic store_aligned;
+  logic lose;
+
+  assign aligned_beat  = aligned_q && check_valid_q;
+  assign store_aligned = aligned_beat && on_time && !marker_bad;
+  assign lose          = aligned_beat && (bad_index || (on_time && marker_bad));
+
+  // Pairing with the latest local frame
+  logic pairs;
+  logic pair_fits;
+
+  assign pairs = check_valid_q && check_marker_q && (!aligned_q || lose) && check_recent_q;
+  assign pair_fits = check_since_q <= LagMeasWidth'(cas_lag) &&
+      check_since_q + LagMeasWidth'(Window - 1) >= LagMeasWidth'(cas_lag);
+  assign learn = pairs && pair_fits && !soft_rst;
+
+  // Counter load: the aligning beat's index plus one step for every clock
+  // from its arrival to the counter's first clock
+  assign load_lo = check_plus_two_q[Half-1:0];
+  assign load_hi = check_plus_two_q[Half] ? check_hi_plus_q : check_index_hi_q;
+
+  // Link state
+  logic [             3:0] arm_wait_q;
+  logic                    lag_valid_q;
+  logic [LagMeasWidth-1:0] lag_q;
+  logic [      KeyWidth:0] offset_key_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst || !enable) begin
+      aligned_q <= 1'b0;
+      learn_q   <= 1'b0;
+    end else begin
+      learn_q <= learn;
+      if (learn) begin
+        aligned_q <= 1'b1;
+      end else if (lose || late_marker_err) begin
+        aligned_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lag_q        <= '0;
+      lag_valid_q  <= 1'b0;
+      align_lag_q  <= '0;
+      offset_key_q <= '0;
+    end else begin
+      if (learn) begin
+        align_lag_q  <= check_since_q;
+        offset_key_q <= check_index_lo_q[KeyWidth:0] - check_frame_index_q[KeyWidth:0];
+      end
+      if (pairs && !soft_rst) begin
+        lag_q       <= check_since_q;
+        lag_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // Hop offset for the register file, upstream index less the local frame
+  // index of the pair, formed in halves over the two clocks after alignment
+  logic              offset_step_q;
+  logic   [  Half:0] offset_lo_q;
+  logic   [Half-1:0] offset_hi_a_q;
+  logic   [Half-1:0] offset_hi_b_q;
+  index_t            offset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offset_step_q <= 1'b0;
+      offset_q      <= '0;
+    end else begin
+      offset_step_q <= learn;
+      if (offset_step_q) begin
+        offset_q <= {
+          offset_hi_a_q - offset_hi_b_q - Half'(offset_lo_q[Half]), offset_lo_q[Half-1:0]
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (learn) begin
+      offset_lo_q   <= {1'b0, check_index_lo_q} - {1'b0, check_frame_index_q[Half-1:0]};
+      offset_hi_a_q <= check_index_hi_q;
+      offset_hi_b_q <= check_frame_index_q[IndexWidth-1:Half];
+    end
+  end
+
+  // The aligning beat reaches the adder CAS_LAG + 1 - λ clocks after it is
+  // stored, and beats from there on count as missing when absent
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      arm_wait_q <= '0;
+    end else if (learn) begin
+      arm_wait_q <= 4'(32'(cas_lag) + 1 - 32'(check_since_q));
+    end else if (arm_wait_q != '0) begin
+      arm_wait_q <= arm_wait_q - 1'b1;
+    end
+  end
+
+  assign armed = aligned_q && arm_wait_q <= 4'd1;
+
+  // Status pulses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      align_done  <= 1'b0;
+      late        <= 1'b0;
+      index_err   <= 1'b0;
+      marker_lost <= 1'b0;
+    end else begin
+      align_done  <= learn;
+      late        <= aligned_beat && is_late && !soft_rst;
+      index_err   <= aligned_beat && bad_index && !soft_rst;
+      marker_lost <= ((aligned_beat && on_time && marker_bad) || late_marker_err) && !soft_rst;
+    end
+  end
+
+  // Beats to the elastic buffer, keyed by their local index
+  logic [KeyWidth:0] key_offset;
+
+  assign key_offset   = learn ? check_index_lo_q[KeyWidth:0] - check_frame_index_q[KeyWidth:0] :
+      offset_key_q;
+  assign write = (learn || store_aligned) && !soft_rst;
+  assign write_key = check_index_lo_q[KeyWidth:1] - key_offset[KeyWidth:1];
+  assign write_marker = check_marker_q;
+  assign write_check = !learn && !marker_known;
+  assign write_data = check_data_q;
+
+  assign aligned = aligned_q;
+  assign offset = offset_q;
+  assign lag = lag_q;
+  assign lag_valid = lag_valid_q;
+
+  logic unused;
+  assign unused = ^{check_index_lo_q[0], key_offset[0]};
+
+endmodule
