@@ -834,7 +834,7 @@ class ndb_tests;
   // Field masks for a write of all ones
   function automatic void rw_table(ref reg_value_t entries[$]);
     add_reg(entries, AddrCtrl, 32'h3, "CTRL");
-    add_reg(entries, AddrIrqEnable, 32'hFFFF, "IRQ_ENABLE");
+    add_reg(entries, AddrIrqEnable, 32'((64'(1) << IrqEnableEnableWidth) - 1), "IRQ_ENABLE");
     add_reg(entries, AddrIngCfg, 32'hF, "ING_CFG");
     add_reg(entries, AddrFramePeriod, 32'hFFFF, "FRAME_PERIOD");
     add_reg(entries, AddrElemMask, 32'(env.all_lanes()), "ELEM_MASK");
