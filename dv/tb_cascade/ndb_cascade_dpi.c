@@ -148,6 +148,10 @@ void ndb_cas_soft_reset(int chip, long long start_index) {
   ndb_model_clear_pipeline(chip_model[chip]);
 }
 
+/* rst_n of one chip: its model returns to the state after reset, and the
+   beats it formed before stay for the chips after it */
+void ndb_cas_reset_chip(int chip) { ndb_model_reset(chip_model[chip]); }
+
 /* Chip's valid beat at stream position u with its own index */
 void ndb_cas_feed(int chip, long long u, long long index, int marker) {
   ndb_beat_in in;

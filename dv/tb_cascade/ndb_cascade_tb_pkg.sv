@@ -58,6 +58,7 @@ package ndb_cascade_tb_pkg;
     int chip,
     longint start_index
   );
+  import "DPI-C" function void ndb_cas_reset_chip(int chip);
   import "DPI-C" function void ndb_cas_feed(
     int chip,
     longint u,

@@ -15,6 +15,7 @@ class ndb_cas_tests;
       "cas_records": records();
       "cas_soft_reset": soft_reset();
       "cas_late_release": late_release();
+      "cas_reset": reset_midstream();
       "cas_bank_swap": bank_swap();
       "cas_null": null_depth();
       default: ndb_log::error($sformatf("unknown test %s", name));
@@ -409,7 +410,12 @@ class ndb_cas_tests;
     env.clocks(300);
     env.soft_reset_all(1 << s);
     reset_u = env.cycle;
-    env.clocks(200);
+    repeat (200) begin
+      env.clocks(1);
+      if (env.chips[s].link_vif.out_valid !== 1'b0 || env.chips[s].link_vif.out_rec_valid !== 1'b0 ||
+          env.chips[s].link_vif.ret_out_valid !== 1'b0)
+        ndb_log::error($sformatf("chip %0d: a link output valid during its soft reset", s));
+    end
     env.release_all(1 << s, 0);
     rejoin = env.chips[s].ranges[$].start;
     env.wait_u(rejoin + 1000);
@@ -465,6 +471,67 @@ class ndb_cas_tests;
     for (int c = 0; c < env.num_chips; c++) expect_clean(c);
   endtask
 
+  // rst_n of one chip mid-stream: the next chip sees one index error, realigns
+  // on the reset chip's first marker beat and learns its new offset there
+  task automatic reset_midstream();
+    int r;
+    longint swap;
+    longint reset_u;
+    longint rejoin;
+    longint frame_index;
+    ndb_cas_chip chip;
+    start(-1);
+    swap = 0;
+    env.load_weights(swap);
+    env.wait_u(swap + 200);
+    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
+    r = env.num_chips == 2 ? 0 : 1;
+    chip = env.chips[r];
+
+    chip.lane_vif.rst_n = 1'b0;
+    reset_u = env.cycle;
+    chip.feed_to(env.cycle);
+    chip.stop_range(env.cycle);
+    chip.index_known = 0;
+    ndb_cas_reset_chip(r);
+    env.clocks(100 + env.rng.range(0, 40));
+    chip.lane_vif.rst_n = 1'b1;
+    chip.release_cycle = env.cycle;
+    env.clocks(4);
+    env.configure(r, chip.lag);
+    env.release_all(1 << r, 0);
+    rejoin = chip.ranges[$].start;
+    while (env.cycle < rejoin + 64) env.clocks(1);
+    chip.apb.rd64(AddrFrameIndexLo, frame_index);
+    chip.index_offset = frame_index - 2 * rejoin;
+    chip.fed_u = rejoin - 1;
+    chip.index_known = 1;
+    env.wait_u(rejoin + 1000);
+
+    check_links();
+    for (int c = 0; c < env.num_chips; c++) begin
+      if (c < r) expect_clean(c);
+      if (c != r + 1) continue;
+      env.expect_counter(c, AddrCasIndexErrCnt, 1, "CAS_INDEX_ERR_CNT after the reset chip rejoined");
+      env.expect_counter(c, AddrCasAlignCnt, 1, "CAS_ALIGN_CNT after the reset chip rejoined");
+      env.expect_counter(c, AddrCasLateCnt, 0, "CAS_LATE_CNT");
+      env.expect_counter(c, AddrCasMarkerLostCnt, 0, "CAS_MARKER_LOST_CNT");
+      if (env.chips[c].incomplete_u.size() == 0) begin
+        ndb_log::error($sformatf("chip %0d: no incomplete beats while chip %0d was in reset", c, r));
+        continue;
+      end
+      env.check(env.chips[c].incomplete_u[$] == rejoin - 1, $sformatf(
+                "chip %0d: last incomplete beat %0d, the reset chip rejoined at %0d", c,
+                env.chips[c].incomplete_u[$], rejoin));
+      env.check(env.chips[c].incomplete_u[0] >= reset_u - 64 && env.chips[c].incomplete_u[0] <= reset_u,
+                $sformatf("chip %0d: first incomplete beat %0d, rst_n at %0d", c,
+                          env.chips[c].incomplete_u[0], reset_u));
+      env.check(longint'(env.chips[c].incomplete_u.size()) == env.chips[c].incomplete_u[$] -
+                env.chips[c].incomplete_u[0] + 1, $sformatf("chip %0d: incomplete beats not one run", c));
+      env.expect_counter(c, AddrCasMissingCnt, env.chips[c].incomplete_u.size(), "CAS_MISSING_CNT");
+    end
+  endtask
+
   // A bank swap for one instant on every chip changes the last chip's output on exactly that sample
   task automatic bank_swap();
     longint first;
@@ -507,6 +574,7 @@ class ndb_cas_tests;
       env.power_on(delay);
       env.bring_up();
     end
+    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
     ndb_cas_optimum(2 * env.num_elem);
     for (int c = 0; c < env.num_chips; c++) begin
       for (int k = 0; k < 4 * env.num_elem; k++) begin
