@@ -57,7 +57,7 @@ reduced_SLANG_PARAMS := $(addprefix -G ,$(REDUCED_PARAMS))
 LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(LINT_BUILDS))
 
-TEST_DIRS := model tb engine_tb
+TEST_DIRS := model tb engine_tb tb_cascade
 TESTS := $(addprefix test-,$(TEST_DIRS))
 
 .PHONY: all lint elab test formal synth synth-reduced gates mutants mutants-ci clean

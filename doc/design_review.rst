@@ -248,8 +248,8 @@ specification, and the test that covers it. A test named here runs in
        soft reset shorter than 6 clocks with a stream running.
 
 The multi-chip cascade was reviewed the same way before its design work.
-Its tests run in the multi-chip testbench (``make -C dv/tb_cascade test``),
-which is not yet part of ``make test``. The distributed adaptation is a later
+Its tests run in the multi-chip testbench (``make -C dv/tb_cascade test``,
+part of ``make test``). The distributed adaptation is a later
 step, so the rows that fix it are not yet built. Their record fields are
 already fixed in the specification's Multi-chip cascade section.
 
@@ -292,8 +292,9 @@ already fixed in the specification's Multi-chip cascade section.
      - Every link beat carries the sender's full 64-bit index, and
        ``CAS_OFFSET`` is 64 bits.
      - ``cas_late_release`` (chip 2 of four released 368,640 clocks late,
-       both of its offsets read back exactly), ``cas_bitexact`` (offsets of
-       randomly spread releases)
+       both of its offsets read back exactly), ``cas_reset`` (one chip's
+       ``rst_n`` mid-stream), ``cas_bitexact`` (offsets of randomly spread
+       releases)
    * - CR-4
      - A return link that dropped for a few microseconds, or a soft reset of a
        chip holding an update, left two chips without updates that the others

@@ -1451,6 +1451,12 @@ cascade section of the specification without reading the RTL.
    * - ``ndb_cascade_tests.sv``
      - The tests below
 
+``make -C dv/tb_cascade test`` (part of ``make test``) builds both sizes and
+runs the tests of ``dv/tb_cascade/tests.txt``, each on the size named there.
+One test runs with ``make -C dv/tb_cascade run TEST=cas_bitexact SIZE=small
+SEED=1``. The full-size build takes about 17 minutes on two cores and the
+reduced one about 6.
+
 Each chip gets its own lanes. The frame pulse and the lane markers come at
 every 512th clock on all chips, as a shared SYSREF gives them. The
 scoreboard gives every beam beat of every chip its stream position from the
@@ -1519,6 +1525,13 @@ reading.
      - Four reduced chips, chip 2 released 368,640 clocks (1 ms of samples)
        after the others. Both of its hop offsets (about ±737,280) must read
        back exactly, and the chain must then run bit-exact and clean
+   * - ``cas_reset``
+     - ``rst_n`` of the first chip (two chips) or the first middle chip
+       (four) for 100 to 140 clocks mid-stream, then its role and lag set
+       again in a soft reset. The next chip must count one index error and
+       one alignment, realign on the reset chip's first marker beat (its
+       incomplete beats end exactly there and equal its missing count), and
+       both hops must read the new offsets of the release clocks
    * - ``cas_bank_swap``
      - Two weight loads, each swapped in at one stream position on every
        chip. The new-bank flags of every chip must sit at exactly those two
@@ -1529,6 +1542,64 @@ reading.
        at the user and the two interferer angles at −200, 0 and 200 MHz,
        measured on the last chip's beam 0 over 2,048 samples each. Every null
        must lie at least 50 dB below the main lobe
+
+Results
+~~~~~~~
+
+``make -C dv/tb_cascade test`` passed all 14 tests on the cascade RTL before
+its Verible formatting (the last RTL change before this run). Figures from
+the logs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Measured
+     - Limit
+   * - Latency, last of four chips, 16-clock hops (``cas_link_errors``, small)
+     - 81 clocks
+     - 128
+   * - Latency, last of two chips, 16-clock hop (``cas_link_errors``, full)
+     - 41 clocks
+     - 
+   * - Latency, first chip (standalone path)
+     - 20 clocks
+     - 48
+   * - Lag after a first chip
+     - equal to the link latency on every hop
+     - 
+   * - Middle chip's delay past ``CAS_LAG`` (``M``)
+     - 4 clocks on every hop
+     - 4
+   * - Worst null, two full-size chips (``cas_null``)
+     - 78.2 dB
+     - 50 dB
+   * - Beats checked per chip and test
+     - 1,300 to 4,950
+     - 
+
+The nulls were measured at 3 frequencies only, against 33 in the study, so
+they lie above the study's worst figures for 32 elements. Every test runs one
+seed, and the reduced tests share the hop latencies that seed draws (2, 7 and
+5 clocks) except ``cas_link_errors`` (16 on every hop) and
+``cas_late_release`` (4, 13 and 10).
+
+Open points of these tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The exact beat at which a soft reset or ``rst_n`` of one chip starts the
+  incomplete run on the next is not given by the specification, so the tests
+  accept any start within 64 beats before the reset.
+* A link beat that arrives too early for the elastic buffer, a sender whose
+  index jumps while the link stays aligned, and a ``CAS_LAG`` outside the
+  window at the common start are not tested.
+* The link outputs of a chip in soft reset are checked only for their valid
+  bits, and a link input in the first clock after a soft reset is not
+  checked.
+* No test runs backpressure on the beam outputs of a cascade.
+* The records of the distributed adaptation are not built, so only the
+  forwarding and the sequence numbers are tested.
 
 Coverage
 --------
