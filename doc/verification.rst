@@ -1546,9 +1546,10 @@ reading.
 Results
 ~~~~~~~
 
-``make -C dv/tb_cascade test`` passed all 14 tests on the cascade RTL before
-its Verible formatting (the last RTL change before this run). Figures from
-the logs:
+``make -C dv/tb_cascade test`` passed all 14 tests (15 runs, as the list then
+had ``cas_bitexact`` twice) on the cascade RTL before its Verible formatting.
+The 9 reduced tests were run again on the formatted RTL and passed. Figures
+from the logs:
 
 .. list-table::
    :header-rows: 1
