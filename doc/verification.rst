@@ -1548,8 +1548,8 @@ Results
 
 ``make -C dv/tb_cascade test`` passed all 14 tests (15 runs, as the list then
 had ``cas_bitexact`` twice) on the cascade RTL before its Verible formatting.
-The 9 reduced tests were run again on the formatted RTL and passed. Figures
-from the logs:
+All 14 were then run again one by one on the formatted RTL and passed, with
+the same figures. Figures from the logs:
 
 .. list-table::
    :header-rows: 1
