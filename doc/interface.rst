@@ -948,9 +948,6 @@ When requests meet
 Multi-chip cascade
 ------------------
 
-The cascade is not yet in the RTL. This section specifies it, and the RTL and
-the multi-chip tests are built against it.
-
 A cascade joins up to four chips in a chain so that their elements form the
 beams of the whole array. Each chip forms the partial beams of its own
 elements, adds the partial beams that arrive from the chip before it and sends
@@ -959,10 +956,10 @@ chips share ``clk``, the frame pulse and the lane frame markers, so one
 instant reaches the ingest of every chip in the same clock, but each chip
 counts its own sample index from its own ``rst_n`` release.
 
-This step builds the full-rate half: the partial-sum links, their alignment,
-the cascaded beam path and the link errors. The distributed adaptation comes
-later. Its record words already travel on the links, and in this step they are
-only forwarded and checked (see Record words).
+The block carries the full-rate half of the cascade: the partial-sum links,
+their alignment, the cascaded beam path and the link errors. The distributed
+adaptation is not built yet. Its record words already travel on the links,
+where they are only forwarded and checked (see Record words).
 
 Roles
 ~~~~~
@@ -1287,7 +1284,7 @@ does not counts one error and sets the expectation from its own ``SEQ``, so a
 lost or repeated word counts exactly once on that hop. A sender that restarts
 its numbering counts once too, unless its new numbers happen to follow on.
 
-In this step no chip forms records. A middle or last chip forwards every
+No chip forms records yet. A middle or last chip forwards every
 return-link word to ``ret_out``, and a middle chip forwards every partial-sum
 link word to ``cas_out_rec``, unchanged and in order after a fixed delay of
 at most 4 clocks, checking the sequence as above. A first chip checks and
@@ -1295,7 +1292,7 @@ drops return-link words, and a last chip checks and drops partial-sum link
 words. Because words are forwarded with their numbers, a word lost on one hop
 is counted on that hop and again on every later one.
 
-The records of the later step have these payloads. A record's indices are
+The records of the distributed adaptation will have these payloads. A record's indices are
 the low 28 bits of a sample index in the receiving chip's own index, so each
 hop adds the low 28 bits of its ``CAS_OFFSET`` (for update records going up,
 subtracts them) modulo ``2^28``. Records are outstanding for far fewer than
