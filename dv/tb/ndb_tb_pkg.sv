@@ -433,5 +433,6 @@ package ndb_tb_pkg;
   `include "ndb_tests_extra.sv"
   `include "ndb_tests_cov.sv"
   `include "ndb_tests_soft.sv"
+  `include "ndb_tests_small.sv"
 
 endpackage

@@ -3,6 +3,7 @@ typedef class ndb_tests_adapt;
 typedef class ndb_tests_extra;
 typedef class ndb_tests_cov;
 typedef class ndb_tests_soft;
+typedef class ndb_tests_small;
 
 class ndb_tests;
   ndb_env env;
@@ -54,6 +55,7 @@ class ndb_tests;
         adapt.run_adapt(name, found);
         if (!found) ndb_tests_cov::dispatch(env, name, found);
         if (!found) ndb_tests_soft::dispatch(env, name, found);
+        if (!found) ndb_tests_small::dispatch(env, name, found);
         if (!found) ndb_log::error($sformatf("unknown test %s", name));
       end
     endcase
