@@ -4,8 +4,8 @@
 Usage: gates_compact.py NETLIST OUTPUT LIBERTY... [--cells CHECK_VERILOG]
 
 Combinational cells become one continuous assignment per output, and flops
-an always block on their own state, so Icarus holds about a third of the
-nets of the Yosys flattening. Instances of anything that is not a Liberty
+an always block on their own state, so Verilator builds one statement a cell
+instead of an instance of the cell's model. Instances of anything that is not a Liberty
 cell (netlist modules, RAM macros) are copied unchanged. With --cells, one
 module per combinational cell used is also written, with a Yosys script
 beside it (.ys) that proves each equal to the cell's Liberty view.

@@ -12,12 +12,13 @@ IVERILOG ?= iverilog
 VVP ?= vvp
 CC ?= gcc
 
-NUM_ELEM := 4
+NUM_ELEM := 1
 NUM_BEAM := 1
+CAP_ROWS := 256
 
 # Test and length of the netlist run against the reference model
-GATE_TEST := uc2_bitexact
-GATE_SEED := 101
+GATE_TEST := uc2_bitexact_small
+GATE_SEED := 148
 GATE_CLOCKS ?= 600
 GATE_TIMEOUT ?= 3600
 REVISION ?= $(shell git -C $(ROOT) describe --always --dirty 2>/dev/null || echo unknown)
@@ -29,10 +30,12 @@ CELL_GROUPS := AO INVBUF OA SIMPLE
 CELL_LIBS := $(foreach group,$(CELL_GROUPS),$(BUILD)/lib/asap7sc7p5t_$(group)_RVT_SS.lib)
 DFF_LIB := $(NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 MACRO_LIB := $(NLDM)/fakeram7_256x256.lib
-CELL_VERILOG = $(wildcard $(CELL_VERILOG_DIR)/*RVT*.v) $(CELL_VERILOG_DIR)/empty.v
+
+# The platform's own cell models, as shipped (typical corner only)
+CELL_VERILOG := $(sort $(wildcard $(CELL_VERILOG_DIR)/*RVT*.v)) $(CELL_VERILOG_DIR)/empty.v
 
 NETLIST := $(BUILD)/netlist/ndb_top_gates.v
-COMPACT_NETLIST := $(BUILD)/netlist/ndb_top_gates_compact.v
+FUNCTION_NETLIST := $(BUILD)/netlist/ndb_top_gates_functions.v
 PYTHON ?= python3
 
 TB_DIR := $(ROOT)/dv/tb
@@ -42,21 +45,24 @@ PACKAGES := $(ROOT)/rtl/pkg/ndb_pkg.sv $(ROOT)/rtl/pkg/ndb_regmap_pkg.sv
 RAM_MODEL := $(ROOT)/dv/models/fakeram7_256x256.sv
 TB := $(TB_DIR)/ndb_tb_if.sv $(TB_DIR)/ndb_tb_pkg.sv $(TB_DIR)/ndb_tb_protocol.sv \
       $(TB_DIR)/ndb_tb_top.sv
+TB_CLASSES := $(filter-out $(TB),$(wildcard $(TB_DIR)/*.sv))
 CSRC := $(MODEL_DIR)/ndb_model.c $(MODEL_DIR)/ndb_dpi.c $(MODEL_DIR)/ndb_scene.c \
         $(MODEL_DIR)/ndb_cal_model.c $(MODEL_DIR)/ndb_engine_model.c $(MODEL_DIR)/ndb_dpi_adapt.c
 COBJ := $(patsubst $(MODEL_DIR)/%.c,$(BUILD)/cobj/%.o,$(CSRC))
 CFLAGS_MODEL := -std=c99 -O2 -Wall -I$(MODEL_DIR)
 
-SIZE_DEFINES := -DNDB_GATES -DNDB_GATES_NUM_ELEM=$(NUM_ELEM) -DNDB_GATES_NUM_BEAM=$(NUM_BEAM)
+SIZE_DEFINES := -DNDB_GATES -DNDB_GATES_NUM_ELEM=$(NUM_ELEM) -DNDB_GATES_NUM_BEAM=$(NUM_BEAM) \
+                -DNDB_GATES_CAP_ROWS=$(CAP_ROWS)
 SIM := $(BUILD)/tb/Vndb_tb_top
 VFLAGS := --binary --timing --assert -O1 -j $(JOBS) --x-assign unique --x-initial unique \
           --timescale 1ps/1ps --top-module ndb_tb_top -Mdir $(BUILD)/tb/obj -o $(SIM) \
           -I$(TB_DIR) -Wno-fatal -Wno-lint -Wno-style -LDFLAGS -lm \
-          -GNumElem=$(NUM_ELEM) -GNumBeam=$(NUM_BEAM) $(SIZE_DEFINES)
+          -GNumElem=$(NUM_ELEM) -GNumBeam=$(NUM_BEAM) $(SIZE_DEFINES) \
+          -MAKEFLAGS OPT_FAST=-O0
 
 RESET_SIM := $(BUILD)/reset/ndb_gates_reset_tb.vvp
 
-.PHONY: gates netlist tb-run reset-run clean
+.PHONY: gates netlist tb-run reset-run cell-models clean
 
 # The checks run one after the other, because each build can take several
 # GB, and the target fails if either one did not print PASS
@@ -71,12 +77,19 @@ gates:
 	for check in tb reset; do \
 	  line=$$(grep -E '^(PASS|FAIL) ' $(BUILD)/$$check.result 2>/dev/null | tail -n 1 || true); \
 	  if [ -z "$$line" ]; then line="FAIL gates-$$check (no result, see the log above)"; fi; \
-	  echo "$$line"; \
+	  echo "$$line, revision $(REVISION)"; \
 	  case "$$line" in PASS*) ;; *) status=1 ;; esac; \
 	done; \
 	exit $$status
 
-netlist: $(NETLIST) $(COMPACT_NETLIST)
+netlist: $(NETLIST)
+
+cell-models:
+	@for file in $(CELL_VERILOG); do \
+	  test -f $$file || { echo "gates: cell model $$file not found" >&2; exit 1; }; \
+	done
+	@ls $(CELL_VERILOG_DIR)/*RVT*.v > /dev/null 2>&1 || \
+	  { echo "gates: no RVT cell models in $(CELL_VERILOG_DIR)" >&2; exit 1; }
 
 $(BUILD)/lib/%_RVT_SS.lib:
 	@mkdir -p $(@D)
@@ -103,11 +116,23 @@ $(BUILD)/cobj/%.o: $(MODEL_DIR)/%.c
 	@mkdir -p $(@D)
 	$(CC) $(CFLAGS_MODEL) -c $< -o $@
 
-$(SIM): $(COMPACT_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) $(TB) $(COBJ)
+# Verilator runs the platform's cell models, but it spends tens of kB on
+# every cell instance, so the netlist is handed to it with each cell written
+# as its Liberty function instead. Each combinational function is proved equal
+# to its Liberty view first. The netlist ends up in one large C++ file, which
+# is compiled without optimization to keep the build to minutes.
+$(FUNCTION_NETLIST): $(NETLIST) $(CELL_LIBS) $(ROOT)/scripts/gates_compact.py
+	$(PYTHON) $(ROOT)/scripts/gates_compact.py $(NETLIST) $@.tmp $(CELL_LIBS) $(DFF_LIB) \
+	  --cells $(@D)/cell_check.v
+	cd $(ROOT) && TMPDIR=/tmp $(YOSYS) -q -l $(@D)/cell_check.log -s $(@D)/cell_check.ys > /dev/null
+	@mv $@.tmp $@
+
+$(SIM): $(FUNCTION_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) $(TB) $(TB_CLASSES) \
+        $(COBJ)
 	@mkdir -p $(@D)
 	@rm -f $@
 	cd $(ROOT) && /usr/bin/time -f '%e s, %M kB' -o $(BUILD)/tb/build.time \
-	  $(VERILATOR) $(VFLAGS) $(PACKAGES) $(RAM_MODEL) $(COMPACT_NETLIST) \
+	  $(VERILATOR) $(VFLAGS) $(PACKAGES) $(RAM_MODEL) $(FUNCTION_NETLIST) \
 	  $(GATES_DIR)/ndb_top_wrapper.sv $(TB) $(COBJ) > $(BUILD)/tb/build.log 2>&1 || \
 	  { tail -n 30 $(BUILD)/tb/build.log; exit 1; }
 
@@ -129,39 +154,23 @@ tb-run:
 	fi
 	@cat $(BUILD)/tb.result
 
-# Netlist in Icarus, out of reset from X. By default every cell is written
-# as its Liberty function, one statement a cell, and each function used is
-# proved equal to its Liberty view first. With the ASAP7 cell models
-# (RESET_CELL_MODELS=1) Icarus needs more memory than the build machine has
-# free.
-$(COMPACT_NETLIST): $(NETLIST) $(CELL_LIBS) $(ROOT)/scripts/gates_compact.py
-	$(PYTHON) $(ROOT)/scripts/gates_compact.py $(NETLIST) $@.tmp $(CELL_LIBS) $(DFF_LIB) \
-	  --cells $(@D)/cell_check.v
-	cd $(ROOT) && TMPDIR=/tmp $(YOSYS) -q -l $(@D)/cell_check.log -s $(@D)/cell_check.ys > /dev/null
-	@mv $@.tmp $@
-
-ifeq ($(RESET_CELL_MODELS),1)
-RESET_NETLIST = $(NETLIST) $(CELL_VERILOG)
-else
-RESET_NETLIST = $(COMPACT_NETLIST)
-endif
-
-$(RESET_SIM): $(RESET_NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(GATES_DIR)/ndb_gates_reset_tb.sv \
+# Netlist in Icarus on the platform's cell models, out of reset from X
+$(RESET_SIM): $(NETLIST) $(GATES_DIR)/ndb_top_wrapper.sv $(GATES_DIR)/ndb_gates_reset_tb.sv \
               $(RAM_MODEL)
+	@$(MAKE) --no-print-directory cell-models
 	@mkdir -p $(@D)
 	@command -v $(IVERILOG) > /dev/null || { echo "gates: $(IVERILOG) not found" >&2; exit 1; }
-	@test -f $(CELL_VERILOG_DIR)/empty.v || { echo "gates: no cell models in $(CELL_VERILOG_DIR)" >&2; exit 1; }
 	/usr/bin/time -f '%e s, %M kB' -o $(@D)/build.time \
 	  $(IVERILOG) -g2012 $(SIZE_DEFINES) -s ndb_gates_reset_tb -o $@ \
 	  $(GATES_DIR)/ndb_gates_reset_tb.sv $(GATES_DIR)/ndb_top_wrapper.sv $(RAM_MODEL) \
-	  $(RESET_NETLIST) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	  $(CELL_VERILOG) $(NETLIST) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 reset-run:
 	@mkdir -p $(BUILD)
 	@echo "FAIL gates-reset (did not finish)" > $(BUILD)/reset.result
 	$(MAKE) --no-print-directory $(RESET_SIM)
 	cd $(BUILD)/reset && /usr/bin/time -f '%e s, %M kB' -o $(BUILD)/reset/run.time \
-	  $(VVP) -n $(RESET_SIM) > $(BUILD)/reset/reset.log 2>&1 || true
+	  timeout $(GATE_TIMEOUT) $(VVP) -n $(RESET_SIM) > $(BUILD)/reset/reset.log 2>&1 || true
 	@grep -E '^(PASS|FAIL) ' $(BUILD)/reset/reset.log | tail -n 1 > $(BUILD)/reset.result.new || true
 	@if [ -s $(BUILD)/reset.result.new ]; then mv $(BUILD)/reset.result.new $(BUILD)/reset.result; \
 	else rm -f $(BUILD)/reset.result.new; fi

@@ -154,9 +154,15 @@ module ndb_gates_reset_tb;
     m_axi_rready
   };
 
+  // Outputs that must also be low in reset and the synchronizer's two clocks
+  wire [NumControls-1:0] quiet_in_reset = {{NumBeam{1'b1}}, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0,
+                                           1'b1, 1'b1, 1'b1};
+  localparam int SyncClocks = 2;
+
   string names[NumControls];
   int checked = 0;
   int unknown = 0;
+  int active = 0;
 
   initial begin
     // Names in the order of the vector above, from its low end
@@ -189,6 +195,13 @@ module ndb_gates_reset_tb;
                      names[bit_index], controls[bit_index], cycle);
           end
           unknown++;
+        end else if (quiet_in_reset[bit_index] && cycle < SyncClocks &&
+                     controls[bit_index] === 1'b1) begin
+          if (active < 20) begin
+            $display("  active in reset: %s at clock %0d from the release of rst_n",
+                     names[bit_index], cycle);
+          end
+          active++;
         end
       end
       if (cycle == -1) rst_n = 1'b1;
@@ -196,9 +209,9 @@ module ndb_gates_reset_tb;
 
     if (checked == 0) begin
       $display("FAIL gates-reset (no output was checked)");
-    end else if (unknown > 0) begin
-      $display("FAIL gates-reset (%0d unknown values on %0d outputs over %0d clocks)", unknown,
-               checked, ResetCheckClocks + CheckClocks);
+    end else if (unknown > 0 || active > 0) begin
+      $display("FAIL gates-reset (%0d unknown and %0d active values on %0d outputs over %0d clocks)",
+               unknown, active, checked, ResetCheckClocks + CheckClocks);
     end else begin
       $display("PASS gates-reset (%0d control outputs known, %0d clocks in reset and %0d after)",
                checked, ResetCheckClocks, CheckClocks);

@@ -2,7 +2,8 @@
 module ndb_top
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned CapRows = 256
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -66,9 +67,11 @@ module ndb_top
 
   // The netlist was mapped at one size only
   initial begin
-    if (NumElem != `NDB_GATES_NUM_ELEM || NumBeam != `NDB_GATES_NUM_BEAM) begin
-      $fatal(1, "gate netlist is built for %0d elements and %0d beams, not %0d and %0d",
-             `NDB_GATES_NUM_ELEM, `NDB_GATES_NUM_BEAM, NumElem, NumBeam);
+    if (NumElem != `NDB_GATES_NUM_ELEM || NumBeam != `NDB_GATES_NUM_BEAM ||
+        CapRows != `NDB_GATES_CAP_ROWS) begin
+      $fatal(1, "gate netlist is built for %0d elements, %0d beams and %0d capture rows, not %0d, %0d and %0d",
+             `NDB_GATES_NUM_ELEM, `NDB_GATES_NUM_BEAM, `NDB_GATES_CAP_ROWS, NumElem, NumBeam,
+             CapRows);
     end
   end
 
