@@ -286,9 +286,12 @@ bind ndb_engine ndb_adapt_chk #(
     .mem_done      (mem.done)
 );
 
-bind ndb_covariance ndb_covariance_chk u_covariance_chk (
+bind ndb_covariance ndb_covariance_chk #(
+    .Rows(Rows)
+) u_covariance_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .soft_rst    (soft_rst),
     .take        (take),
     .snap_pending(snap_pending_q),
     .issuing     (issuing_q && !pass_q.hold),
@@ -302,7 +305,8 @@ bind ndb_covariance ndb_covariance_chk u_covariance_chk (
     .held        (stat.held),
     .valid       (stat.valid),
     .ready       (stat.ready),
-    .missed      (stat.missed)
+    .missed      (stat.missed),
+    .index       (stat.index)
 );
 
 bind ndb_capture ndb_capture_chk u_capture_chk (
@@ -310,6 +314,11 @@ bind ndb_capture ndb_capture_chk u_capture_chk (
     .rst_n          (rst_n),
     .soft_rst       (soft_rst),
     .busy           (stat.busy),
+    .stop           (cfg.stop),
+    .capturing      (state_q == StCapture),
+    .row_captured   (pack_valid && pack_row_done),
+    .row_filled     (state_q == StFill && rbeat_valid && &beat_ptr_q),
+    .row_write      (write_pending_q),
     .soft_rst_ready (soft_rst_ready),
     .mem_req        (mem.req),
     .mem_done       (mem.done),
