@@ -228,7 +228,7 @@ Element stream and sample index
 
 The ingest output carries one beat per clock. The beat in clock ``c`` has
 index ``n = 2c`` for sample 0 and ``2c + 1`` for sample 1, whether it is valid
-or not. Clock ``c = 0`` is the second clock after ``rst_n`` is released, where
+or not. Clock ``c = 0`` is the third clock after ``rst_n`` is released, where
 the first one begins with the first rising edge of ``clk`` at which ``rst_n``
 is high. Every clock named in this page is counted this way, so the sample
 with index ``n`` is at the ingest output in clock ``floor(n / 2)``. Nothing
@@ -797,15 +797,17 @@ clocks.
 Reset
 -----
 
-``rst_n`` resets the whole block. While it is low, and for the synchronizer's
-two clocks after its release, PREADY is low, every ``m_axis_tvalid`` and every
-AXI valid and ready output is low, and lane words are not taken. After it,
-registers hold their reset values, both weight banks are zero, both equalizer
-banks are unity, and every beam is frozen on page 0. The pages and the
-capture buffer are not cleared, so their content after ``rst_n`` is
-unspecified. Firmware must write every page word that a beam will use, and a
-capture buffer row (by a capture, a fill or through ``WIN_CAPTURE``) before
-it drains, plays back or reads that row.
+``rst_n`` resets the whole block. While it is low, and for three clocks after
+its release (two in the synchronizer and one in the units' reset stages),
+PREADY is low, every ``m_axis_tvalid`` and every AXI valid and ready output is
+low, and lane words are not taken. The last of these three clocks is clock
+``c = 0`` of the element stream, whose beat has index 0. After it, registers hold
+their reset values, both weight banks are zero, both equalizer banks are
+unity, and every beam is frozen on page 0. The pages and the capture buffer
+are not cleared, so their content after ``rst_n`` is unspecified. Firmware
+must write every page word that a beam will use, and a capture buffer row (by
+a capture, a fill or through ``WIN_CAPTURE``) before it drains, plays back or
+reads that row.
 
 ``CTRL.SOFT_RESET`` holds the datapath in soft reset while it is 1. It clears
 the lane FIFOs and alignment, the equalizer and combiner pipelines, the

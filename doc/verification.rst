@@ -271,7 +271,21 @@ Tests
        whether the beats inside the datapath at ``S`` count in ``OVR_CNT``,
        so the lanes stay off full scale from 40 clocks before ``S`` to 8
        clocks after the soft reset, and the datapath counters must then match
-       the model exactly
+       the model exactly. Nineteen more cases of 24 to 32 clocks check that
+       the soft reset aborts the covariance passes in flight. Sixteen are in
+       block mode, raw and calibrated in turn, with ``S`` from 4 clocks
+       before to 30 clocks after the ingest clock of the last snapshot of a
+       block, and every fourth holds the readout copy from 150 clocks before
+       ``S``. Three are in exponential mode with a ``CMD.COV_LATCH`` that
+       completes 3, 6 or 12 clocks before ``S``. With ``IRQ_ENABLE`` set to
+       ``COV_READY`` alone, ``irq`` must not rise from ``S + 3`` until 100
+       clocks after the first beat of the next alignment. ``COV_INDEX``,
+       ``COV_STATUS``, ``COV_MISSED_CNT`` and ``IRQ_STATUS.COV_READY`` read in
+       the soft reset must read the same after it. The copy must then be the
+       block before the one ending at ``S`` or, if that one latched before
+       ``S``, the block ending at ``S`` (for a held copy the copy held, with
+       ``COV_MISSED_CNT`` at most 1), and every ``WIN_COV`` word must equal
+       the model's block, or its exponential average up to the latch
      - Reset rules, covariance
 
 Cover points
@@ -903,7 +917,10 @@ Tests
      - A ``WIN_CAPTURE`` read and write in each busy mode (capture waiting
        for a valid beat, drain, fill, playback) complete with PSLVERR within
        4 wait states, the read returns zero and the written word keeps its
-       value
+       value. The buffer holds no defined data after ``rst_n``, so rows 0 to
+       63 are filled from random memory first and rows 0 and 1 are then
+       written through the window. The 64-row drain must write exactly that
+       content to memory, and the fill and playback that follow use it
 
 Results
 ~~~~~~~
@@ -1037,12 +1054,10 @@ Open points of these tests
   write, or from an error response, to the capture unit acting on it. The
   tests allow 2 clocks after the write completes (or the response is taken)
   before a new burst request counts as an error.
-* The specification does not say whether the data of a fill that is stopped
-  or fails in the middle of a row reaches the buffer, or what a capture
-  stopped in the middle of a row leaves in that row. The tests compare the
-  whole rows only and accept, for the rest, the source or the old content.
-  The RTL writes whole rows only (a half row read before the stop or the
-  error is left out, and so is the part of a row captured before a stop).
+* Capture and fill write whole rows only, and ``capture_partial_row``
+  checks the row in progress at a stop, an error or a soft reset. The tests
+  of this section compare the whole rows only and accept, for the rest, the
+  source or the old content.
 * A capture started by an event near a soft reset is left to the soft-reset
   rules for timed events, so ``capture_soft_reset`` starts its capture with
   ``CAP_START`` and keeps every capture event away from the soft reset.
@@ -1413,6 +1428,192 @@ Open points of these tests
   ``drain_fill``. The filled rows are read back through the window rather
   than by playback, because playback uses only the low 12 bits of each half.
 
+Stopped rows and a guard trip at a soft reset
+---------------------------------------------
+
+Two top-level tests take the capture unit and the divergence guard through a
+stop at a chosen clock. ``capture_partial_row`` is in
+``dv/tb/ndb_tests_rows.sv`` and ``guard_trip_soft_reset`` in
+``dv/tb/ndb_tests_guard.sv``. Both were written from the Capture and
+playback, Divergence guard and Reset sections of the specification without
+reading the RTL, and they place the stop by the clock in which its APB write
+completes, checking that clock.
+
+A soft reset flushes the beats inside the datapath, so the scoreboard never
+runs the model on the last beats the ingest took. For a capture stopped by a
+soft reset, and for the covariance cases of ``reset_soft_short``, those beats
+are run on a copy of the model and recorded (``ndb_cal_record_flushed`` in
+``dv/model/ndb_cal_model.c``). In ``guard_trip_soft_reset`` the adaptation
+model is told after the soft reset whether the trip pass counted before it
+(``ndb_adapt_soft_reset`` in ``dv/model/ndb_dpi_adapt.c``), and a guard swap
+that falls between two alignments goes live on the first beat of the next
+one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - What it checks
+     - Requirement
+   * - ``capture_partial_row``
+     - Rows 0 to 4 are written through ``WIN_CAPTURE`` with random words
+       before every case. A raw capture of one lane (two words a beat, so 64
+       clocks a row) starts on a capture event at a known index and is
+       stopped by ``CAP_START = 2`` 5, 21, 40 or 59 clocks into row 0, 1 or
+       2, and 1 and 2 clocks into a row, where the row before is complete
+       only when its last beat was at the capture input by clock ``T − 3``.
+       Two more captures are stopped by a soft reset, 12 clocks and 1 clock
+       into a row, and the stream then realigns. A fill of 5 rows from
+       ``CAP_ADDR`` 64, 256 and 496 bytes past a 512-byte boundary (so a burst
+       boundary lies inside the rows) is stopped by ``CAP_START = 2`` after 2
+       to 4 bursts, ended by DECERR on every burst from a given address (one
+       of them in the middle of a row), and ended by a soft reset. Every
+       accepted burst must finish, and after a DECERR ``CAP_ERR_ADDR`` must
+       be the first failing burst. All five rows are read back. The rows
+       completed before the stop must hold the model's capture or the memory,
+       and the row in progress and every row after it must hold the words
+       written before
+     - Capture and fill in whole rows
+   * - ``guard_trip_soft_reset``
+     - Beam 0 adapts with the largest step (``k = 0`` without leakage, auto
+       swap, ``AD_GUARD`` ``2^20``) on a 4 look and 4 derivative constraint
+       page for a user at 12°. For 8 snapshots the user is alone, and then a
+       noise interferer 30 dB above it appears at −35° with the user's level
+       unchanged. Every case starts from clear-wa and a thaw, with the same
+       scene at the same snapshot indices, so every case trips on the same
+       pass. A first run without a soft reset finds that pass and the clock
+       at which ``AD_UPDATE_CNT`` shows it. Then 17 cases set ``SOFT_RESET``
+       for 14 to 18 clocks from 40 clocks before to 64 clocks after that
+       clock, with ``K`` one below the trip pass, so that the pass before
+       the trip commits weights that differ from ``wd``.
+       ``AD_UPDATE_CNT`` after the soft reset tells whether the trip pass
+       counted before ``S``, and the model follows that. After a new
+       alignment ``AD_STATUS``, ``AD_UPDATE_CNT``, ``AD_COMMIT_CNT``,
+       ``AD_TRIP_CNT``, ``AD_SWAP_INDEX``, ``IRQ_STATUS.GUARD_TRIP[0]`` and
+       ``WIN_WEIGHT_ACTIVE`` must match the model. A completed trip must show
+       ``FROZEN`` and ``TRIPPED`` within 40 clocks of the soft reset's end,
+       both banks must hold ``wd`` of the page, a guard swap after ``S`` must
+       go live within 16 clocks of the end, and the first beat of the new
+       stream must carry the new-bank flag in sample 0 exactly when the
+       guard swap came after the last beat of the old stream. The sweep must
+       give both outcomes, and the stream is bit-exact throughout
+     - Guard trip through a soft reset
+
+Results
+~~~~~~~
+
+The tests were run at full size with the seeds of ``dv/tb/tests.txt``
+through the per-test rule of ``dv/tb/Makefile``, two at a time, on the build
+of ``make -C dv/tb build``. The times are wall-clock seconds on a machine
+shared with other jobs. The four tests, ``capture_stop``,
+``capture_soft_reset``, ``capture_axi_mixed`` and ``drain_fill`` passed again
+once the capture checker for whole rows was bound, and the four gave the same
+digests for their three X seeds on the reduced build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Test
+     - Result
+     - Seen
+   * - ``capture_partial_row``
+     - pass
+     - Captures stopped 1 and 2 clocks into a row left 1 whole row, the
+       others ``row`` whole rows, and nothing else changed. The fills read
+       960, 1,024, 528, 704, 768 and 1,040 bytes and wrote 1, 2, 1, 1, 1 and
+       2 rows. The stop after 4 bursts from a 256-byte offset ended on a row
+       boundary, every other fill ended inside a row. 104,000 clocks, 23 s
+   * - ``guard_trip_soft_reset``
+     - pass
+     - Pass 10 trips, the third with the interferer, and ``AD_UPDATE_CNT``
+       shows it 190 clocks after the snapshot sample. ``S`` 40 to 5 clocks
+       before that read aborted the trip (7 cases), ``S`` from 4 clocks
+       before to 64 after it completed the trip (10 cases). From 4 before
+       to 4 after, the guard swap went live 18 to 22 clocks after ``S``,
+       4 clocks after the soft reset's end, with the new-bank flag on the
+       first beat of the new stream. From 8 after, the guard commit was
+       live before ``S``. 101,000 clocks, 25 s
+   * - ``reset_soft_short``
+     - pass
+     - Of the covariance cases, raw blocks were kept with ``S`` 22 and 28
+       clocks after the last snapshot and lost from 21 clocks down, and
+       calibrated blocks kept at 28 (held, ``COV_MISSED_CNT`` 1) and lost
+       from 27 down, as the pass timing of the specification gives. The
+       latches 3, 6 and 12 clocks before ``S`` were lost. 149,000 clocks,
+       34 s
+   * - ``capture_busy_window``
+     - pass
+     - The 64 drained rows match, 10,000 clocks
+
+The RTL before the change that aborts covariance result passes at a soft
+reset failed ``reset_soft_short`` with 19 errors. In 6 block cases (raw with
+``S`` 2, 5, 10 and 16 clocks after the last snapshot, calibrated 13 and 25)
+and in the 3 latch cases, ``irq`` rose 5 to 22 clocks after ``S`` and ``COV_INDEX`` and
+``COV_READY`` changed after the reads in the soft reset. With the copy held
+and ``S`` 7 clocks after a calibrated block's last snapshot,
+``COV_MISSED_CNT`` went from 0 to 1 after ``S``. That run used the first
+version of the cases, without the boundary offsets and with either outcome
+accepted. ``capture_partial_row`` without the stops 1 and 2 clocks into a
+row, and ``guard_trip_soft_reset``, passed on that RTL too.
+
+To see that the checks can fail, wrong expectations were put into a copy of
+the three test files, never into the project's files, and the copy was run on
+the reduced build (``NumElem=4 NumBeam=1``), on which all three pass
+unchanged.
+
+.. list-table:: Deliberate test bugs in a copy of the tests
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Bug
+     - Test
+     - Outcome
+   * - The capture row in progress at the stop expected written
+     - ``capture_partial_row``
+     - caught, 36 errors
+   * - The fill row that received only part of its beats expected written
+     - ``capture_partial_row``
+     - caught, 25 errors
+   * - The new-bank flag on the first beat after the soft reset expected
+       inverted
+     - ``guard_trip_soft_reset``
+     - caught, 16 errors
+   * - The guard commit compared with column 1 of the page instead of ``wd``
+     - ``guard_trip_soft_reset``
+     - caught, 9 errors
+   * - A block result kept only from one clock later than the pass timing
+       gives
+     - ``reset_soft_short``
+     - caught, 1 error (the boundary case)
+
+Open points of these tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``guard_trip_soft_reset`` takes from ``AD_UPDATE_CNT`` after the soft
+  reset whether the trip pass counted before ``S``, so it checks that the
+  rest of the block agrees with that counter, not the clock of the count.
+  The sweep is placed from the clock at which a read first showed the count,
+  which the APB resolves to about 3 clocks.
+* ``FROZEN`` and ``TRIPPED`` after a completed trip are polled up to 40
+  clocks after the stream has ended. Only the guard swap is held to the 16
+  clocks after the soft reset's end.
+* The trip snapshot must reach the beam outputs before ``S``, or the model
+  never sees it. A case with ``S`` fewer than 52 clocks after the snapshot
+  sample is skipped with a message, which happens only where passes are
+  short (the reduced build).
+* ``reset_soft_short`` counts a rise of ``irq`` as an error from ``S + 3`` on,
+  because the specification does not say whether ``irq`` is registered after
+  ``IRQ_STATUS``. A result kept at ``F = S − 1`` sets ``COV_READY`` in
+  ``S + 1``.
+* ``capture_partial_row`` captures the raw stream of one lane only. The
+  calibrated, beam and trajectory rows, with their own capture-input clocks,
+  and SLVERR and EXOKAY on a fill are not tested there.
+* The beats flushed by a soft reset are run on a copy of the model as valid
+  beats of the same stream. A lane that was not valid in those clocks would
+  be recorded wrongly, and no test does that.
+
 Coverage
 --------
 
@@ -1635,15 +1836,10 @@ a test that differs, ``scripts/xinit.py`` reruns the two runs with
 differs in each. ``dv/tb/xinit_known.txt`` lists accepted failures with
 their reasons, as ``known_fail.txt`` does for the tests.
 
-``capture_busy_window`` fails the check today. It drains 64 rows of the
-capture buffer after writing only rows 0 and 1 through ``WIN_CAPTURE``, so
-from row 2 on the AXI write data is the buffer's initial content, which
-changes with the X seed (first difference at clock 1470 with X seeds 146 and
-1146). The Reset section of the specification does not clear the buffer. A
-copy of the test that writes all 64 rows before the drain gave the same
-digests for all three seeds. The stimulus digests of the test differ too,
-from clock 4918, because the AXI read data of the fill that follows returns
-the memory the drain wrote.
+``capture_busy_window`` used to drain 64 rows of the capture buffer after
+writing only rows 0 and 1, so from row 2 on the AXI write data was the
+buffer's initial content, which the Reset section of the specification
+leaves undefined. It now fills every row it drains or plays back first.
 
 The 16 tests that fail on the reduced build are not in the list. They were
 run there once with the same three X seeds, and all but ``mask_reload`` gave
@@ -1659,6 +1855,14 @@ run this way once at full size, with ``scripts/xinit.py`` on the build of
 ``make -C dv/tb build`` and all 37 tests in the list. All but
 ``capture_busy_window`` gave the same digests for the three X seeds, and it
 differed at the same clock and for the same reason.
+
+After ``capture_busy_window`` was changed to fill its rows first, the 21
+tests of the list then gave the same digests for their three X seeds on the
+reduced build (``scripts/xinit.py`` on the build of ``make xinit``, 64 runs in
+94 s on a loaded machine). ``reset_soft_short``, ``capture_partial_row`` and
+``guard_trip_soft_reset`` pass on the reduced build too, gave the same
+digests in the same way, and were added to the list, so ``make xinit`` now
+makes 73 runs.
 
 Gate-level checks
 -----------------
