@@ -77,7 +77,7 @@ gates:
 	for check in tb reset; do \
 	  line=$$(grep -E '^(PASS|FAIL) ' $(BUILD)/$$check.result 2>/dev/null | tail -n 1 || true); \
 	  if [ -z "$$line" ]; then line="FAIL gates-$$check (no result, see the log above)"; fi; \
-	  echo "$$line, revision $(REVISION)"; \
+	  echo "$$line, revision $$(cat $(BUILD)/revision)"; \
 	  case "$$line" in PASS*) ;; *) status=1 ;; esac; \
 	done; \
 	exit $$status
