@@ -1867,21 +1867,65 @@ makes 73 runs.
 Gate-level checks
 -----------------
 
-``make gates`` (``dv/gates/Makefile``) maps the reduced build
-(``NumElem=4 NumBeam=1``) of ``ndb_top`` to the ASAP7 RVT cells and runs two
-checks on that netlist. Like ``make synth``, it runs outside CI.
+``make gates`` (``dv/gates/Makefile``) maps the smallest build of ``ndb_top``
+(``NumElem=1 NumBeam=1``, 256 capture rows) to the ASAP7 RVT cells and runs
+two checks on that netlist. Like ``make synth``, it runs outside CI.
 
 The netlist is built by Yosys with ``syn/gates.tcl``. The front end writes a
 module for every instance, so we first merge the modules whose RTLIL is the
-same. The 96 complex multipliers of the reduced build become two modules,
-the 20 adder trees two and the four equalizer filters one
-(``build/gates/netlist/modules.txt`` lists the modules and their instance
-counts). The hierarchy is kept and ABC maps one module at a time, without a
-delay target. The netlist is therefore mapped to the RVT cells but is not
-timing-driven, and the timing of the design is the business of
-``make synth`` and ``make synth-reduced``. Mapped flat with the delay target,
-the reduced build reached about 1.4 million generic cells and was still in
-ABC after two hours.
+same (``build/gates/netlist/modules.txt`` lists the modules and their
+instance counts). The hierarchy is kept and ABC maps one module at a time,
+without a delay target. The netlist is therefore mapped to the RVT cells but
+is not timing-driven, and the timing of the design is the business of
+``make synth`` and ``make synth-reduced``.
+
+We use one element and one beam because both simulators pay for every cell
+instance, and the adaptation engine, the schedule and the capture unit do not
+shrink with the element count. The netlist of ``NumElem=4 NumBeam=1`` has
+904,727 cells. Verilator ran out of memory building it, and the Icarus reset
+run did not finish. A smaller capture buffer would not help much. Its
+4,096-bit rows take 16 macros side by side at any depth from 2 to 256 rows,
+and the row register stays, so the netlist keeps the default 256 rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 12 14 14 12 12
+
+   * - Build
+     - Cells
+     - Flops
+     - RAM macros
+     - Modules
+     - Wall time
+     - Peak memory
+   * - ``NumElem=4 NumBeam=1``
+     - 904,727
+     - 84,098
+     - 18
+     - 78
+     - 1,739 s
+     - 3.1 GB
+   * - ``NumElem=2 NumBeam=1``
+     - 531,075
+     - 53,957
+     - 17
+     - 61
+     - 2,298 s
+     - 2.5 GB
+   * - ``NumElem=1 NumBeam=1``
+     - 343,637
+     - 39,174
+     - 17
+     - 54
+     - 916 s
+     - 2.1 GB
+
+The figures are those of ``make -C dv/gates netlist`` (``stat.txt`` and
+``gates.time`` in the netlist folder), with ``NUM_ELEM`` set on the command
+line for the larger builds. The ``NumElem=1`` row is from revision
+``5dcc164``, the ``NumElem=2`` row from the RTL of ``001fcb3`` and the
+``NumElem=4`` row from an earlier revision. Wall times are on the loaded
+machine.
 
 The RAM macro ``fakeram7_256x256`` stays a black box from its Liberty view,
 and both simulations use the behavioural model
@@ -1896,126 +1940,187 @@ The bound checkers of ``rtl/assert`` are not in the netlist.
    * - Check
      - How it runs
      - Passes when
+   * - ``gates-reset``
+     - ``dv/gates/ndb_gates_reset_tb.sv`` under Icarus, four-state, on the
+       platform's own cell models (``*RVT*.v`` and ``empty.v`` of
+       ``platforms/asap7/verilog/stdcell``). Every flop starts at X, as its
+       UDP has no initial value. The inputs are idle and known, and
+       ``rst_n`` is low for 16 clocks.
+     - Every control output is 0 or 1 at each of the last 4 clocks of reset
+       and the 64 clocks after its release, and the valid and ready outputs
+       and ``pready`` are also low up to the synchronizer's second clock, as
+       in ``ndb_tb_protocol.sv``. The test prints each output with its value.
    * - ``gates-tb``
      - The top testbench, built with ``-DNDB_GATES``, drives the netlist
-       through ``dv/gates/ndb_top_wrapper.sv`` under Verilator. Verilator
-       cannot run the ASAP7 cell models, so it reads the same one-statement
-       netlist as the reset check. The flops start at random values
-       (``+verilator+rand+reset+2``).
-     - ``uc2_bitexact`` with ``+UC2_CLOCKS=600`` (each of the three phases
-       cut to 600 clocks, at least 2,000 beats) prints ``TEST uc2_bitexact
-       PASSED`` and exits with 0. Every beam beat is compared with the C
-       reference model as in the RTL run.
-   * - ``gates-reset``
-     - ``dv/gates/ndb_gates_reset_tb.sv`` under Icarus, four-state, with every
-       flop starting at X. The inputs are idle and known, and ``rst_n`` is
-       low for 16 clocks. ``scripts/gates_compact.py`` writes every cell as
-       its Liberty function, one statement a cell, and Yosys first proves
-       each combinational function it writes equal to the Liberty view (one
-       miter per cell type). ``RESET_CELL_MODELS=1`` takes the ASAP7 cell
-       models instead.
-     - Every control output is 0 or 1 at each of the last 4 clocks of reset
-       and the 64 clocks after its release. The outputs are
-       ``m_axis_tvalid``, ``pready``, ``pslverr``, ``irq``,
-       ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_wlast``,
-       ``m_axi_bready``, ``m_axi_arvalid`` and ``m_axi_rready``, and the test
-       prints each with its value.
+       through ``dv/gates/ndb_top_wrapper.sv`` under Verilator. The flops
+       start at random values (``+verilator+rand+reset+2``).
+     - ``uc2_bitexact_small`` with ``+UC2_CLOCKS=600`` prints ``TEST
+       uc2_bitexact_small PASSED`` and exits with 0.
 
-Each check writes one ``PASS`` or ``FAIL`` line, and the target fails unless
-both pass. A check that does not finish, including a missing netlist, a build
-error, a crash or the one-hour time-out of the Verilator run, is a ``FAIL``.
-Note that a Liberty function written as logic is more pessimistic about X
-than the cell's own model. A multiplexer with an unknown select and equal
-data inputs gives X here, so an unknown output in ``gates-reset`` must be
-traced before it is called a design fault.
+The control outputs are the one-bit outputs that a system acts on without a
+qualifier:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Low in reset and the synchronizer's two clocks
+   * - ``m_axis_tvalid`` (every beam), ``pready``
+     - yes
+   * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+       ``m_axi_arvalid``, ``m_axi_rready``
+     - yes
+   * - ``pslverr``, ``irq``, ``m_axi_wlast``
+     - no, known only
+
+``uc2_bitexact_small`` (``dv/tb/ndb_tests_small.sv``) is ``uc2_bitexact``
+written for any element and beam count of the build. It loads random
+equalizer coefficients and weights, aligns once and streams with ``tready``
+held high through three phases. The first swaps the banks of every beam and
+the equalizer, the second the odd beams and the equalizer again, the third
+the even beams (a one-beam build swaps its beam in every phase). Random
+weights add up incoherently, so each beam's shift is drawn half a bit lower
+for every halving of the element count. Every beam clock is compared with the
+C model bit for bit. The test also counts the handshakes at each beam port
+and compares them with the beats the model delivered, so a lost or
+duplicated beat fails even where the data would agree. ``+UC2_CLOCKS=n``
+cuts each phase to ``n`` clocks.
+
+Verilator runs the platform's cell models, including their flop UDPs, and a
+probe of one flop and one ``AO21`` on them gave the same values as Icarus.
+It spends tens of kB on every cell instance, though. A probe of 8,000
+instances of one cell took 0.4 GB (``XOR2xp5``) to 0.5 GB (``DFFHQNx1``) in
+a lint run, and the ``gates-tb`` build of the ``NumElem=2`` netlist on the
+models reached 4.2 GB and was stopped by us after 24 minutes, before it had
+written any C++. For ``gates-tb`` only, ``scripts/gates_compact.py``
+therefore writes every cell as its Liberty function, one statement a cell,
+and Yosys first proves each combinational function it writes equal to the
+Liberty view (one miter per cell type). The two flop types are written from their ``ff``
+groups and are not in that proof. ``gates-reset`` does not use it.
+
+Each check writes one ``PASS`` or ``FAIL`` line with the revision, and the
+target fails unless both pass. A check that does not finish, including a
+missing netlist or cell model, a build error, a crash or the one-hour
+time-out of a run, is a ``FAIL``.
 
 Results
 ~~~~~~~
 
-The netlist builds, and ``gates-reset`` has run and fails on one output.
-``gates-tb`` ran out of memory in the Verilator build, so no clock of
-``uc2_bitexact`` has been simulated on the netlist and no beat compared, and
-it counts as failed. The machine has 23 GB, shared with layout runs and a
-full-size synthesis, and had between 4 GB and 9 GB free when these runs
-started. The figures below come from the pieces of ``make gates`` run one at
-a time (``make -C dv/gates netlist``, the Verilator build and
-``make -C dv/gates reset-run``), with the build folder ``build/gates_m``.
-
-In ``gates-reset`` nine of the ten outputs are known in every one of the 68
-clocks. ``m_axi_wlast`` is X in all of them. It comes from ``wlast_q`` in
-``ndb_capture_axi``, a payload flop without reset that is loaded only with a
-write beat, so it stays X until the first write burst. ``m_axi_wvalid`` is
-low all the while, and AXI4 asks only the valid signals to be low in reset,
-so this is not an interface fault. It is listed as a known issue, because
-the check counts ``m_axi_wlast`` among the control outputs.
+Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Three revisions
+were run. The first runs took the pieces of ``make gates`` one at a time on
+the RTL of ``001fcb3``, with ``NUM_ELEM`` and the build folder set on the
+command line. Then ``make gates`` ran whole on ``4eb2935`` (the RTL of
+``8185c45``, and ``-dirty`` only for this page) and on ``5dcc164``, whose RTL
+is that of ``a33e91b`` with the registered reset stages of every unit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 15 15
+   :widths: 26 44 15 15
 
-   * - Step
+   * - Revision and step
      - Result
      - Wall time
      - Peak memory
-   * - Netlist (``syn/gates.tcl``)
-     - 904,727 cells, of which 84,098 flops and 18 RAM macros, in 78
-       modules that hold 519,905 cells. ``check -assert`` found no problem.
-     - 1,739 s
-     - 3.1 GB
-   * - Same, without merging (194 modules)
-     - 904,107 cells
-     - 3,017 s
-     - 4.4 GB
-   * - Cell functions flattened by Yosys (a script since replaced by
-       ``scripts/gates_compact.py``)
-     - 100 MB of Verilog, 1.5 million assignments
-     - about 4 min
-     - about 6 GB
-   * - ``gates-tb``, Verilator build
-     - Stopped by the kernel's out-of-memory handler while still in
-       Verilator. ``FAIL``, not run.
-     - about 7 min
-     - over 9.4 GB
-   * - ``gates-reset``, Icarus build, Yosys cell functions
-     - Stopped by us when the free memory of the machine fell to 445 MB.
-       With the ASAP7 cell models the build was stopped the same way after
-       30 s at 2.9 GB.
-     - 877 s
-     - over 7.1 GB
-   * - Cell functions, one statement a cell (``scripts/gates_compact.py``)
-     - 52 MB of Verilog. The 40 combinational cell types used were each
-       proved equal to their Liberty view. The two flop types are written
-       from their ``ff`` groups and are not in the proof.
-     - 16 s
-     - not measured
-   * - ``gates-reset``, Icarus build, one statement a cell
-     - A first build was stopped by us at 6.1 GB after about 10 minutes,
-       when the free memory fell to 439 MB. The second build finished.
-     - 1,385 s
-     - 6.4 GB
-   * - ``gates-reset``, run
-     - 16 reset clocks, then 68 clocks checked (4 in reset, 64 after).
-       ``FAIL``, 68 unknown values, all on ``m_axi_wlast``.
-     - 93 s
+   * - ``5dcc164``, netlist
+     - 343,637 cells, of which 39,174 flops and 17 RAM macros, in 54
+       modules. ``check -assert`` found no problem.
+     - 916 s
+     - 2.1 GB
+   * - ``5dcc164``, ``gates-reset``
+     - ``PASS``. Icarus build 40 s at 3.7 GB, then the run.
+     - 36 s
+     - 1.4 GB
+   * - ``5dcc164``, ``gates-tb``
+     - ``PASS``, 2,059 beats checked with ``+UC2_CLOCKS=600`` in 3,102
+       clocks. The 40 combinational cell functions were each proved equal to
+       their Liberty view. The Verilator build, C++ included, took 571 s at
+       2.8 GB.
+     - 15 s
+     - 36 MB
+   * - ``5dcc164``, whole ``make gates``
+     - Both ``PASS``
+     - 1,590 s
+     - 3.7 GB
+   * - ``4eb2935``, netlist
+     - 344,154 cells, of which 39,146 flops and 17 RAM macros, in 53
+       modules. ``check -assert`` found no problem.
+     - 997 s
+     - 2.1 GB
+   * - ``4eb2935``, ``gates-reset``
+     - ``PASS``. Icarus build 56 s at 3.7 GB, then the run.
+     - 52 s
+     - 1.5 GB
+   * - ``4eb2935``, ``gates-tb``
+     - ``PASS``, 2,059 beats checked with ``+UC2_CLOCKS=600`` in 3,102
+       clocks. The 40 combinational cell functions were each proved equal to
+       their Liberty view. The Verilator build, C++ included, took 790 s at
+       2.8 GB.
+     - 18 s
+     - 36 MB
+   * - ``4eb2935``, whole ``make gates``
+     - Both ``PASS``
+     - 1,931 s
+     - 3.7 GB
+   * - ``001fcb3``, ``gates-reset``
+     - ``PASS``. Icarus build 67 s at 3.7 GB, then the run.
+     - 79 s
+     - 1.4 GB
+   * - ``001fcb3``, ``gates-tb``
+     - ``PASS``, 2,059 beats checked with ``+UC2_CLOCKS=600``. With the full
+       phases (no ``+UC2_CLOCKS``) it also passes, 18,259 beats in 149 s.
+     - 18 s
+     - 36 MB
+   * - ``001fcb3``, ``gates-tb`` build
+     - Verilator about 7 minutes at 2.7 GB, then the C++ at ``-O0``
+       (``-Os`` had not finished the testbench classes after several minutes
+       and was stopped)
+     - 345 s
+     - 2.7 GB
+   * - ``001fcb3``, ``gates-reset`` at ``NumElem=2``
+     - ``PASS``. Icarus build 257 s at 5.7 GB, then the run.
+     - 194 s
      - 2.2 GB
+   * - ``001fcb3``, ``gates-tb`` build on the cell models at ``NumElem=2``
+     - Stopped by us, see above. Not run.
+     - 24 min
+     - over 4.2 GB
 
-Wall times are on the loaded machine.
+``m_axi_wlast``, which an earlier netlist left unknown after reset, is known
+in every run above. Wall times are on the loaded machine. As a check of the
+check, the reset
+testbench was also run once with ``rst_n`` held high (a copy outside the
+project) on the ``001fcb3`` netlist. It failed with all 10 outputs unknown
+in all 68 clocks, so the flops do start at X in the cell models.
+
+``uc2_bitexact_small`` passes on the RTL of ``001fcb3`` at full size (seeds
+1, 2, 3 and 148), at ``NumElem=2 NumBeam=1`` (the same seeds) and at
+``NumElem=1 NumBeam=1`` (seed 148). On the RTL of ``8185c45`` it passes at
+full size (seeds 1 and 148) and at ``NumElem=1 NumBeam=1`` (seeds 1, 2, 3
+and 148), and on the RTL of ``a33e91b`` at ``NumElem=1 NumBeam=1`` (seeds 1
+and 148). It was not run at full size on ``a33e91b``. These builds were made
+with ``make -C dv/tb build`` and ``COVERAGE=``, that is without coverage.
+``uc2_bitexact`` itself fails at ``NumElem=1`` (18,232 beats against its
+fixed minimum of 20,000), which is why the netlist runs the size-generic
+test.
 
 Open points
 ~~~~~~~~~~~
 
-* ``gates-tb`` waits for a machine with more free memory. The Verilator
-  build was still growing at 9.4 GB.
-* ``m_axi_wlast`` was unknown after reset (see above). ``wlast_q`` now has
-  a reset, and the top-level tests pass with it, but the check has not been
-  run again on a netlist of that revision.
-* The Verilator build now reads the one-statement netlist of
-  ``scripts/gates_compact.py`` as well. One try of it on the shared machine
-  was killed by the out-of-memory handler at 6.8 GB, still inside Verilator.
-* Merging modules shortened the mapping, but not enough for the Verilator
-  build of the whole netlist. Verilator's hierarchical
-  mode, with the multipliers, adder trees and the larger engine blocks built
-  on their own, may bring the peak down. One try of it was stopped while
-  parsing, at 4.6 GB, when the machine ran short of memory.
-* The checks run at the reduced size only, and ``uc2_bitexact`` is the only
-  test run on the netlist.
+* ``gates-tb`` reads the Liberty-function netlist of
+  ``scripts/gates_compact.py``, not the platform's cell models, because of
+  the memory Verilator needs per cell instance (see above). Its two flop
+  functions are written from the Liberty ``ff`` groups and are not proved.
+  ``gates-reset`` runs on the platform's models and does not depend on it.
+* The checks run at ``NumElem=1 NumBeam=1`` only. A one-element build has no
+  cross terms in the covariance unit and a one-beam build no second beam in
+  the output stage, so those parts of the full netlist are not simulated at
+  gate level. The ``NumElem=2`` netlist of ``001fcb3`` passes
+  ``gates-reset`` but has not run ``gates-tb``.
+* ``uc2_bitexact_small`` is the only test run on the netlist, and it runs no
+  adaptation, capture or covariance traffic.
+* The platform ships only the typical-corner (TT) cell models. Their delays
+  are zero, so the corner does not change the function.
+* ``CapRows`` (capture rows) is not yet in this revision, and the netlist is
+  built at 256 rows. The wrapper takes the parameter and stops when it
+  differs from the netlist's.
