@@ -39,6 +39,14 @@ module ndb_gates_reset_tb;
   logic [           1:0] m_axi_rresp = '0;
   logic                  m_axi_rlast = 1'b0;
   logic                  m_axi_rvalid = 1'b0;
+  logic                  cas_in_valid = 1'b0;
+  logic                  cas_in_marker = 1'b0;
+  logic [          63:0] cas_in_index = '0;
+  logic [NumBeam*96-1:0] cas_in_data = '0;
+  logic                  cas_in_rec_valid = 1'b0;
+  logic [          31:0] cas_in_rec = '0;
+  logic                  ret_in_valid = 1'b0;
+  logic [          31:0] ret_in_rec = '0;
 
   wire  [NumBeam*64-1:0] m_axis_tdata;
   wire  [   NumBeam-1:0] m_axis_tvalid;
@@ -73,6 +81,14 @@ module ndb_gates_reset_tb;
   wire                   m_axi_arvalid;
   wire                   m_axi_rready;
   wire                   irq;
+  wire                   cas_out_valid;
+  wire                   cas_out_marker;
+  wire  [          63:0] cas_out_index;
+  wire  [NumBeam*96-1:0] cas_out_data;
+  wire                   cas_out_rec_valid;
+  wire  [          31:0] cas_out_rec;
+  wire                   ret_out_valid;
+  wire  [          31:0] ret_out_rec;
 
   ndb_top #(
       .NumElem(NumElem),
@@ -135,14 +151,33 @@ module ndb_gates_reset_tb;
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
-      .irq          (irq)
+      .irq          (irq),
+      .cas_in_valid     (cas_in_valid),
+      .cas_in_marker    (cas_in_marker),
+      .cas_in_index     (cas_in_index),
+      .cas_in_data      (cas_in_data),
+      .cas_in_rec_valid (cas_in_rec_valid),
+      .cas_in_rec       (cas_in_rec),
+      .cas_out_valid    (cas_out_valid),
+      .cas_out_marker   (cas_out_marker),
+      .cas_out_index    (cas_out_index),
+      .cas_out_data     (cas_out_data),
+      .cas_out_rec_valid(cas_out_rec_valid),
+      .cas_out_rec      (cas_out_rec),
+      .ret_in_valid     (ret_in_valid),
+      .ret_in_rec       (ret_in_rec),
+      .ret_out_valid    (ret_out_valid),
+      .ret_out_rec      (ret_out_rec)
   );
 
   // Control outputs under check, one bit each
-  localparam int NumControls = NumBeam + 9;
+  localparam int NumControls = NumBeam + 12;
 
   wire [NumControls-1:0] controls = {
     m_axis_tvalid,
+    cas_out_valid,
+    cas_out_rec_valid,
+    ret_out_valid,
     pready,
     pslverr,
     irq,
@@ -154,9 +189,15 @@ module ndb_gates_reset_tb;
     m_axi_rready
   };
 
+  // Outputs that must also be low in reset and the three clocks after it
+  wire [NumControls-1:0] quiet_in_reset = {{NumBeam{1'b1}}, 3'b111, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1,
+                                           1'b0, 1'b1, 1'b1, 1'b1};
+  localparam int SyncClocks = 3;
+
   string names[NumControls];
   int checked = 0;
   int unknown = 0;
+  int active = 0;
 
   initial begin
     // Names in the order of the vector above, from its low end
@@ -169,12 +210,15 @@ module ndb_gates_reset_tb;
     names[6] = "irq";
     names[7] = "pslverr";
     names[8] = "pready";
+    names[9] = "ret_out_valid";
+    names[10] = "cas_out_rec_valid";
+    names[11] = "cas_out_valid";
     for (int beam = 0; beam < NumBeam; beam++) begin
-      names[9+beam] = $sformatf("m_axis_tvalid[%0d]", beam);
+      names[12+beam] = $sformatf("m_axis_tvalid[%0d]", beam);
     end
 
     // The check starts in the last clocks of reset and runs on past the
-    // release, so the reset synchronizer's two clocks are inside it
+    // release, so the three clocks of the reset release are inside it
     repeat (ResetClocks - ResetCheckClocks) @(posedge clk);
     for (int cycle = -ResetCheckClocks; cycle < CheckClocks; cycle++) begin
       @(negedge clk);
@@ -189,6 +233,13 @@ module ndb_gates_reset_tb;
                      names[bit_index], controls[bit_index], cycle);
           end
           unknown++;
+        end else if (quiet_in_reset[bit_index] && cycle < SyncClocks &&
+                     controls[bit_index] === 1'b1) begin
+          if (active < 20) begin
+            $display("  active in reset: %s at clock %0d from the release of rst_n",
+                     names[bit_index], cycle);
+          end
+          active++;
         end
       end
       if (cycle == -1) rst_n = 1'b1;
@@ -196,9 +247,9 @@ module ndb_gates_reset_tb;
 
     if (checked == 0) begin
       $display("FAIL gates-reset (no output was checked)");
-    end else if (unknown > 0) begin
-      $display("FAIL gates-reset (%0d unknown values on %0d outputs over %0d clocks)", unknown,
-               checked, ResetCheckClocks + CheckClocks);
+    end else if (unknown > 0 || active > 0) begin
+      $display("FAIL gates-reset (%0d unknown and %0d active values on %0d outputs over %0d clocks)",
+               unknown, active, checked, ResetCheckClocks + CheckClocks);
     end else begin
       $display("PASS gates-reset (%0d control outputs known, %0d clocks in reset and %0d after)",
                checked, ResetCheckClocks, CheckClocks);

@@ -5,6 +5,7 @@ typedef class ndb_tests_cov;
 typedef class ndb_tests_soft;
 typedef class ndb_tests_rows;
 typedef class ndb_tests_guard;
+typedef class ndb_tests_small;
 
 class ndb_tests;
   ndb_env env;
@@ -58,6 +59,7 @@ class ndb_tests;
         if (!found) ndb_tests_soft::dispatch(env, name, found);
         if (!found) ndb_tests_rows::dispatch(env, name, found);
         if (!found) ndb_tests_guard::dispatch(env, name, found);
+        if (!found) ndb_tests_small::dispatch(env, name, found);
         if (!found) ndb_log::error($sformatf("unknown test %s", name));
       end
     endcase
