@@ -8,8 +8,9 @@ calibration equalizer and forms each beam as a space-time dot product
 firmware or from the on-chip adaptation engine. This page says what is seen at
 the ports and in the registers, exactly enough to build the reference model
 and the tests from it. Sizes are given for the full build (16 elements, 4
-beams). A reduced build (parameters ``NumElem`` and ``NumBeam`` of
-``ndb_top``) has the same behaviour with fewer lanes and beams.
+beams). A reduced build (parameters ``NumElem``, ``NumBeam`` and ``CapRows``
+of ``ndb_top``) has the same behaviour with fewer lanes and beams, and may have
+fewer capture rows.
 
 All ports are synchronous to ``clk`` (368.64 MHz). Sample index ``n`` counts
 samples at 737.28 Msps. In this page ``rnd(v, s)`` is ``floor((v + 2^(s-1)) /
@@ -622,7 +623,9 @@ not latched.
 Capture and playback
 --------------------
 
-The capture buffer holds 256 rows of 4,096 bits. Samples are stored as 32 bits
+The capture buffer holds 256 rows of 4,096 bits (1 Mbit). A reduced build may
+have fewer rows, a power of two given by ``CapRows``, and ``CONFIG.CAP_ROWS``
+reads the row count of the build. Samples are stored as 32 bits
 (I in the low half, Q in the high half, raw values sign-extended to 16 bits).
 One state machine runs one mode at a time, selected by ``CAP_CTRL.MODE`` and
 started by writing 1 to ``CAP_START``.
@@ -654,21 +657,22 @@ started by writing 1 to ``CAP_START``.
        (raw all-lane element capture format, the low 12 bits of I and Q),
        looping until stopped
 
-A ``CAP_LENGTH`` of 0 or above 256 means 256 rows. Writing 2 to ``CAP_START``
-stops capture and playback at once, and drain and fill after their outstanding
-transactions. Drain and fill use INCR bursts of up to 16 beats of 128 bits, at
-most 4 outstanding write bursts and 4 outstanding read bursts, with ID 0, cache
-type ``0011`` and zero lock, protection and QoS. A burst ends at the next
-256-byte boundary at the latest, so no burst crosses a 4 KB boundary and every
-burst has 16 beats when ``CAP_ADDR`` is 256-byte aligned. ``CAP_ADDR`` must be
-16-byte aligned, and its low four bits are ignored. A SLVERR or DECERR response
-stops the transfer once the outstanding responses are in, sets
-``CAP_STATUS.ERROR`` and ``RESP``, records the burst address in
-``CAP_ERR_ADDR`` and raises ``IRQ_STATUS.CAP_AXI_ERR``. Every finished
-operation, also one ended by a stop, sets ``CAP_STATUS.DONE`` and raises
-``IRQ_STATUS.CAP_DONE``. ``WIN_CAPTURE`` reads and writes the buffer while the
-state machine is idle (word ``w`` holds row ``floor(w / 128)``, bits
-``32·(w mod 128)`` upward). An access while it is busy completes at once with
+A ``CAP_LENGTH`` of 0 or above the row count means the row count (256 rows in
+the full build). Writing 2 to ``CAP_START`` stops capture and playback at once,
+and drain and fill after their outstanding transactions. Drain and fill use
+INCR bursts of up to 16 beats of 128 bits, at most 4 outstanding write bursts
+and 4 outstanding read bursts, with ID 0, cache type ``0011`` and zero lock,
+protection and QoS. A burst ends at the next 256-byte boundary at the latest,
+so no burst crosses a 4 KB boundary and every burst has 16 beats when
+``CAP_ADDR`` is 256-byte aligned. ``CAP_ADDR`` must be 16-byte aligned, and its
+low four bits are ignored. A SLVERR or DECERR response stops the transfer once
+the outstanding responses are in, sets ``CAP_STATUS.ERROR`` and ``RESP``,
+records the burst address in ``CAP_ERR_ADDR`` and raises
+``IRQ_STATUS.CAP_AXI_ERR``. Every finished operation, also one ended by a stop,
+sets ``CAP_STATUS.DONE`` and raises ``IRQ_STATUS.CAP_DONE``. ``WIN_CAPTURE``
+reads and writes the buffer while the state machine is idle (word ``w`` holds
+row ``floor(w / 128)``, bits ``32·(w mod 128)`` upward). Words of rows past the
+row count are unmapped. An access while it is busy completes at once with
 PSLVERR. A soft reset waits for outstanding AXI transactions, then returns the
 state machine to idle without setting ``DONE``, and a start written during a
 soft reset is ignored.

@@ -11,7 +11,8 @@ REGS = [
     ("ID", 0x000, "RO", 0x4E444246, "Block identifier", []),
     ("CONFIG", 0x004, "RO", None, "Build sizes", [
         ("NUM_ELEM", 7, 0, "Number of elements"),
-        ("NUM_BEAM", 15, 8, "Number of beams")]),
+        ("NUM_BEAM", 15, 8, "Number of beams"),
+        ("CAP_ROWS", 24, 16, "Number of capture buffer rows")]),
     ("CTRL", 0x008, "RW", 0x2, "Block control", [
         ("SOFT_RESET", 0, 0, "1 holds the datapath in soft reset"),
         ("AUTO_REALIGN", 1, 1, "Realign automatically on loss of alignment")]),

@@ -6,6 +6,7 @@ class ndb_env;
   virtual ndb_axi_tb_if axi_vif;
   int num_elem;
   int num_beam;
+  int cap_rows;
   int seed;
   string test_name;
   longint cycle;

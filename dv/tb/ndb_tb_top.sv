@@ -1,7 +1,8 @@
 // Narmada-DBF top-level testbench
 module ndb_tb_top #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned CapRows = 256
 );
   import ndb_tb_pkg::*;
 
@@ -39,7 +40,8 @@ module ndb_tb_top #(
 
   ndb_top #(
       .NumElem(NumElem),
-      .NumBeam(NumBeam)
+      .NumBeam(NumBeam),
+      .CapRows(CapRows)
   ) u_dut (
       .clk          (clk),
       .rst_n        (lane_if.rst_n),
@@ -202,6 +204,7 @@ module ndb_tb_top #(
     if ($value$plusargs("ERRPRINT=%d", printed)) ndb_log::max_printed = printed;
     if ($test$plusargs("DIGEST")) ndb_digest::start();
     env = new(lane_if, axis_if, apb_if, axi_if, NumElem, NumBeam);
+    env.cap_rows = CapRows;
     env.test_name = name;
     env.build(seed);
     ndb_log::info($sformatf(

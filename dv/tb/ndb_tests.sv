@@ -743,7 +743,8 @@ class ndb_tests;
   // Reset values. SCHED_NEXT reads all ones while the queue is empty.
   function automatic void reset_table(ref reg_value_t entries[$]);
     add_reg(entries, AddrId, ResetId, "ID");
-    add_reg(entries, AddrConfig, {16'h0, 8'(env.num_beam), 8'(env.num_elem)}, "CONFIG");
+    add_reg(entries, AddrConfig, {7'h0, 9'(env.cap_rows), 8'(env.num_beam), 8'(env.num_elem)},
+            "CONFIG");
     add_reg(entries, AddrCtrl, ResetCtrl, "CTRL");
     add_reg(entries, AddrCmd, 0, "CMD");
     add_reg(entries, AddrStatus, ResetStatus, "STATUS");

@@ -7,8 +7,6 @@ import "DPI-C" function int ndb_adapt_replay();
 import "DPI-C" function void ndb_adapt_allow_gaps(int on);
 
 class ndb_tests_limits extends ndb_tests_capture;
-  localparam int BufferRows = 256;
-  localparam int BufferWords = BufferRows * RowWords;
   localparam int IrqSnapDrop = 15;
   localparam int DropInterval = 64;
   localparam int CalmInterval = 256;
@@ -25,10 +23,22 @@ class ndb_tests_limits extends ndb_tests_capture;
 
   longint snap_first;
   int snap_interval;
+  int buffer_rows;
+  int buffer_words;
 
   function new(ndb_env env);
     super.new(env);
   endfunction
+
+  // Rows of the capture buffer in this build
+  task automatic read_buffer_rows();
+    logic [31:0] config_value;
+    env.apb.rd(AddrConfig, config_value);
+    buffer_rows = int'(config_value[ConfigCapRowsLsb+:ConfigCapRowsWidth]);
+    buffer_words = buffer_rows * RowWords;
+    if (buffer_rows < 2 || buffer_rows > 256)
+      ndb_log::error($sformatf("CONFIG.CAP_ROWS reads %0d rows", buffer_rows));
+  endtask
 
   task automatic run_limits(string name);
     case (name)
@@ -146,6 +156,7 @@ class ndb_tests_limits extends ndb_tests_capture;
     int looks;
     env.max_cycles = 160000;
     start(env.max_cycles);
+    read_buffer_rows();
     if (ndb_adapt_init(env.num_elem, env.num_beam) != 0) ndb_log::error("engine model not built");
     env.sb.adapt = 1;
     for (int b = 0; b < env.num_beam; b++) env.set_shift(b, 18);
@@ -196,9 +207,9 @@ class ndb_tests_limits extends ndb_tests_capture;
       have_offset[b] = 0;
       rows += updates[b];
     end
-    if (rows > BufferRows) begin
-      ndb_log::error($sformatf("%0d passes do not fit the %0d trajectory rows", rows, BufferRows));
-      rows = BufferRows;
+    if (rows > buffer_rows) begin
+      ndb_log::error($sformatf("%0d passes do not fit the %0d trajectory rows", rows, buffer_rows));
+      rows = buffer_rows;
     end
     for (int r = 0; r < rows; r++) begin
       logic [31:0] head[4];
@@ -379,6 +390,7 @@ class ndb_tests_limits extends ndb_tests_capture;
     int rows_wrong;
     env.max_cycles = 260000;
     start_stream(env.max_cycles);
+    read_buffer_rows();
     bus_clear();
     fork
       bus_monitor();
@@ -389,23 +401,23 @@ class ndb_tests_limits extends ndb_tests_capture;
 
     // every row from a calibrated source, started on an event
     env.apb.wr(AddrCapLanes, 32'(env.all_lanes()));
-    env.apb.wr(AddrCapLength, BufferRows);
+    env.apb.wr(AddrCapLength, buffer_rows);
     env.apb.wr(AddrCapCtrl, 32'(ModeCapture | (SourceCal << 4) | (1 << 8)));
     env.apb.wr(AddrCapStart, 32'h1);
     index_now(now);
     event_index = (now + 3000) & ~64'd1;
     push_ok(event_index, OpCaptureStart);
     wait_cap_idle(status);
-    expect_done(status, 0, "capture of 256 rows");
-    expect_irq(IrqCapDone, "capture of 256 rows");
+    expect_done(status, 0, "capture of every row");
+    expect_irq(IrqCapDone, "capture of every row");
     // the scoreboard records a beat only once its beam beat is out
     env.clocks(100);
-    if (ndb_cal_capture_expect(SourceCal, env.all_lanes(), event_index, BufferWords) < 0) begin
+    if (ndb_cal_capture_expect(SourceCal, env.all_lanes(), event_index, buffer_words) < 0) begin
       ndb_log::error($sformatf("the model has no record of the beats from index %0d", event_index));
       return;
     end
-    for (int w = 0; w < BufferWords; w++) want.push_back(32'(ndb_cal_expected(w)));
-    for (int r = 0; r < BufferRows; r++) begin
+    for (int w = 0; w < buffer_words; w++) want.push_back(32'(ndb_cal_expected(w)));
+    for (int r = 0; r < buffer_rows; r++) begin
       int w;
       w = r * RowWords + (r * 37) % RowWords;
       env.apb.expect_read(WinCaptureBase + 18'(4 * w), want[w], $sformatf(
@@ -420,18 +432,18 @@ class ndb_tests_limits extends ndb_tests_capture;
     set_addr(DrainAddr);
     env.apb.wr(AddrCapLength, 0);
     cap_run(ModeDrain, status);
-    expect_done(status, 0, "drain of 256 rows");
-    expect_irq(IrqCapDone, "drain of 256 rows");
-    check_contiguous(aw_addr, aw_beats, DrainAddr, BufferWords * 4, "drain of 256 rows");
+    expect_done(status, 0, "drain of every row");
+    expect_irq(IrqCapDone, "drain of every row");
+    check_contiguous(aw_addr, aw_beats, DrainAddr, buffer_words * 4, "drain of every row");
     foreach (aw_beats[i])
       if (aw_beats[i] != 16)
         ndb_log::error($sformatf("drain burst %0d has %0d beats from an aligned address", i,
                                  aw_beats[i]));
-    if (env.axi.mem.num() != BufferWords / 4)
+    if (env.axi.mem.num() != buffer_words / 4)
       ndb_log::error($sformatf("drain wrote %0d memory words, expected %0d", env.axi.mem.num(),
-                               BufferWords / 4));
+                               buffer_words / 4));
     rows_wrong = 0;
-    for (int r = 0; r < BufferRows; r++) begin
+    for (int r = 0; r < buffer_rows; r++) begin
       int bad;
       bad = 0;
       for (int w = r * RowWords; w < (r + 1) * RowWords; w++) begin
@@ -455,28 +467,28 @@ class ndb_tests_limits extends ndb_tests_capture;
     end
     if (rows_wrong > 0)
       ndb_log::error($sformatf("%0d of %0d drained rows differ from the model", rows_wrong,
-                               BufferRows));
+                               buffer_rows));
     ndb_log::info($sformatf("drain: %0d bursts, at most %0d write bursts open, %0d rows differ",
                             aw_addr.size(), max_writes_open, rows_wrong));
 
-    // filled with CAP_LENGTH above 256, read back through the window
+    // filled with CAP_LENGTH above the row count, read back through the window
     clear_irq(IrqCapDone);
-    fill_memory(FillAddr, BufferRows * RowBytes);
+    fill_memory(FillAddr, buffer_rows * RowBytes);
     ar_addr.delete();
     ar_beats.delete();
     set_addr(FillAddr);
     env.apb.wr(AddrCapLength, LongLength);
     cap_run(ModeFill, status);
-    expect_done(status, 0, "fill of 256 rows");
-    expect_irq(IrqCapDone, "fill of 256 rows");
-    check_contiguous(ar_addr, ar_beats, FillAddr, BufferWords * 4, "fill of 256 rows");
+    expect_done(status, 0, "fill of every row");
+    expect_irq(IrqCapDone, "fill of every row");
+    check_contiguous(ar_addr, ar_beats, FillAddr, buffer_words * 4, "fill of every row");
     foreach (ar_beats[i])
       if (ar_beats[i] != 16)
         ndb_log::error($sformatf("fill burst %0d has %0d beats from an aligned address", i,
                                  ar_beats[i]));
     axi_watch = 0;
     rows_wrong = 0;
-    for (int r = 0; r < BufferRows; r++) begin
+    for (int r = 0; r < buffer_rows; r++) begin
       int bad;
       bad = 0;
       for (int w = r * RowWords; w < (r + 1) * RowWords; w++) begin
@@ -493,17 +505,17 @@ class ndb_tests_limits extends ndb_tests_capture;
       if (bad > 0) rows_wrong++;
     end
     if (rows_wrong > 0)
-      ndb_log::error($sformatf("%0d of %0d filled rows differ from memory", rows_wrong, BufferRows
+      ndb_log::error($sformatf("%0d of %0d filled rows differ from memory", rows_wrong, buffer_rows
                      ));
     ndb_log::info($sformatf("fill: %0d bursts, at most %0d read bursts open, %0d rows differ",
                             ar_addr.size(), max_reads_open, rows_wrong));
     if (max_writes_open > 4 || max_reads_open > 4)
       ndb_log::error($sformatf("%0d write and %0d read bursts open, limit 4", max_writes_open,
                                max_reads_open));
-    if (ar_addr.size() != BufferRows * RowBytes / BurstBytes ||
-        aw_addr.size() != BufferRows * RowBytes / BurstBytes)
+    if (ar_addr.size() != buffer_rows * RowBytes / BurstBytes ||
+        aw_addr.size() != buffer_rows * RowBytes / BurstBytes)
       ndb_log::error($sformatf("%0d write and %0d read bursts, expected %0d each", aw_addr.size(),
-                               ar_addr.size(), BufferRows * RowBytes / BurstBytes));
+                               ar_addr.size(), buffer_rows * RowBytes / BurstBytes));
     ndb_log::hit("capture_all_rows");
     env.check_no_loss();
   endtask

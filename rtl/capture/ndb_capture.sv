@@ -1,13 +1,14 @@
 // Capture buffer with capture, drain, fill, playback and window access
 //
-// The buffer is 256 rows of 4,096 bits in one RAM, and one row register
+// The buffer is CapRows rows of 4,096 bits in one RAM, and one row register
 // serves every mode: it collects packed quarters or fill beats before a row
 // write, holds the row being drained or played back, and holds the row of a
 // window write while one word is replaced. One state machine runs one mode at
 // a time, and a window access while it is busy completes at once with an error.
 module ndb_capture #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned CapRows = 256
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -63,8 +64,9 @@ module ndb_capture #(
   import ndb_pkg::*;
 
   localparam int unsigned RowWidth = 4096;
-  localparam int unsigned NumRows = 256;
-  localparam int unsigned RowAddrWidth = 8;
+  localparam int unsigned NumRows = CapRows;
+  localparam int unsigned RowAddrWidth = $clog2(NumRows);
+  localparam int unsigned MaxRowAddrWidth = 8;
   localparam int unsigned RowCountWidth = RowAddrWidth + 1;
   localparam int unsigned WordBits = 32;
   localparam int unsigned RowWords = RowWidth / WordBits;
@@ -87,6 +89,10 @@ module ndb_capture #(
 
   if (PlayWords * PlayBeats != RowWords || PlayBeats < 2) begin : g_elem_check
     $error("ndb_capture: playback needs NumElem a power of two up to 32, got %0d", NumElem);
+  end
+
+  if (NumRows < 2 || NumRows > 256 || (NumRows & (NumRows - 1)) != 0) begin : g_rows_check
+    $error("ndb_capture: CapRows must be a power of two from 2 to 256, got %0d", CapRows);
   end
 
   typedef enum logic [3:0] {
@@ -117,7 +123,7 @@ module ndb_capture #(
   assign start = cfg.start && !soft_rst && (state_q == StIdle)
       && (cfg.mode inside {ModeCapture, ModeDrain, ModeFill, ModePlayback});
   assign total_rows = (cfg.length == '0 || 32'(cfg.length) > NumRows) ? RowCountWidth'(NumRows)
-                                                                     : cfg.length;
+                                                                     : RowCountWidth'(cfg.length);
 
   // Buffer RAM
   logic                    ram_read;
@@ -141,6 +147,7 @@ module ndb_capture #(
 
   // Window access
   logic                    win_accept;
+  logic                    win_in_range;
   logic                    win_ok;
   logic                    win_open;
   logic                    win_busy_q;
@@ -153,8 +160,16 @@ module ndb_capture #(
   logic [    WordBits-1:0] win_rdata_q;
 
   assign win_accept = mem.req && !win_busy_q && !win_done_q && !write_pending_q;
-  assign win_ok = (state_q == StIdle) && !cfg.start && (!mem.write || mem.strb == 4'hF);
+  assign win_ok = (state_q == StIdle) && !cfg.start && (!mem.write || mem.strb == 4'hF)
+      && win_in_range;
   assign win_open = win_accept && win_ok;
+
+  // Window rows past the build's own rows are unmapped
+  if (RowAddrWidth < MaxRowAddrWidth) begin : g_win_range
+    assign win_in_range = (mem.addr[2+ColWidth+RowAddrWidth+:MaxRowAddrWidth-RowAddrWidth] == '0);
+  end else begin : g_win_full
+    assign win_in_range = 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -580,6 +595,6 @@ module ndb_capture #(
 
   // Fields with no use in this unit
   logic unused;
-  assign unused = ^{mem.addr[1:0], mem.addr[ndb_regmap_pkg::AddrWidth-1:2+ColWidth+RowAddrWidth]};
+  assign unused = ^{mem.addr[1:0], mem.addr[ndb_regmap_pkg::AddrWidth-1:2+ColWidth+MaxRowAddrWidth]};
 
 endmodule

@@ -11,6 +11,8 @@ package ndb_regmap_pkg;
   localparam int unsigned ConfigNumElemWidth = 8;
   localparam int unsigned ConfigNumBeamLsb = 8;
   localparam int unsigned ConfigNumBeamWidth = 8;
+  localparam int unsigned ConfigCapRowsLsb = 16;
+  localparam int unsigned ConfigCapRowsWidth = 9;
   localparam logic [AddrWidth-1:0] AddrCtrl = 'h00008;
   localparam logic [31:0] ResetCtrl = 32'h00000002;
   localparam int unsigned CtrlSoftResetLsb = 0;

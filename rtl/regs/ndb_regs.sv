@@ -12,7 +12,8 @@ module ndb_regs
   import ndb_regs_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned CapRows = 256
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -264,7 +265,8 @@ module ndb_regs
 
   ndb_regs_status #(
       .NumElem(NumElem),
-      .NumBeam(NumBeam)
+      .NumBeam(NumBeam),
+      .CapRows(CapRows)
   ) u_status (
       .clk          (clk),
       .rst_n        (rst_n),

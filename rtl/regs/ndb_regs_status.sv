@@ -5,7 +5,8 @@ module ndb_regs_status
   import ndb_regs_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned CapRows = 256
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -146,6 +147,7 @@ module ndb_regs_status
       RegConfig: begin
         read_data[ConfigNumElemLsb+:ConfigNumElemWidth] = ConfigNumElemWidth'(NumElem);
         read_data[ConfigNumBeamLsb+:ConfigNumBeamWidth] = ConfigNumBeamWidth'(NumBeam);
+        read_data[ConfigCapRowsLsb+:ConfigCapRowsWidth] = ConfigCapRowsWidth'(CapRows);
       end
       RegStatus: begin
         read_data[StatusAlignedLsb]   = ingest_stat.aligned;

@@ -3,7 +3,8 @@ module ndb_top
   import ndb_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned CapRows = 256
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -139,7 +140,8 @@ module ndb_top
   // Register file
   ndb_regs #(
       .NumElem(NumElem),
-      .NumBeam(NumBeam)
+      .NumBeam(NumBeam),
+      .CapRows(CapRows)
   ) u_regs (
       .clk        (clk),
       .rst_n      (rst_sync_n),
@@ -367,7 +369,8 @@ module ndb_top
 
   ndb_capture #(
       .NumElem(NumElem),
-      .NumBeam(NumBeam)
+      .NumBeam(NumBeam),
+      .CapRows(CapRows)
   ) u_capture (
       .clk           (clk),
       .rst_n         (rst_sync_n),
