@@ -10,7 +10,8 @@ module ndb_combiner
   import ndb_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned Taps = StTaps
 ) (
     input logic                                                    clk,
     input logic                                                    rst_n,
@@ -21,11 +22,12 @@ module ndb_combiner
           ndb_beam_if.source                                       out
 );
 
-  // Pipeline
-  localparam int unsigned NumWeights = NumElem * StTaps;
-  localparam int unsigned WindowLen = StTaps + SamplesPerClk - 1;
+  // Pipeline. A build with fewer taps than StTaps keeps the weight layout and
+  // leaves the weights of the missing taps unused.
+  localparam int unsigned NumProducts = NumElem * Taps;
+  localparam int unsigned WindowLen = Taps + SamplesPerClk - 1;
   localparam int unsigned ProductWidth = WeightWidth + CalWidth;
-  localparam int unsigned NumTerms = 2 * NumWeights + 1;
+  localparam int unsigned NumTerms = 2 * NumProducts + 1;
   localparam int unsigned SumWidth = ProductWidth + $clog2(NumTerms);
   localparam int unsigned TreeLevels = 5;  // 129 terms at full size, three per node
   localparam int unsigned Latency = TreeLevels + 4;
@@ -109,7 +111,7 @@ module ndb_combiner
 
   // Sample history, newest first, and the weights of the beat
   cplx16_t [NumElem-1:0][WindowLen-1:0] window;
-  cplx16_t [SamplesPerClk-1:0][NumBeam-1:0][NumWeights-1:0] weight_q;
+  cplx16_t [SamplesPerClk-1:0][NumBeam-1:0][NumElem*StTaps-1:0] weight_q;
 
   always_ff @(posedge clk) begin
     weight_q <= weights.weight;
@@ -141,7 +143,7 @@ module ndb_combiner
   always_ff @(posedge clk) begin
     for (int b = 0; b < NumBeam; b++) begin
       const_re[b] <= round_half[b];
-      const_im[b] <= round_half[b] + ProductWidth'(NumWeights);
+      const_im[b] <= round_half[b] + ProductWidth'(NumProducts);
     end
   end
 
@@ -151,8 +153,9 @@ module ndb_combiner
   for (genvar b = 0; b < NumBeam; b++) begin : g_beam
     for (genvar s = 0; s < SamplesPerClk; s++) begin : g_sample
       for (genvar e = 0; e < NumElem; e++) begin : g_elem
-        for (genvar t = 0; t < StTaps; t++) begin : g_tap
+        for (genvar t = 0; t < Taps; t++) begin : g_tap
           localparam int unsigned K = StTaps * e + t;
+          localparam int unsigned P = Taps * e + t;
 
           logic [1:0][ProductWidth-1:0] re_terms;
           logic [1:0][ProductWidth-1:0] im_terms;
@@ -171,15 +174,15 @@ module ndb_combiner
               .im_terms(im_terms)
           );
 
-          assign terms[b][s][PartRe][2*K]   = re_terms[0];
-          assign terms[b][s][PartRe][2*K+1] = re_terms[1];
-          assign terms[b][s][PartIm][2*K]   = im_terms[0];
-          assign terms[b][s][PartIm][2*K+1] = im_terms[1];
+          assign terms[b][s][PartRe][2*P]   = re_terms[0];
+          assign terms[b][s][PartRe][2*P+1] = re_terms[1];
+          assign terms[b][s][PartIm][2*P]   = im_terms[0];
+          assign terms[b][s][PartIm][2*P+1] = im_terms[1];
         end
       end
 
-      assign terms[b][s][PartRe][2*NumWeights] = const_re[b];
-      assign terms[b][s][PartIm][2*NumWeights] = const_im[b];
+      assign terms[b][s][PartRe][2*NumProducts] = const_re[b];
+      assign terms[b][s][PartIm][2*NumProducts] = const_im[b];
     end
   end
 

@@ -10,7 +10,8 @@ module ndb_equalizer
   import ndb_regmap_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned Taps = EqTaps
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -24,12 +25,12 @@ module ndb_equalizer
   // Pipeline
   localparam int unsigned TreeLevels = 3;  // 17 terms, three per node
   localparam int unsigned Latency = TreeLevels + 3;
-  localparam int unsigned NumTerms = 2 * EqTaps + 1;
+  localparam int unsigned NumTerms = 2 * Taps + 1;
   localparam int unsigned RoundedWidth = CoefWidth + RawWidth + $clog2(NumTerms) - EqShift;
   localparam int unsigned PartRe = 0;
   localparam int unsigned PartIm = 1;
 
-  // Window decode
+  // Window decode, laid out for EqTaps taps per element in every build
   localparam int unsigned WordLsb = 2;
   localparam int unsigned TapBits = $clog2(EqTaps);
   localparam int unsigned ElemBits = $clog2(MaxElem);
@@ -120,7 +121,8 @@ module ndb_equalizer
   assign word_elem = offset[WordLsb+TapBits+:ElemBits];
 
   assign access_error = !(hit_shadow || hit_active) || offset[WordLsb-1:0] != '0 ||
-      32'(word_elem) >= NumElem || (mem.write && (hit_active || mem.strb != StrbAll));
+      32'(word_elem) >= NumElem || 32'(word_tap) >= Taps ||
+      (mem.write && (hit_active || mem.strb != StrbAll));
 
   // A shadow write waits one clock when a swap event enters the pipeline,
   // because the copy into the active bank happens a clock later and has to
@@ -130,16 +132,16 @@ module ndb_equalizer
   assign shadow_write = access && mem.write && !access_error;
 
   // Coefficient banks
-  cplx16_t [NumElem-1:0][EqTaps-1:0] shadow;
-  cplx16_t [NumElem-1:0][EqTaps-1:0] active;
-  logic                              swap;
+  cplx16_t [NumElem-1:0][Taps-1:0] shadow;
+  cplx16_t [NumElem-1:0][Taps-1:0] active;
+  logic                            swap;
 
   assign swap = |eq_event;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < NumElem; e++) begin
-        for (int t = 0; t < EqTaps; t++) begin
+        for (int t = 0; t < Taps; t++) begin
           shadow[e][t] <= (t == 0) ? CoefUnity : CoefZero;
           active[e][t] <= (t == 0) ? CoefUnity : CoefZero;
         end
@@ -149,7 +151,7 @@ module ndb_equalizer
         active <= shadow;
       end
       for (int e = 0; e < NumElem; e++) begin
-        for (int t = 0; t < EqTaps; t++) begin
+        for (int t = 0; t < Taps; t++) begin
           if (shadow_write && word_elem == ElemBits'(e) && word_tap == TapBits'(t)) begin
             shadow[e][t] <= mem.wdata;
           end
@@ -164,7 +166,7 @@ module ndb_equalizer
   always_comb begin
     read_word = '0;
     for (int e = 0; e < NumElem; e++) begin
-      for (int t = 0; t < EqTaps; t++) begin
+      for (int t = 0; t < Taps; t++) begin
         if (word_elem == ElemBits'(e) && word_tap == TapBits'(t)) begin
           read_word = hit_shadow ? shadow[e][t] : active[e][t];
         end
@@ -188,7 +190,7 @@ module ndb_equalizer
 
   // Coefficients per sample of the beat in the multiply stage. A swap on
   // sample 1 leaves sample 0 on the old bank.
-  cplx16_t [NumElem-1:0][SamplesPerClk-1:0][EqTaps-1:0] coef;
+  cplx16_t [NumElem-1:0][SamplesPerClk-1:0][Taps-1:0] coef;
 
   always_comb begin
     for (int e = 0; e < NumElem; e++) begin
@@ -210,7 +212,7 @@ module ndb_equalizer
     end
 
     ndb_eq_fir #(
-        .Taps      (EqTaps),
+        .Taps      (Taps),
         .TreeLevels(TreeLevels)
     ) u_fir (
         .clk    (clk),
