@@ -49,7 +49,7 @@ for unit in "${units[@]}"; do
   echo "pnr: $unit (${PARAMS[$unit]}), $cores cores"
   start=$(date +%s)
   status=0
-  make -C "$FLOW_HOME" finish \
+  /usr/bin/time -q -f %M -o "$dir/peak_kbytes" make -C "$FLOW_HOME" finish \
     DESIGN_CONFIG="$dir/src/syn/pnr/config.mk" \
     WORK_HOME="$dir/flow" \
     NDB_UNIT="$unit" \

@@ -385,7 +385,8 @@ module ndb_pnr_capture
   import ndb_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned CapRows = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -452,7 +453,11 @@ module ndb_pnr_capture
   `NDB_PNR_PLAYBACK_FWD(playback_, playback.)
   `NDB_PNR_PLAYBACK_BACK(playback., playback_)
 
-  ndb_capture #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+  ndb_capture #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam),
+      .CapRows(CapRows)
+  ) u_unit (.*);
 endmodule
 
 // Covariance
@@ -482,48 +487,13 @@ module ndb_pnr_covariance
   ndb_covariance #(.NumElem(NumElem)) u_unit (.*);
 endmodule
 
-// Adaptation engine
-module ndb_pnr_engine
-  import ndb_pkg::*;
-#(
-    parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
-) (
-    input logic clk,
-    input logic rst_n,
-    input logic soft_rst,
-    input adapt_cfg_t cfg,
-    output adapt_stat_t stat,
-    `NDB_PNR_SNAP_PORTS(snap, input, output, NumElem, NumBeam),
-    input logic [NumBeam-1:0] pending_valid,
-    input logic [NumBeam-1:0] pending_page,
-    `NDB_PNR_COMMIT_PORTS(commit, output, NumElem, NumBeam),
-    `NDB_PNR_TRAJ_PORTS(traj, output, NumElem),
-    `NDB_PNR_MEM_PORTS(mem, input, output),
-    output logic update_valid,
-    output logic [1:0] update_beam,
-    output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa
-);
-  ndb_snap_if #(.NumElem(NumElem), .NumBeam(NumBeam)) snap ();
-  ndb_commit_if #(.NumElem(NumElem), .NumBeam(NumBeam)) commit ();
-  ndb_traj_if #(.NumElem(NumElem), .NumBeam(NumBeam)) traj ();
-  ndb_mem_if mem ();
-  `NDB_PNR_SNAP_FWD(snap., snap_)
-  `NDB_PNR_SNAP_BACK(snap_, snap.)
-  `NDB_PNR_COMMIT_JOIN(commit_, commit.)
-  `NDB_PNR_TRAJ_JOIN(traj_, traj.)
-  `NDB_PNR_MEM_FWD(mem., mem_)
-  `NDB_PNR_MEM_BACK(mem_, mem.)
-
-  ndb_engine #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
-endmodule
-
 // Channel equalizer
 module ndb_pnr_equalizer
   import ndb_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned Taps = EqTaps
 ) (
     input logic clk,
     input logic rst_n,
@@ -541,7 +511,11 @@ module ndb_pnr_equalizer
   `NDB_PNR_MEM_FWD(mem., mem_)
   `NDB_PNR_MEM_BACK(mem_, mem.)
 
-  ndb_equalizer #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+  ndb_equalizer #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam),
+      .Taps(Taps)
+  ) u_unit (.*);
 endmodule
 
 // Beam combiner
@@ -549,7 +523,8 @@ module ndb_pnr_combiner
   import ndb_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned Taps = StTaps
 ) (
     input logic clk,
     input logic rst_n,
@@ -566,5 +541,132 @@ module ndb_pnr_combiner
   `NDB_PNR_WEIGHT_JOIN(weights., weights_)
   `NDB_PNR_BEAM_JOIN(out_, out.)
 
-  ndb_combiner #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+  ndb_combiner #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam),
+      .Taps(Taps)
+  ) u_unit (.*);
+endmodule
+
+// Engine MAC array, laid out on its own
+module ndb_pnr_engine_mac
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic in_valid,
+    input logic in_first,
+    input logic in_last,
+    input logic in_slot,
+    input logic [5:0] in_word,
+    input cplx24_t in_wa,
+    input logic [NumElem*StTaps-1:0][2*CoefWidth-1:0] in_word_data,
+    input logic [NumElem*StTaps-1:0][2*CalWidth-1:0] in_sample,
+    output logic out_valid,
+    output logic out_first,
+    output logic out_last,
+    output logic out_slot,
+    output logic [5:0] out_word,
+    output cplx24_t out_value,
+    output cplx24_t out_wa
+);
+  ndb_adapt_mac #(.NumElem(NumElem)) u_unit (.*);
+endmodule
+
+// Engine commit path, laid out on its own
+module ndb_pnr_engine_commit
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input logic page_valid,
+    input logic [1:0] page_beam,
+    input logic [$clog2(PageWords)-1:0] page_word_index,
+    input logic page_first,
+    input logic page_last,
+    input logic page_do_commit,
+    input logic page_swap_now,
+    input logic [NumElem*StTaps-1:0][2*CoefWidth-1:0] page_word,
+    input cplx24_t page_wa,
+    input logic [NumBeam-1:0] auto_swap,
+    input logic [NumBeam-1:0] owned,
+    `NDB_PNR_COMMIT_PORTS(commit, output, NumElem, NumBeam),
+    output logic done_valid,
+    output logic [1:0] done_beam,
+    output logic done_commit,
+    output logic done_guard,
+    output logic idle
+);
+  ndb_page_if #(.NumElem(NumElem), .NumBeam(NumBeam)) page ();
+  ndb_commit_if #(.NumElem(NumElem), .NumBeam(NumBeam)) commit ();
+  assign page.valid = page_valid;
+  assign page.beam = page_beam;
+  assign page.word_index = page_word_index;
+  assign page.first = page_first;
+  assign page.last = page_last;
+  assign page.do_commit = page_do_commit;
+  assign page.swap_now = page_swap_now;
+  assign page.word = page_word;
+  assign page.wa = page_wa;
+  `NDB_PNR_COMMIT_JOIN(commit_, commit.)
+
+  ndb_commit #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine wa update stage, laid out on its own
+module ndb_pnr_engine_update
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic result_valid,
+    input logic result_slot,
+    input cplx24_t result_in_gain,
+    input logic [5:0] result_in_exp,
+    input logic [1:0][1:0] slot_beam,
+    input logic [1:0][5:0] slot_num_aux,
+    input logic [1:0][4:0] slot_leak,
+    input logic [1:0][31:0] slot_guard,
+    input cplx24_t [1:0][NumElem*StTaps-2:0] ubuf,
+    input logic [1:0] rd_beam,
+    input logic [5:0] rd_entry,
+    output cplx24_t rd_wa,
+    input logic [NumBeam-1:0] clear_wa,
+    output logic [1:0] slot_release,
+    output logic done_valid,
+    output logic [1:0] done_beam,
+    output logic done_trip,
+    output logic update_valid,
+    output logic [1:0] update_beam,
+    output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa
+);
+  ndb_adapt_update #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine reciprocal, laid out on its own
+module ndb_pnr_engine_recip #(
+    parameter int unsigned SideWidth = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic in_valid,
+    input logic [23:0] in_mantissa,
+    input logic [SideWidth-1:0] in_side,
+    output logic out_valid,
+    output logic [23:0] out_recip,
+    output logic [SideWidth-1:0] out_side
+);
+  ndb_recip #(.SideWidth(SideWidth)) u_unit (.*);
 endmodule
