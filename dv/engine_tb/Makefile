@@ -23,7 +23,7 @@ COVERAGE_DATA := $(LOGS:.log=.dat)
 # The engine cluster and what it instantiates, with its own checkers only
 ENGINE_UNITS := ndb_engine ndb_adapt ndb_adapt_tail ndb_recip ndb_cstore ndb_commit ndb_snapshot \
                 ndb_ram_sp ndb_sat_counter
-RTL := $(REPO)/rtl/pkg/ndb_pkg.sv $(REPO)/rtl/pkg/ndb_regmap_pkg.sv $(wildcard $(REPO)/rtl/if/*.sv) \
+RTL := $(REPO)/rtl/pkg/ndb_pkg.sv $(REPO)/rtl/pkg/ndb_regmap_pkg.sv $(REPO)/rtl/cascade/ndb_cascade_pkg.sv $(wildcard $(REPO)/rtl/if/*.sv) \
        $(wildcard $(REPO)/rtl/common/*.sv) $(REPO)/rtl/adapt/ndb_adapt_pkg.sv \
        $(filter-out %/ndb_adapt_pkg.sv,$(wildcard $(REPO)/rtl/adapt/*.sv)) \
        $(REPO)/dv/models/fakeram7_256x256.sv

@@ -4,7 +4,8 @@ module ndb_top
   import ndb_cascade_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned CapRows = 256
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -253,7 +254,8 @@ module ndb_top
   // Register file
   ndb_regs #(
       .NumElem(NumElem),
-      .NumBeam(NumBeam)
+      .NumBeam(NumBeam),
+      .CapRows(CapRows)
   ) u_regs (
       .clk        (clk),
       .rst_n      (regs_rst_n),
@@ -502,7 +504,8 @@ module ndb_top
 
   ndb_capture #(
       .NumElem(NumElem),
-      .NumBeam(NumBeam)
+      .NumBeam(NumBeam),
+      .CapRows(CapRows)
   ) u_capture (
       .clk           (clk),
       .rst_n         (capture_rst_n),

@@ -48,13 +48,33 @@
   fwd logic [NB-1:0][ndb_pkg::SamplesPerClk-1:0] p``_saturated, \
   fwd logic [NB-1:0][ndb_pkg::SamplesPerClk-1:0] p``_new_bank, \
   fwd logic [ndb_pkg::SamplesPerClk-1:0] p``_overrange, \
-  fwd logic [ndb_pkg::SamplesPerClk-1:0] p``_ev_capture
+  fwd logic [ndb_pkg::SamplesPerClk-1:0] p``_ev_capture, \
+  fwd logic p``_incomplete
 
 `define NDB_PNR_BEAM_JOIN(A, B) \
   assign A``valid = B``valid; \
   assign A``index = B``index; \
   assign A``data = B``data; \
   assign A``saturated = B``saturated; \
+  assign A``new_bank = B``new_bank; \
+  assign A``overrange = B``overrange; \
+  assign A``ev_capture = B``ev_capture; \
+  assign A``incomplete = B``incomplete;
+
+`define NDB_PNR_PART_PORTS(p, fwd, NB) \
+  fwd logic p``_valid, \
+  fwd ndb_pkg::index_t p``_index, \
+  fwd logic p``_frame, \
+  fwd logic [NB-1:0][ndb_pkg::SamplesPerClk-1:0][1:0][ndb_cascade_pkg::LinkWidth-1:0] p``_data, \
+  fwd logic [NB-1:0][ndb_pkg::SamplesPerClk-1:0] p``_new_bank, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0] p``_overrange, \
+  fwd logic [ndb_pkg::SamplesPerClk-1:0] p``_ev_capture
+
+`define NDB_PNR_PART_JOIN(A, B) \
+  assign A``valid = B``valid; \
+  assign A``index = B``index; \
+  assign A``frame = B``frame; \
+  assign A``data = B``data; \
   assign A``new_bank = B``new_bank; \
   assign A``overrange = B``overrange; \
   assign A``ev_capture = B``ev_capture;
@@ -270,6 +290,8 @@ module ndb_pnr_regs
     input cov_stat_t cov_stat,
     output cap_cfg_t cap_cfg,
     input cap_stat_t cap_stat,
+    output ndb_cascade_pkg::cas_cfg_t cas_cfg,
+    input ndb_cascade_pkg::cas_stat_t cas_stat,
     `NDB_PNR_MEM_PORTS(mem_eq, output, input),
     `NDB_PNR_MEM_PORTS(mem_weight, output, input),
     `NDB_PNR_MEM_PORTS(mem_engine, output, input),
@@ -386,7 +408,8 @@ module ndb_pnr_capture
   import ndb_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned CapRows = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -453,7 +476,11 @@ module ndb_pnr_capture
   `NDB_PNR_PLAYBACK_FWD(playback_, playback.)
   `NDB_PNR_PLAYBACK_BACK(playback., playback_)
 
-  ndb_capture #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+  ndb_capture #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam),
+      .CapRows(CapRows)
+  ) u_unit (.*);
 endmodule
 
 // Covariance
@@ -484,49 +511,13 @@ module ndb_pnr_covariance
   ndb_covariance #(.NumElem(NumElem)) u_unit (.*);
 endmodule
 
-// Adaptation engine
-module ndb_pnr_engine
-  import ndb_pkg::*;
-#(
-    parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
-) (
-    input logic clk,
-    input logic rst_async_n,
-    input logic rst_sync_n,
-    input logic soft_rst_early,
-    input adapt_cfg_t cfg,
-    output adapt_stat_t stat,
-    `NDB_PNR_SNAP_PORTS(snap, input, output, NumElem, NumBeam),
-    input logic [NumBeam-1:0] pending_valid,
-    input logic [NumBeam-1:0] pending_page,
-    `NDB_PNR_COMMIT_PORTS(commit, output, NumElem, NumBeam),
-    `NDB_PNR_TRAJ_PORTS(traj, output, NumElem),
-    `NDB_PNR_MEM_PORTS(mem, input, output),
-    output logic update_valid,
-    output logic [1:0] update_beam,
-    output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa
-);
-  ndb_snap_if #(.NumElem(NumElem), .NumBeam(NumBeam)) snap ();
-  ndb_commit_if #(.NumElem(NumElem), .NumBeam(NumBeam)) commit ();
-  ndb_traj_if #(.NumElem(NumElem), .NumBeam(NumBeam)) traj ();
-  ndb_mem_if mem ();
-  `NDB_PNR_SNAP_FWD(snap., snap_)
-  `NDB_PNR_SNAP_BACK(snap_, snap.)
-  `NDB_PNR_COMMIT_JOIN(commit_, commit.)
-  `NDB_PNR_TRAJ_JOIN(traj_, traj.)
-  `NDB_PNR_MEM_FWD(mem., mem_)
-  `NDB_PNR_MEM_BACK(mem_, mem.)
-
-  ndb_engine #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
-endmodule
-
 // Channel equalizer
 module ndb_pnr_equalizer
   import ndb_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned Taps = EqTaps
 ) (
     input logic clk,
     input logic rst_async_n,
@@ -545,7 +536,11 @@ module ndb_pnr_equalizer
   `NDB_PNR_MEM_FWD(mem., mem_)
   `NDB_PNR_MEM_BACK(mem_, mem.)
 
-  ndb_equalizer #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+  ndb_equalizer #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam),
+      .Taps(Taps)
+  ) u_unit (.*);
 endmodule
 
 // Beam combiner
@@ -553,7 +548,8 @@ module ndb_pnr_combiner
   import ndb_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned Taps = StTaps
 ) (
     input logic clk,
     input logic rst_async_n,
@@ -562,14 +558,179 @@ module ndb_pnr_combiner
     `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, CalWidth),
     `NDB_PNR_WEIGHT_PORTS(weights, input, NumElem, NumBeam),
     input logic [NumBeam-1:0][BeamShiftWidth-1:0] shift,
-    `NDB_PNR_BEAM_PORTS(out, output, NumBeam)
+    `NDB_PNR_PART_PORTS(out, output, NumBeam)
 );
   ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(CalWidth)) in ();
   ndb_weight_if #(.NumElem(NumElem), .NumBeam(NumBeam)) weights ();
-  ndb_beam_if #(.NumBeam(NumBeam)) out ();
+  ndb_part_if #(.NumBeam(NumBeam)) out ();
   `NDB_PNR_ELEM_JOIN(in., in_)
   `NDB_PNR_WEIGHT_JOIN(weights., weights_)
-  `NDB_PNR_BEAM_JOIN(out_, out.)
+  `NDB_PNR_PART_JOIN(out_, out.)
 
-  ndb_combiner #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+  ndb_combiner #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam),
+      .Taps(Taps)
+  ) u_unit (.*);
+endmodule
+
+// Engine MAC array, laid out on its own
+module ndb_pnr_engine_mac
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic in_valid,
+    input logic in_first,
+    input logic in_last,
+    input logic in_slot,
+    input logic [5:0] in_word,
+    input cplx24_t in_wa,
+    input logic [NumElem*StTaps-1:0][2*CoefWidth-1:0] in_word_data,
+    input logic [NumElem*StTaps-1:0][2*CalWidth-1:0] in_sample,
+    output logic out_valid,
+    output logic out_first,
+    output logic out_last,
+    output logic out_slot,
+    output logic [5:0] out_word,
+    output cplx24_t out_value,
+    output cplx24_t out_wa
+);
+  ndb_adapt_mac #(.NumElem(NumElem)) u_unit (.*);
+endmodule
+
+// Engine commit path, laid out on its own
+module ndb_pnr_engine_commit
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input logic page_valid,
+    input logic [1:0] page_beam,
+    input logic [$clog2(PageWords)-1:0] page_word_index,
+    input logic page_first,
+    input logic page_last,
+    input logic page_do_commit,
+    input logic page_swap_now,
+    input logic [NumElem*StTaps-1:0][2*CoefWidth-1:0] page_word,
+    input cplx24_t page_wa,
+    input logic [NumBeam-1:0] auto_swap,
+    input logic [NumBeam-1:0] owned,
+    `NDB_PNR_COMMIT_PORTS(commit, output, NumElem, NumBeam),
+    output logic done_valid,
+    output logic [1:0] done_beam,
+    output logic done_commit,
+    output logic done_guard,
+    output logic idle
+);
+  ndb_page_if #(.NumElem(NumElem), .NumBeam(NumBeam)) page ();
+  ndb_commit_if #(.NumElem(NumElem), .NumBeam(NumBeam)) commit ();
+  assign page.valid = page_valid;
+  assign page.beam = page_beam;
+  assign page.word_index = page_word_index;
+  assign page.first = page_first;
+  assign page.last = page_last;
+  assign page.do_commit = page_do_commit;
+  assign page.swap_now = page_swap_now;
+  assign page.word = page_word;
+  assign page.wa = page_wa;
+  `NDB_PNR_COMMIT_JOIN(commit_, commit.)
+
+  ndb_commit #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine wa update stage, laid out on its own
+module ndb_pnr_engine_update
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic rst_async_n,
+    input logic rst_sync_n,
+    input logic soft_rst_early,
+    input logic result_valid,
+    input logic result_slot,
+    input cplx24_t result_in_gain,
+    input logic [5:0] result_in_exp,
+    input logic [1:0][1:0] slot_beam,
+    input logic [1:0][5:0] slot_num_aux,
+    input logic [1:0][4:0] slot_leak,
+    input logic [1:0][31:0] slot_guard,
+    input cplx24_t [1:0][NumElem*StTaps-2:0] ubuf,
+    input logic [1:0] rd_beam,
+    input logic [5:0] rd_entry,
+    output cplx24_t rd_wa,
+    input logic [NumBeam-1:0] clear_wa,
+    output logic [1:0] slot_release,
+    output logic done_valid,
+    output logic [1:0] done_beam,
+    output logic done_trip,
+    output logic update_valid,
+    output logic [1:0] update_beam,
+    output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa
+);
+  ndb_adapt_update #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine reciprocal, laid out on its own
+module ndb_pnr_engine_recip #(
+    parameter int unsigned SideWidth = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic in_valid,
+    input logic [23:0] in_mantissa,
+    input logic [SideWidth-1:0] in_side,
+    output logic out_valid,
+    output logic [23:0] out_recip,
+    output logic [SideWidth-1:0] out_side
+);
+  ndb_recip #(.SideWidth(SideWidth)) u_unit (.*);
+endmodule
+
+// Capture row packer, laid out on its own
+module ndb_pnr_capture_pack
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic arm,
+    input logic [1:0] source,
+    input logic on_event,
+    input logic [MaxElem-1:0] lanes,
+    `NDB_PNR_ELEM_PORTS(raw, input, NumElem, NumBeam, RawWidth),
+    `NDB_PNR_ELEM_PORTS(cal, input, NumElem, NumBeam, CalWidth),
+    `NDB_PNR_BEAM_PORTS(beams, input, NumBeam),
+    `NDB_PNR_TRAJ_PORTS(traj, input, NumElem),
+    output logic out_valid,
+    output logic [3:0] out_quarter,
+    output logic out_row_done,
+    output logic [4095:0] out_data
+);
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(RawWidth)) raw ();
+  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(CalWidth)) cal ();
+  ndb_beam_if #(.NumBeam(NumBeam)) beams ();
+  ndb_traj_if #(.NumElem(NumElem), .NumBeam(NumBeam)) traj ();
+  `NDB_PNR_ELEM_JOIN(raw., raw_)
+  `NDB_PNR_ELEM_JOIN(cal., cal_)
+  `NDB_PNR_BEAM_JOIN(beams., beams_)
+  `NDB_PNR_TRAJ_JOIN(traj., traj_)
+
+  ndb_capture_pack #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
 endmodule
