@@ -1,14 +1,49 @@
-Release 1.0
-===========
+Release status
+==============
 
-Release 1.0 of Narmada-DBF is the 16-element, four-beam adaptive receive
-beamformer at 368.64 MHz for ASAP7, with every unit of the requirements in the
-RTL of ``rtl/ndb.f``. Each beam is a 4-tap space-time dot product on the
-calibrated element stream, and the adaptation engine updates it as a
-generalized sidelobe canceller in the folded form ``w = wd − B·wa``. The tables
-below give, for each feature of the requirements, the tests that check it, and
-for each measured figure, the make target that measured it beside the target
-that the requirements set.
+Narmada-DBF is the 16-element, four-beam adaptive receive beamformer at
+368.64 MHz for ASAP7, with every unit of the requirements in the RTL of
+``rtl/ndb.f`` and the full-rate half of the multi-chip cascade. Each beam is a
+4-tap space-time dot product on the calibrated element stream, and the
+adaptation engine updates it as a generalized sidelobe canceller in the folded
+form ``w = wd − B·wa``. The block is not a release yet, because some release
+checks of the requirements are still open. The table below gives their state,
+and the later tables give, for each feature, the tests that check it, and for
+each measured figure, the make target that measured it beside the target that
+the requirements set.
+
+Release checks
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Check
+     - State
+     - Where it stands
+   * - ``make lint``, ``make test``, ``make elab``, ``make coverage``,
+       ``make formal``, ``make mutants-ci`` (CI)
+     - passing
+     - ``bash .ci/run`` from a clean clone, see the README for the figures
+   * - ``make pnr``: every unit routed, no router DRC violation, no negative
+       setup or hold slack at WC and BC
+     - open
+     - beam_out, regs and ingest close, at revisions before the reset stages.
+       The other units and the cascade unit are not closed (README, known
+       issues)
+   * - ``make synth``: the full-size design synthesized and timed
+     - open
+     - the last full-size run predates the reset stages and the cascade
+   * - Gate-level: the synthesized netlist passes one top-level test, and
+       started from X in Icarus leaves reset with every control output known
+     - see README
+     - both checks on a netlist of one element and one beam
+       (``make gates``, doc/verification.rst)
+   * - Every feature of the requirements built, no known data corruption or
+       hang
+     - open
+     - the distributed adaptation of the cascade is not built
 
 A test is named here only where its code checks the feature against the
 reference model, the specification or a stated limit, and makes the test fail
@@ -16,9 +51,8 @@ otherwise. Every top-level test also compares every beam beat with the model
 and runs with the port and RTL assertions on, so a fault that disturbs the
 stream fails whichever test meets it. The engine tests run in the engine testbench
 (``dv/engine_tb``) and the others in the top-level testbench (``dv/tb``). Both
-suites run in ``make test``. The layout, full-size timing and gate-level
-figures were still being produced at this revision, so their rows read
-"(pending)".
+suites run in ``make test``, and so do the multi-chip tests
+(``dv/tb_cascade``).
 
 Features
 --------
@@ -362,10 +396,9 @@ limit of the specification, if there is one.
        accumulation to be cleared)
      - 30 of 30 cases, no stale beat, every covariance result bit-exact
      - ``make test`` (``reset_soft_short``)
-   * - Outputs under three X-initialization seeds, 21 tests
+   * - Outputs under three X-initialization seeds, the tests of dv/tb/xinit_tests.txt
      - none
-     - identical output digests in 20 tests, ``capture_busy_window`` listed
-       (it drains rows it never wrote)
+     - identical output digests in every listed test
      - ``make xinit``
    * - Line coverage of the shipped RTL, both testbenches
      - at least 90%
@@ -434,8 +467,7 @@ measurement, or only part of one at this revision.
 
 * Hold and the fast corner are checked only in the layout runs, after
   clock tree synthesis, so only for beam_out, regs and ingest.
-* Layout closes for three of the eleven units, and neither gate-level check
-  passes yet.
+* Layout closes for three of the eleven units.
 * ``snap_drop`` takes which snapshots were used from the block's own
   trajectory records, because the specification does not fix when the engine
   frees a snapshot buffer. A dropped snapshot carrying an engine-control
@@ -460,8 +492,6 @@ measurement, or only part of one at this revision.
   no test.
 * How long a late command can wait behind others with the same index is
   neither proved nor tested.
-* A guard trip met by a soft reset is swept in the engine testbench only, so
-  the active bank after such a trip is never read back at the top level.
 * The 2,048-sample bound of ``AD_SWAP_INDEX`` is argued from the pass and
   write-back times, not proved. The tests saw at most 488 samples.
 * The carry into the upper half of the sample index and the 32-bit counters

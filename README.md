@@ -7,11 +7,17 @@ FIR, and forms every beam as a 4-tap space-time dot product. Each beam adapts
 on chip as a generalized sidelobe canceller in the folded form
 `w = wd − B·wa`, with normalized LMS on decimated snapshots.
 
-This is release 1.0. `doc/release.rst` lists every feature with the tests that
-check it and every measured figure with the make target that measured it.
+Every unit of the requirements is built and tested at the top level, and the
+full-rate half of the multi-chip cascade is built too. The block is not yet a
+release, because release checks are still open: layout of every unit (only
+beam_out, regs and ingest close), full-size timing of the current RTL, and the
+gate-level checks on the netlist of the current RTL. `doc/release.rst` lists
+every release check with its state, every feature with the tests that check
+it, and every measured figure with the make target that measured it.
 
 ```
- 16 lanes ─► ingest ─► equalizer ─┬─► combiner ─► beam out ─► 4 × AXI4-Stream
+                                             link in ─┐        ┌─► link out
+ 16 lanes ─► ingest ─► equalizer ─┬─► combiner ─► cascade ─► beam out ─► 4 × AXI4-Stream
  frame pulse  ▲  ▲         ▲      │      ▲
               │  │         │      ├─► snapshot former ─► engine ─► commit ─┐
  schedule ────┘  │ playback│      ├─► covariance        (pages)            ▼
@@ -55,6 +61,22 @@ check it and every measured figure with the make target that measured it.
 - APB4 register file with a level interrupt and 32-bit saturating counters.
   The C register header is `include/ndb_regs.h` (`regs`, `backpressure`,
   `staging_window`; the header is compiled as C and C++ in `make lint`).
+- Reset tree: every unit takes `rst_n` and the soft reset through one
+  registered stage, replicated per element or beam where a unit has many reset
+  flops, and resets are timed as ordinary paths. The soft reset still acts in
+  the clock in which `CTRL.SOFT_RESET` is set (every test, and the stage
+  latency checks of `ndb_top_chk`).
+- Multi-chip cascade, full-rate half: roles (standalone, first, middle, last),
+  partial-sum links of 24-bit samples with 4 guard bits and the full 64-bit
+  index on every beat, alignment to the frame marker with a learned
+  `CAS_OFFSET`, a `CAS_LAG` delay in six 128 × 64 register-file macros, an
+  elastic buffer, link-error counters, a cascade-incomplete `tuser` bit and
+  interrupt, and record-word forwarding with sequence checks. Standalone
+  output is bit-identical to a single chip (`make test`: every `dv/tb` test,
+  and in `dv/tb_cascade` `cas_bitexact`, `cas_link_errors`, `cas_soft_reset`,
+  `cas_late_release`, `cas_reset`, `cas_bank_swap`, `cas_null`, `cas_roles`,
+  `cas_first_access`, `cas_records`). The distributed adaptation of the
+  cascade is not built.
 
 The specification is `doc/interface.rst`, with the design in
 `doc/architecture.rst`, the growth and rounding plan and the finite-precision
@@ -72,8 +94,8 @@ for the tools, installs what is missing, and runs the make targets below.
 
 | Command | What it does |
 |---|---|
-| `make test` | SciPy cross-check of the double-precision model, top-level tests, engine tests |
-| `make coverage` | line, branch and cover-point coverage of the RTL over both testbenches, from the data files that `make test` leaves |
+| `make test` | SciPy cross-check of the double-precision model, model tests of the cascade chain, top-level tests, engine tests, multi-chip tests (`dv/tb_cascade`, four reduced chips and two full-size chips) |
+| `make coverage` | line, branch and cover-point coverage of the RTL over the top-level and engine testbenches, from the data files that `make test` leaves |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, and the register header compiled as C and C++ |
 | `make xinit` | tests of `dv/tb/xinit_tests.txt` with three X-initialization seeds each, output and stimulus digests compared (CI runs it at full size on the test build) |
 | `make elab` | Yosys reads the whole design and fails on a latch, a loop, an undriven or multiply driven net |
@@ -81,7 +103,7 @@ for the tools, installs what is missing, and runs the make targets below.
 | `make mutants-ci` | the mutant table (deliberate test bugs, each applied to a copy) of the units in `dv/mutants_ci.txt`, which now lists every unit with rows |
 | `make synth`, `make synth-reduced` | synthesis and slow-corner timing, outside CI |
 | `make pnr` | layout of each unit at a reduced size, outside CI |
-| `make gates` | gate-level checks on a netlist of the reduced build, outside CI |
+| `make gates` | gate-level checks on a netlist of `NumElem=1 NumBeam=1`, outside CI |
 | `make -C dv/model precision` | the null-depth study tables |
 
 The reduced build is `NumElem=4 NumBeam=1` of the same RTL. It serves lint,
@@ -108,6 +130,13 @@ measured at full size unless the row says otherwise.
 | Snapshots dropped at a 64-clock interval, four beams at L = 56 | every drop counted (specification) | 58 of 82 dropped and counted exactly, 24 taken, 96 pass records bit-exact; 4 snapshots on invalid beats counted after a realignment | `make test` (`snap_drop`) |
 | Whole capture buffer: capture, drain and fill | all 256 rows (1 Mbit) | 256 rows bit-exact through a 512-burst drain, 256 filled rows read back exactly through `WIN_CAPTURE` | `make test` (`capture_full_buffer`) |
 | Soft resets of 3 to 48 clocks in a running stream | no beat or covariance term from before the soft reset (specification) | 30 of 30 cases, beam beats and `WIN_COV` bit-exact against the model | `make test` (`reset_soft_short`) |
+| Covariance result across a soft reset, S from 4 clocks before to 28 after the last snapshot of a block, and latches 3 to 12 clocks before S | no result from before S after it (specification) | 19 of 19 cases; the design before the fix updated the readout up to 22 clocks after S | `make test` (`reset_soft_short`) |
+| Capture and fill stopped inside a row (stop command, DECERR, soft reset) | whole rows only (specification) | every completed row new and the row in progress unchanged, read back through `WIN_CAPTURE` | `make test` (`capture_partial_row`) |
+| Guard trip met by a soft reset, read at the top level | a counted trip completes (specification) | 17 offsets from 40 clocks before to 64 after the trip count, 7 trips aborted and 10 completed, banks, `AD_STATUS`, counters and `AD_SWAP_INDEX` as the model gives | `make test` (`guard_trip_soft_reset`) |
+| Cascade latency, last of four reduced chips, 16-clock hops | at most 128 clocks | 81 clocks (41 clocks on the last of two full-size chips; 20 clocks standalone, unchanged) | `make test` (`cas_link_errors`) |
+| Cascade output bit-exact against the chained model, two full-size and four reduced chips, random weights | every sample | every beat of every chip, none lost or duplicated while the links are up | `make test` (`cas_bitexact`) |
+| Null depth at the last chip, two full-size chips (32 elements), quantized optimum weights | at least 50 dB | 78.2 dB at 3 frequencies | `make test` (`cas_null`) |
+| Null depth of the cascade in the finite-precision study, W = 24, G = 4 | at least 50 dB | 74.6 dB at 2 chips, 81.5 dB at 4 chips | `make -C dv/model precision` |
 | Line coverage of the shipped RTL, both testbenches | at least 90% | 99.6% (1,511 of 1,517) | `make coverage` |
 | Branch coverage of the shipped RTL | at least 90% | 98.2% (717 of 730) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
@@ -150,40 +179,60 @@ and 1 beam.
 Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
-- Layout closes for beam_out, regs and ingest only. Each unit is laid out through a
-  thin wrapper with ports at the reduced widths, at the sizes of
-  `syn/pnr/units.txt`, and every other run was stopped at the end
-  of the session or by the machine: schedule (4 elements, second attempt) in
-  detailed routing, the first attempt killed there by the out-of-memory
-  handler; covariance (2 elements,
-  33,081 cells) in global routing; combiner (1 element, 1 beam, 67,537 cells)
-  after global routing at +642 ps estimated WC setup; equalizer (1 element,
-  1 beam, 95,994 cells) after global routing, +331 ps after clock tree
-  synthesis; capture (2 elements, 79,450 cells and 16 macros) in detailed
-  placement, +307 ps after resizing; the engine (1 element, 1 beam) still in
-  synthesis after more than an hour. snapshot had just started and
-  weight_bank was not reached. The combiner and the equalizer cannot be made smaller than one
-  element and one beam, so they stay above the 60,000-cell aim, and the
-  engine's smallest size is larger still (333,568 cells at 4 elements).
-  `syn/pnr_results.rst` gives the step each run reached.
-- `make gates` builds its netlist (904,727 cells, each distinct module mapped
-  once by ABC without a delay target, not timing-driven), but neither check
-  passes yet. The reset check from X ran in Icarus on the netlist of
-  `59f43d6` and failed only on `m_axi_wlast`, whose flop had no reset; the RTL
-  now resets it, and the rerun on the current netlist did not finish in the
-  session. `uc2_bitexact` has not run on the netlist, because its Verilator
-  build was killed out of memory (9.4 GB with the flattened cell functions,
-  6.8 GB with the one-statement netlist, on the shared machine).
-- `syn/results.rst` (`make synth`) comes from revision `36a8978`, with the
-  units other than the equalizer, the combiner and the top glue mapped at
-  `bba9b1c`, whose RTL of those units is the same. The later reset of the
-  capture unit's `WLAST` flop is not in it. The multipliers and adder trees
-  are timed as models extracted from their own netlists, so the whole-block
-  run does not see their internal paths (they are in the unit tables). The
-  false path on the synchronized reset in `syn/ndb.sdc` does not take effect
-  in the whole-block run, so its worst paths are the unbuffered synchronized
-  reset, still positive. Clocks are ideal and there is no wire load before
-  placement.
+- Layout closes for beam_out, regs and ingest only, all laid out before the
+  reset stages and the cascade were added. The second attempt at covariance
+  (2 elements, about 33,000 cells) was stopped in detailed routing after 2 h
+  46 min, with 3,969 violations at 40% of the first routing pass and 9.9 GB in
+  use, so it stays open with global routing as its best step. The second
+  attempt at schedule (4 elements, 1 beam) is reported below. The new sizes of
+  `syn/pnr/units.txt` have not been laid out: equalizer and combiner at one
+  element with 2 of their taps (25,074 and 35,332 cells after synthesis), the
+  engine as four submodule runs (MAC array 31,109, update 31,914, reciprocal
+  21,143, commit path 54,895 cells, the last still above the size of a run),
+  and the capture row packer alone (13,464 cells). The whole capture unit
+  stays at 75,986 cells with 16 macros even at one element and 16 rows,
+  because a 4,096-bit row is read in one clock. The cascade unit has no layout
+  wrapper yet. `syn/pnr_results.rst` holds the runs of earlier revisions.
+- Full-size `make synth` (`syn/results.rst`) is from an earlier revision,
+  before the reset stages, the cascade unit, the combiner's merged shift and
+  saturation stage and the capture `WLAST` reset. With the false paths gone,
+  reset paths were timed only in a reduced run of beam_out and weight_bank
+  (`syn/run_synth.sh` with those two units, then an OpenSTA query outside the
+  make targets), worst reset path +1,038 ps.
+- The reset stage flops take an asynchronous clear from `rst_n`, as the
+  synchronizer does, so that no stage starts from a random value. They are the
+  only exception to synchronous reset. The testbench's protocol checker still
+  checks two quiet clocks after the release of `rst_n`, not the three that the
+  specification now gives.
+- The distributed adaptation of the cascade (contribution and update
+  records, merge, apply index, disagreement trips, the Murphi model of the
+  record protocol) is not built. Review findings CR-1, CR-2, CR-4 (merge half),
+  CR-5, CR-6 and CR-8 (storage) wait for it.
+- The cascade unit has no mutant rows yet and no full-size synthesis, and the
+  multi-chip tests do not feed `make coverage`, so the cascade RTL counts in
+  the coverage figures only through the standalone runs of `dv/tb`.
+- Cascade points open in the specification or the tests: a first chip counts
+  `CAS_RET_SEQ_ERR_CNT` although the specification says a first chip counts no
+  link error; with `CAS_LAG` below 7 an early beat is checked at the adder, so
+  the link unaligns a few clocks later than specified and that beat is not
+  paired again in the same clock, and two marker losses in one clock count
+  once; record sequence numbers have 3 bits, so exactly 8 lost words in a row
+  go unseen. Not tested: a beat too early for the elastic buffer, backpressure
+  on a cascade's beam outputs, and link inputs in the first clock after a soft
+  reset. `cas_null` measures 3 frequencies against 33 in the study, and the
+  tests accept any start of the incomplete run within 64 beats of one chip's
+  reset, which the specification leaves open.
+- The equalizer and combiner `Taps` parameters serve layout only. No
+  simulation runs with fewer taps, and the equalizer checker assumes 8. Window
+  words of capture rows past `CapRows` complete with PSLVERR, which no test
+  reads.
+- Gate-level checks run on a netlist of one element and one beam only, so no
+  second beam and no covariance cross terms are simulated at gate level, and
+  `uc2_bitexact_small` is the only test run on it. The Verilator run uses the
+  project's Liberty-function converter (`scripts/gates_compact.py`), because
+  Verilator did not finish building the PDK models at two elements. Its 40
+  combinational functions are proved against Liberty, its two flop types are
+  not. The platform ships only typical-corner cell models.
 - At BC, OpenSTA cannot match some XOR, XNOR and half-adder arcs of the fast
   library to the slow library (STA-1111), so BC hold slack through these cells
   may be optimistic.
@@ -197,47 +246,25 @@ weakness found, with its reason.
   above the fill level and `out_data` while `out_valid` is low, which the
   capture unit never reads. A k-induction proof of that passed once but takes
   10 minutes, so it is not in `make formal`. The beam output unit has no row.
-  M016's text was rewritten to the same fault on its line after the equalizer
-  edit renamed the signal.
 - The formal proofs of the schedule, the snapshot former and the engine's
   event ordering are bounded (14, 20 and 32 clocks). The engine proof cuts out
   the NLMS tail under a contract that only the formal simulation checks
   against the real tail. How long a late command can wait behind others with
   the same index is not proved.
-- The guard-trip soft-reset sweep runs in the engine testbench only. The
-  active bank after such a trip is not read back at the top level.
-- `pending_lock_edge` takes its expected outcome from the `PAGE_CMD` timing in
-  doc/architecture.rst, which the specification does not fix.
+- `guard_trip_soft_reset` tells an aborted trip from a completed one by
+  `AD_UPDATE_CNT`, not by the clock of the count, and polls `FROZEN` for up to
+  40 clocks. `capture_partial_row` stops raw one-lane captures and fills with
+  DECERR only, not calibrated, beam or trajectory rows or SLVERR.
 - The 2,048-sample bound of `AD_SWAP_INDEX` is argued from the pass and
   write-back times, not proved. The tests measured at most 488 samples.
-- `reset_soft_short` checks short soft resets on the beam outputs and the
-  covariance unit with fixed weights. With adapting beams the snapshot
-  former's side is checked only by the bound checkers. A covariance result
-  pass started before a soft reset can still update the readout copy about 20
-  clocks later, which the specification neither allows nor forbids (found by
-  reading the RTL, not tested).
 - `snap_drop` learns which snapshots were taken from the block's own
   trajectory records, because the specification does not fix when the engine
   frees a snapshot buffer. A drop while a buffer was free would only be caught
   by the first-two-snapshots rule and the 2,848-sample bound. A dropped
   snapshot carrying an engine-control event is not tested.
-- `make xinit` lists `capture_busy_window` as a known failure: the test drains
-  capture rows it never wrote, and the buffer is not cleared at reset, so the
-  AXI write data of those rows follows the initial values. The check compares
-  runs of one build, so a random draw that depends on the build options is
-  kept out only by the testbench rule that no draw is an operand of `||` or
-  `&&` (checked once across two builds for the engine testbench).
-- The element-stream section of the specification counts beat 0 from the
-  first clock after `rst_n` is released, but the index reaches the ingest
-  output one clock later. The alignment timing (index 2R + 8 in clock R + 4)
-  agrees with the design, and `reset_soft` ties index to clock through
-  `FRAME_INDEX`.
 - Whether a capture start acted before a soft reset is not visible at the top
   level, so `reset_soft` checks its capture-start cases only through
   `CAP_STATUS`, `EVENT_CNT` and the bound checkers.
-- The specification does not say whether a fill stopped or failed partway
-  through a row puts that half row in the buffer, or what a capture stopped
-  partway through a row leaves there. The RTL writes whole rows only.
 - Coverage counters are always built in, so `make test` pays for them too.
   Measured on a loaded machine they added 60 to 80% to the top testbench build
   and 1.6 to 3.1 times to the run time of a test.
@@ -249,10 +276,10 @@ weakness found, with its reason.
   for one beam combined before the engine applies them.
 - `regs`, `uc2_bitexact`, `reset_soft`, `shadow_readback` and several other
   top-level tests assume 16 elements and four beams and fail at the reduced
-  size, so their mutants run at full size.
+  size, so their mutants run at full size. `uc2_bitexact_small` is the
+  size-generic form of `uc2_bitexact`.
 - The covariance unit double-buffers its readout copy in flops, about 32.5 kbit
   against the plan's 22 kbit.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
-- Playback needs a power-of-two element count, and the capture buffer keeps its
-  full 16 macros in the reduced build.
+- Playback needs a power-of-two element count.
