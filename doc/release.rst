@@ -296,6 +296,23 @@ Features
      - ``reset_rst``, ``reset_soft``, ``reset_midflight``,
        ``capture_soft_reset``
      - ``make test``
+   * - Later feature: multi-chip cascade, partial-sum links, alignment,
+       link errors and the cascaded full-rate path
+     - yes
+     - ``cas_bitexact``, ``cas_link_errors``, ``cas_soft_reset``,
+       ``cas_reset``, ``cas_late_release``, ``cas_bank_swap``, ``cas_null``,
+       ``cas_roles``, ``cas_first_access``, ``cas_records``
+       (``dv/tb_cascade``), and the chained model's own tests
+     - ``make test``
+   * - Later feature: distributed adaptation of the cascade
+     - no
+     - 
+     - 
+   * - Reset stage per unit, resets timed as ordinary paths
+     - yes
+     - every top-level test, with the stage latency checks of
+       ``ndb_top_chk``
+     - ``make test``
    * - Lint with Verilator ``-Wall`` and slang on the full and the reduced
        build
      - yes
