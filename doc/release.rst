@@ -29,7 +29,7 @@ Release checks
    * - ``make pnr``: every unit routed, no router DRC violation, no negative
        setup or hold slack at WC and BC
      - open
-     - beam_out, regs and ingest close, at revisions before the reset stages.
+     - beam_out, regs, ingest and schedule close, at revisions before the reset stages.
        The other units and the cascade unit are not closed (README, known
        issues)
    * - ``make synth``: the full-size design synthesized and timed
@@ -463,7 +463,7 @@ limit of the specification, if there is one.
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - met by beam_out, regs and ingest. The other units did not finish (the README's
+     - met by beam_out, regs, ingest and schedule. The other units did not finish (the README's
        known issues give the step each reached)
      - ``make pnr`` (syn/pnr_results.rst)
    * - Synthesized netlist against the model, one top-level test
@@ -483,7 +483,7 @@ The following features and figures of the requirements have no test, no
 measurement, or only part of one at this revision.
 
 * Hold and the fast corner are checked only in the layout runs, after
-  clock tree synthesis, so only for beam_out, regs and ingest.
+  clock tree synthesis, so only for beam_out, regs, ingest and schedule.
 * Layout closes for three of the eleven units.
 * ``snap_drop`` takes which snapshots were used from the block's own
   trajectory records, because the specification does not fix when the engine

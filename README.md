@@ -10,7 +10,7 @@ on chip as a generalized sidelobe canceller in the folded form
 Every unit of the requirements is built and tested at the top level, and the
 full-rate half of the multi-chip cascade is built too. The block is not yet a
 release, because release checks are still open: layout of every unit (only
-beam_out, regs and ingest close), full-size timing of the current RTL, and the
+beam_out, regs, ingest and schedule close), full-size timing of the current RTL, and the
 gate-level checks on the netlist of the current RTL. `doc/release.rst` lists
 every release check with its state, every feature with the tests that check
 it, and every measured figure with the make target that measured it.
@@ -150,6 +150,7 @@ measured at full size unless the row says otherwise.
 | Layout of beam_out (4 beams, 1,680 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +955 ps, hold +51 ps, BC setup +1,024 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
 | Layout of regs (4 elements, 1 beam, 15,038 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +953 ps, hold +28 ps, BC setup +1,028 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
 | Layout of ingest (2 elements, 1 beam, 12,977 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +713 ps, hold +23 ps, BC setup +917 ps, hold +42 ps | `make pnr` (syn/pnr_results.rst) |
+| Layout of schedule (4 elements, 1 beam, 23,776 cells), revision `001fcb3`, before the reset stages | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +878 ps, hold +34 ps, BC setup +1,420 ps, hold +30 ps, 173 minutes on 3 cores, 7.6 GB peak in detailed routing | `make pnr` (`UNITS=schedule`; not yet in syn/pnr_results.rst) |
 | Gate-level reset from X, reduced netlist in Icarus | every control output known | 9 of 10 outputs known in all 68 clocks, `m_axi_wlast` unknown (netlist of `59f43d6`, before `WLAST` was given a reset) | `make gates` (doc/verification.rst) |
 | Gate-level `uc2_bitexact`, reduced netlist against the model | passes | not run, the Verilator build of the netlist ran out of memory | `make gates` (doc/verification.rst) |
 
@@ -170,21 +171,26 @@ Layout runs unit by unit at the reduced sizes of `syn/pnr/units.txt`, from one
 flow configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/ndb_pnr.sdc`,
 separate minimum and maximum delays on every port), because the whole block is
 about 5.6 million cells. The sizes are beam_out at 4 beams; schedule, regs,
-snapshot and weight_bank at 4 elements and 1 beam; ingest, covariance and
-capture at 2 elements and 1 beam; engine, equalizer and combiner at 1 element
-and 1 beam.
+snapshot and weight_bank at 4 elements and 1 beam; ingest and covariance at 2
+elements; capture at 1 element, 1 beam and 16 rows, with its row packer also
+laid out alone; equalizer and combiner at 1 element, 1 beam and 2 taps (a
+layout-only parameter whose default is the specification's tap count); the
+engine as separate runs of its MAC array, commit path, update stage and
+reciprocal, which are hierarchy boundaries of the shipped RTL.
 
 ## Known issues
 
 Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
-- Layout closes for beam_out, regs and ingest only, all laid out before the
-  reset stages and the cascade were added. The second attempt at covariance
+- Layout closes for beam_out, regs, ingest and schedule only, all laid out
+  before the reset stages and the cascade were added. The schedule run closed
+  on its second attempt and is given in the results table, because
+  `syn/pnr_results.rst` is written from one build folder and still holds the
+  runs of earlier revisions. The second attempt at covariance
   (2 elements, about 33,000 cells) was stopped in detailed routing after 2 h
   46 min, with 3,969 violations at 40% of the first routing pass and 9.9 GB in
-  use, so it stays open with global routing as its best step. The second
-  attempt at schedule (4 elements, 1 beam) is reported below. The new sizes of
+  use, so it stays open with global routing as its best step. The new sizes of
   `syn/pnr/units.txt` have not been laid out: equalizer and combiner at one
   element with 2 of their taps (25,074 and 35,332 cells after synthesis), the
   engine as four submodule runs (MAC array 31,109, update 31,914, reciprocal
@@ -192,7 +198,7 @@ weakness found, with its reason.
   and the capture row packer alone (13,464 cells). The whole capture unit
   stays at 75,986 cells with 16 macros even at one element and 16 rows,
   because a 4,096-bit row is read in one clock. The cascade unit has no layout
-  wrapper yet. `syn/pnr_results.rst` holds the runs of earlier revisions.
+  wrapper yet.
 - Full-size `make synth` (`syn/results.rst`) is from an earlier revision,
   before the reset stages, the cascade unit, the combiner's merged shift and
   saturation stage and the capture `WLAST` reset. With the false paths gone,
