@@ -417,13 +417,13 @@ limit of the specification, if there is one.
      - none
      - identical output digests in every listed test
      - ``make xinit``
-   * - Line coverage of the shipped RTL, both testbenches
+   * - Line coverage of the shipped RTL, top-level and engine testbenches
      - at least 90%
-     - 99.6% (1,511 of 1,517)
+     - 97.6% (1,686 of 1,728). The multi-chip tests do not feed it
      - ``make coverage``
    * - Branch coverage of the shipped RTL
      - at least 90%
-     - 98.2% (717 of 730), a lower bound
+     - 95.8% (798 of 833), a lower bound
      - ``make coverage``
    * - Test-plan cover points
      - every cover point of the test plan
@@ -442,11 +442,11 @@ limit of the specification, if there is one.
      - ``make formal``
    * - CI wall time, 8 cores
      - aims at half an hour
-     - 801 s
+     - 1,351 s
      - ``bash .ci/run``
    * - CI wall time, pinned to 2 cores
      - none
-     - 1,915 s
+     - 1,915 s at an earlier revision, not measured at this one
      - ``bash .ci/run``
    * - Setup slack at the slow corner, whole block in one timing run,
        reduced build, before placement

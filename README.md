@@ -137,13 +137,13 @@ measured at full size unless the row says otherwise.
 | Cascade output bit-exact against the chained model, two full-size and four reduced chips, random weights | every sample | every beat of every chip, none lost or duplicated while the links are up | `make test` (`cas_bitexact`) |
 | Null depth at the last chip, two full-size chips (32 elements), quantized optimum weights | at least 50 dB | 78.2 dB at 3 frequencies | `make test` (`cas_null`) |
 | Null depth of the cascade in the finite-precision study, W = 24, G = 4 | at least 50 dB | 74.6 dB at 2 chips, 81.5 dB at 4 chips | `make -C dv/model precision` |
-| Line coverage of the shipped RTL, both testbenches | at least 90% | 99.6% (1,511 of 1,517) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.2% (717 of 730) | `make coverage` |
+| Line coverage of the shipped RTL, top-level and engine testbenches | at least 90% | 97.6% (1,686 of 1,728) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 95.8% (798 of 833) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 29 killed, 1 waived (M026), 0 survived | `make mutants-ci` |
 | Formal proofs | every task passes | 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), and the Verilator run of every SVA copy | `make formal` |
-| CI wall time, 8 cores | under 30 minutes | 1,293 s (21.6 minutes from a clean clone, empty HOME, beside two layout runs and a gate netlist build); 801 s without other load at an earlier revision with fewer tests and no X-initialization step | `bash .ci/run` |
-| CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 1,915 s (32 minutes from a clean clone, empty HOME), at an earlier revision with fewer tests and no X-initialization step | `bash .ci/run` |
+| CI wall time, 8 cores | under 30 minutes | 1,351 s (22.5 minutes from a clean clone, empty HOME, with a gate-level build running beside it): 43 top-level tests, 15 engine tests and the listed known failure, 14 multi-chip runs, 13 + 4 model checks, coverage, 24 X-initialization tests, 9 formal tasks, 30 mutant rows | `bash .ci/run` |
+| CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 1,915 s (32 minutes) at an earlier revision without the multi-chip tests, the X-initialization step and several top-level tests; not measured at this revision | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, whole block at full size in one timing run (11 units, 5.58 million cells, paths between units, top-level glue), before placement | no negative slack | +233 ps (synchronized reset to `m_axi_wvalid`), total negative slack 0 | `make synth` (syn/results.rst) |
 | Worst setup slack at the slow corner, per unit at full size with 30% port budgets | no negative slack | +505 ps (covariance) to +1,677 ps (beam out), every unit positive | `make synth` (syn/results.rst) |
@@ -228,6 +228,8 @@ weakness found, with its reason.
   reset. `cas_null` measures 3 frequencies against 33 in the study, and the
   tests accept any start of the incomplete run within 64 beats of one chip's
   reset, which the specification leaves open.
+- CI's time pinned to two cores was not measured at this revision. The
+  multi-chip tests added about 11 minutes of builds and runs on 3 jobs.
 - The equalizer and combiner `Taps` parameters serve layout only. No
   simulation runs with fewer taps, and the equalizer checker assumes 8. Window
   words of capture rows past `CapRows` complete with PSLVERR, which no test
