@@ -37,9 +37,10 @@ Release checks
      - the last full-size run predates the reset stages and the cascade
    * - Gate-level: the synthesized netlist passes one top-level test, and
        started from X in Icarus leaves reset with every control output known
-     - see README
-     - both checks on a netlist of one element and one beam
-       (``make gates``, doc/verification.rst)
+     - passing at ``102c199``
+     - both checks pass on a netlist of one element and one beam
+       (``make gates``, doc/verification.rst). The capture row and tap
+       parameters came after that revision
    * - Every feature of the requirements built, no known data corruption or
        hang
      - open
@@ -468,12 +469,13 @@ limit of the specification, if there is one.
      - ``make pnr`` (syn/pnr_results.rst)
    * - Synthesized netlist against the model, one top-level test
      - passes
-     - not run, the Verilator build of the netlist ran out of memory
+     - ``uc2_bitexact_small`` passes on the ``NumElem=1 NumBeam=1`` netlist,
+       2,059 beats bit-exact (revision ``102c199``)
      - ``make gates``
    * - Netlist started from X in Icarus, control outputs after reset
      - every control output known
-     - 9 of 10 known, ``m_axi_wlast`` unknown, on the netlist of an earlier
-       revision. The RTL now resets that flop, and the rerun did not finish
+     - 13 of 13 known in every clock, on the PDK's cell models (revision
+       ``102c199``)
      - ``make gates``
 
 Not tested or not measured
@@ -484,7 +486,7 @@ measurement, or only part of one at this revision.
 
 * Hold and the fast corner are checked only in the layout runs, after
   clock tree synthesis, so only for beam_out, regs, ingest and schedule.
-* Layout closes for three of the eleven units.
+* Layout closes for four of the eleven units.
 * ``snap_drop`` takes which snapshots were used from the block's own
   trajectory records, because the specification does not fix when the engine
   frees a snapshot buffer. A dropped snapshot carrying an engine-control

@@ -2195,8 +2195,9 @@ time-out of a run, is a ``FAIL``.
 Results
 ~~~~~~~
 
-Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Three revisions
-were run. The first runs took the pieces of ``make gates`` one at a time on
+Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Four revisions
+were run, the last ``102c199``, which has the reset stages and the cascade
+but not the later capture row and tap parameters. The first runs took the pieces of ``make gates`` one at a time on
 the RTL of ``001fcb3``, with ``NUM_ELEM`` and the build folder set on the
 command line. Then ``make gates`` ran whole on ``4eb2935`` (the RTL of
 ``8185c45``, and ``-dirty`` only for this page) and on ``5dcc164``, whose RTL
@@ -2210,6 +2211,22 @@ is that of ``a33e91b`` with the registered reset stages of every unit.
      - Result
      - Wall time
      - Peak memory
+   * - ``102c199``, netlist
+     - 360,961 cells, with the cascade unit and its six register-file
+       macros
+     - 1,096 s
+     - 2.2 GB
+   * - ``102c199``, ``gates-reset``
+     - ``PASS``, 13 control outputs (with ``cas_out_valid``,
+       ``cas_out_rec_valid`` and ``ret_out_valid``) known in every clock, and
+       quiet for the three clocks of the reset release
+     - 69 s
+     - 1.5 GB
+   * - ``102c199``, ``gates-tb``
+     - ``PASS``, 2,059 beats checked with ``+UC2_CLOCKS=600``. The
+       Verilator build took 764 s at 3.0 GB
+     - 
+     - 
    * - ``5dcc164``, netlist
      - 343,637 cells, of which 39,174 flops and 17 RAM macros, in 54
        modules. ``check -assert`` found no problem.

@@ -151,8 +151,8 @@ measured at full size unless the row says otherwise.
 | Layout of regs (4 elements, 1 beam, 15,038 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +953 ps, hold +28 ps, BC setup +1,028 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
 | Layout of ingest (2 elements, 1 beam, 12,977 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +713 ps, hold +23 ps, BC setup +917 ps, hold +42 ps | `make pnr` (syn/pnr_results.rst) |
 | Layout of schedule (4 elements, 1 beam, 23,776 cells), revision `001fcb3`, before the reset stages | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +878 ps, hold +34 ps, BC setup +1,420 ps, hold +30 ps, 173 minutes on 3 cores, 7.6 GB peak in detailed routing | `make pnr` (`UNITS=schedule`; not yet in syn/pnr_results.rst) |
-| Gate-level reset from X, reduced netlist in Icarus | every control output known | 9 of 10 outputs known in all 68 clocks, `m_axi_wlast` unknown (netlist of `59f43d6`, before `WLAST` was given a reset) | `make gates` (doc/verification.rst) |
-| Gate-level `uc2_bitexact`, reduced netlist against the model | passes | not run, the Verilator build of the netlist ran out of memory | `make gates` (doc/verification.rst) |
+| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (360,961 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, and the valids, readies and PREADY low for three clocks after the release (revision `102c199`, with the reset stages and the cascade, before the capture row and tap parameters) | `make gates` (doc/verification.rst) |
+| Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `102c199`) | `make gates` (doc/verification.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
 interferer angular rate in degrees per update against the tracking step
