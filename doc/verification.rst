@@ -2326,12 +2326,8 @@ Open points
   adaptation, capture or covariance traffic.
 * The platform ships only the typical-corner (TT) cell models. Their delays
   are zero, so the corner does not change the function.
-* The main line has since moved to ``adca81c``, whose ``ndb_top`` has the
-  cascade ports (``cas_in_*``, ``cas_out_*``). ``make gates`` has not run on
-  it, and ``dv/gates/ndb_top_wrapper.sv`` and the port list of
-  ``ndb_gates_reset_tb.sv`` still have the ports of ``a33e91b``, so both need
-  the new ports (and ``cas_out_valid`` a place among the control outputs)
-  before the checks can run there.
+* The capture row and tap parameters came after ``102c199``, the last
+  revision on which ``make gates`` ran.
 * ``CapRows`` (capture rows) is not yet in this revision, and the netlist is
   built at 256 rows. The wrapper takes the parameter and stops when it
   differs from the netlist's.
