@@ -123,6 +123,18 @@ class ndb_scoreboard;
     return 2 * (cur.release_clock + u - cur.pulse) + index_offset;
   endfunction
 
+  // Sample index at the ingest output in a testbench clock, and the clock of
+  // an index. The first valid beat of an alignment leaves the ingest four
+  // clocks after the release clock, which ties the index to the clock through
+  // FRAME_INDEX.
+  function longint index_at(longint clock);
+    return 2 * (clock - 4) + index_offset;
+  endfunction
+
+  function longint clock_of(longint index);
+    return (index - index_offset) / 2 + 4;
+  endfunction
+
   // Stream position of an index in the current alignment
   function longint u_of(longint index);
     return cur.pulse + (index - index_offset) / 2 - cur.release_clock;

@@ -47,13 +47,6 @@ class ndb_tests_extra extends ndb_tests;
     return OpEngineCtl | (beam << CmdOpBeamLsb) | (page << CmdOpPageLsb) | (run << CmdOpRunLsb);
   endfunction
 
-  // Index at the ingest output in a testbench clock. The first valid beat of
-  // an alignment leaves the ingest four clocks after the release clock, which
-  // ties the index to the clock through FRAME_INDEX.
-  function longint index_at(longint clock);
-    return 2 * (clock - 4) + env.sb.index_offset;
-  endfunction
-
   function logic [17:0] status_addr(int beam);
     return AddrAdStatus + 18'(BeamStride * beam);
   endfunction
@@ -373,7 +366,7 @@ class ndb_tests_extra extends ndb_tests;
 
     // the event, and the CTRL write that completes in the planned clock
     start_plan = ndb_log::cycle + LeadClocks;
-    index = index_at(start_plan) + 2 * offset + (serial % 2);
+    index = env.sb.index_at(start_plan) + 2 * offset + (serial % 2);
     env.apb.wr(AddrCmdIndexLo, index[31:0]);
     env.apb.wr(AddrCmdIndexHi, index[63:32]);
     env.apb.wr(AddrCmdOp, 32'(op));
@@ -385,7 +378,7 @@ class ndb_tests_extra extends ndb_tests;
     env.apb.wr(AddrCtrl, 32'(ctrl_base | (1 << CtrlSoftResetLsb)));
     start_clock = env.apb.last_done;
     ctrl_waits  = env.apb.last_waits;
-    start_index = index_at(start_clock);
+    start_index = env.sb.index_at(start_clock);
     placed = int'((index >>> 1) - (start_index >>> 1));
     when = $sformatf("%s at clock %0d of the soft reset, index %0d", kind_name(kind), placed, index);
     if (placed != offset)

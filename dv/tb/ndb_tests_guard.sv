@@ -56,10 +56,6 @@ class ndb_tests_guard extends ndb_tests_adapt;
     return value < 0 ? $sformatf("%0d", value) : $sformatf("+%0d", value);
   endfunction
 
-  function longint clock_of(longint index);
-    return (index - env.sb.index_offset) / 2 + 4;
-  endfunction
-
   task automatic first_beat_monitor();
     forever begin
       @(negedge env.lane_vif.clk);
@@ -143,7 +139,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
 
     // AD_UPDATE_CNT as often as the bus allows, until the interferer has been
     // there for five snapshots, then snapshots stop between two of them
-    end_clock = clock_of(first + 2 * longint'(Interval) * (Settle + 5)) + Interval / 2;
+    end_clock = env.sb.clock_of(first + 2 * longint'(Interval) * (Settle + 5)) + Interval / 2;
     while (env.cycle < end_clock) begin
       env.apb.rd(AddrAdUpdateCnt, count);
       read_clock.push_back(env.apb.last_done);
@@ -174,7 +170,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
       ndb_log::error($sformatf("reference: AD_UPDATE_CNT never read %0d", updates));
       return;
     end
-    update_clock = int'(read_clock[counted_at] - clock_of(trip_snap));
+    update_clock = int'(read_clock[counted_at] - env.sb.clock_of(trip_snap));
     ndb_log::info($sformatf(
                   "reference: pass %0d trips on the snapshot at %0d, AD_UPDATE_CNT %0d in clock %0d and %0d in clock %0d, %0d clocks after the sample",
                   trip_pass,
@@ -240,11 +236,11 @@ class ndb_tests_guard extends ndb_tests_adapt;
 
     case_start(trip_pass - 2, first);
     snap = first + 2 * longint'(Interval) * trip_pass;
-    plan = clock_of(snap) + update_clock + offset;
+    plan = env.sb.clock_of(snap) + update_clock + offset;
     what = $sformatf("soft reset %0d at update clock %s", n, signed_text(offset));
-    if (plan - clock_of(snap) < ModelLag) begin
+    if (plan - env.sb.clock_of(snap) < ModelLag) begin
       ndb_log::info($sformatf("%s: skipped, S only %0d clocks after the snapshot", what,
-                              plan - clock_of(snap)));
+                              plan - env.sb.clock_of(snap)));
       skipped++;
       snap_stop(stop);
       wait_model(stop + 64);
@@ -255,7 +251,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
     env.apb.wr(AddrCtrl, ResetCtrl | 32'h1);
     start_clock = env.apb.last_done;
     ctrl_waits = env.apb.last_waits;
-    start_index = 2 * (start_clock - 4) + env.sb.index_offset;
+    start_index = env.sb.index_at(start_clock);
     if (start_clock != plan)
       ndb_log::error($sformatf("%s: S in clock %0d, planned %0d", what, start_clock, plan));
     env.apb.wr(AddrEngCtrl, 32'h0);
@@ -315,7 +311,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
 
     // a guard swap after S, from a guard pass repeated after the soft reset,
     // within 16 clocks of its end
-    swap_clock = clock_of(ndb_adapt_last_swap(Beam));
+    swap_clock = env.sb.clock_of(ndb_adapt_last_swap(Beam));
     if (!aborted && swap_clock >= start_clock && swap_clock > end_clock + 16)
       ndb_log::error($sformatf("%s: guard swap live in clock %0d, the soft reset ended in %0d", what,
                                swap_clock, end_clock));
@@ -332,7 +328,7 @@ class ndb_tests_guard extends ndb_tests_adapt;
                   what,
                   aborted ? "aborted" : "completed",
                   ndb_adapt_last_swap(Beam),
-                  signed_text(clock_of(ndb_adapt_last_swap(Beam)) - start_clock),
+                  signed_text(env.sb.clock_of(ndb_adapt_last_swap(Beam)) - start_clock),
                   last_fed,
                   first_user
                   ));

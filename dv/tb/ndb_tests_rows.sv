@@ -24,11 +24,6 @@ class ndb_tests_rows extends ndb_tests_capture;
     endcase
   endtask
 
-  // Clock in which a sample index is at the ingest output
-  function longint clock_of(longint index);
-    return (index - env.sb.index_offset) / 2 + 4;
-  endfunction
-
   task automatic stream_up();
     longint pulse;
     longint index;
@@ -103,7 +98,7 @@ class ndb_tests_rows extends ndb_tests_capture;
     first = (now + 2000) & ~64'd1;
     push_ok(first, OpCaptureStart);
 
-    plan = clock_of(first) + longint'(row * RowBeats + offset);
+    plan = env.sb.clock_of(first) + longint'(row * RowBeats + offset);
     if (how == StopStart) begin
       env.clocks(int'(plan - 1 - start_waits - env.cycle));
       env.apb.wr(AddrCapStart, 32'h2);
@@ -115,7 +110,7 @@ class ndb_tests_rows extends ndb_tests_capture;
     end
     if (env.apb.last_done != plan)
       ndb_log::error($sformatf("%s: stop in clock %0d, planned %0d", what, env.apb.last_done, plan));
-    new_rows = int'((env.apb.last_done - 3 - clock_of(first) + 1) / RowBeats);
+    new_rows = int'((env.apb.last_done - 3 - env.sb.clock_of(first) + 1) / RowBeats);
     wait_cap_idle(status, 400);
     if (how == StopStart) begin
       expect_done(status, 0, what);
@@ -126,7 +121,7 @@ class ndb_tests_rows extends ndb_tests_capture;
       if (env.sb.state != SbIdle) ndb_log::error($sformatf("%s: stream still running", what));
       env.sb.end_window = 0;
       if (ndb_cal_record_flushed(env.sb.index_of(env.sb.last_u), env.sb.last_u,
-                                 2 * (plan - 4) + env.sb.index_offset) < 0)
+                                 env.sb.index_at(plan)) < 0)
         ndb_log::error($sformatf("%s: the beats before S could not be recorded", what));
     end
 

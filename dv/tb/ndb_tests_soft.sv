@@ -100,10 +100,6 @@ class ndb_tests_soft extends ndb_tests_cal;
     endcase
   endtask
 
-  function longint index_at(longint clock);
-    return 2 * (clock - 4) + env.sb.index_offset;
-  endfunction
-
   // A beat is new at the port when the register held none or its beat was
   // accepted in the clock before
   task automatic port_monitor();
@@ -312,7 +308,7 @@ class ndb_tests_soft extends ndb_tests_cal;
     // S at the planned place in the block, a whole block later when watched
     // so that the block before the one ending at S has latched
     plan = ndb_log::cycle + 3 * block_clocks / 2 + (watch ? block_clocks : 0);
-    plan += (longint'(phase) - (index_at(plan) % BlockSamples) / 2 + block_clocks) % block_clocks;
+    plan += (longint'(phase) - (env.sb.index_at(plan) % BlockSamples) / 2 + block_clocks) % block_clocks;
     u_start = plan - 4 - ReleaseDelay;
     ndb_dpi_stim_tone(u_start - QuietBefore, u_start + longint'(length + QuietAfter),
                       env.rng.range(-60, 60), real'(env.rng.range(-300, 300)) * 1.0e6,
@@ -348,7 +344,7 @@ class ndb_tests_soft extends ndb_tests_cal;
     env.apb.wr(AddrCtrl, ResetCtrl | (32'(1) << CtrlSoftResetLsb));
     start_clock = env.apb.last_done;
     ctrl_waits = env.apb.last_waits;
-    start_index = index_at(start_clock);
+    start_index = env.sb.index_at(start_clock);
     if (start_clock != plan)
       ndb_log::error($sformatf("soft reset %0d started in clock %0d, planned %0d", n, start_clock,
                                plan));
