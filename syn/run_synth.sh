@@ -28,7 +28,7 @@ NLDM=$PLATFORM/lib/NLDM
 PERIOD_PS=2713
 
 # Smallest first, so a broken flow shows up early
-UNITS=(beam_out schedule regs ingest weight_bank snapshot capture covariance engine equalizer combiner)
+UNITS=(beam_out schedule regs ingest weight_bank snapshot cascade capture covariance engine equalizer combiner)
 
 # The engine needs about 5 GB and most of the run's time, so it runs in the
 # background beside the other units, which run one after another. A reduced
