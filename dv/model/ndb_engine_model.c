@@ -270,24 +270,31 @@ void ndb_engine_model_event(ndb_engine_model *model, int beam, int run, int clea
 }
 
 /* w = wd - B wa with the given wa */
+void ndb_engine_weights(const int16_t (*page_re)[NDB_ENGINE_MAX_ENTRIES],
+                        const int16_t (*page_im)[NDB_ENGINE_MAX_ENTRIES], int entries, int aux,
+                        const int32_t *wa_re, const int32_t *wa_im, int32_t *w_re, int32_t *w_im) {
+  for (int k = 0; k < entries; k++) {
+    int64_t acc_re = 0;
+    int64_t acc_im = 0;
+    for (int l = 1; l <= aux; l++) {
+      int64_t c_re = page_re[l][k];
+      int64_t c_im = page_im[l][k];
+      acc_re += c_re * wa_re[l - 1] - c_im * wa_im[l - 1];
+      acc_im += c_re * wa_im[l - 1] + c_im * wa_re[l - 1];
+    }
+    int64_t wd_re = page_re[0][k];
+    int64_t wd_im = page_im[0][k];
+    w_re[k] = (int32_t)ndb_engine_sat(wd_re - ndb_engine_rnd(acc_re, WA_FRAC), WEIGHT_BITS);
+    w_im[k] = (int32_t)ndb_engine_sat(wd_im - ndb_engine_rnd(acc_im, WA_FRAC), WEIGHT_BITS);
+  }
+}
+
 static void form_commit(const ndb_engine_model *model, int b, const int32_t *wa_re,
                         const int32_t *wa_im, ndb_engine_record *record) {
   const beam_state *state = &model->beam[b];
   int aux = aux_count(model, state);
-  for (int k = 0; k < model->entries; k++) {
-    int64_t acc_re = 0;
-    int64_t acc_im = 0;
-    for (int l = 1; l <= aux; l++) {
-      int64_t c_re = model->page_re[b][state->page][l][k];
-      int64_t c_im = model->page_im[b][state->page][l][k];
-      acc_re += c_re * wa_re[l - 1] - c_im * wa_im[l - 1];
-      acc_im += c_re * wa_im[l - 1] + c_im * wa_re[l - 1];
-    }
-    int64_t wd_re = model->page_re[b][state->page][0][k];
-    int64_t wd_im = model->page_im[b][state->page][0][k];
-    record->w_re[k] = (int32_t)ndb_engine_sat(wd_re - ndb_engine_rnd(acc_re, WA_FRAC), WEIGHT_BITS);
-    record->w_im[k] = (int32_t)ndb_engine_sat(wd_im - ndb_engine_rnd(acc_im, WA_FRAC), WEIGHT_BITS);
-  }
+  ndb_engine_weights(model->page_re[b][state->page], model->page_im[b][state->page],
+                     model->entries, aux, wa_re, wa_im, record->w_re, record->w_im);
   record->kind = NDB_ENGINE_COMMIT;
   record->beam = b;
   record->num_aux = aux;
@@ -304,25 +311,126 @@ static void push_traj(ndb_engine_model *model, int b, const ndb_engine_record *w
 }
 
 /* conj(c)·x over the snapshot, rounded and saturated to 24 bits */
-static void project(const ndb_engine_model *model, int b, int word, const int32_t *x_re,
-                    const int32_t *x_im, int32_t *out_re, int32_t *out_im) {
-  const beam_state *state = &model->beam[b];
+void ndb_engine_project(const int16_t *c_re, const int16_t *c_im, int entries,
+                        const int32_t *x_re, const int32_t *x_im, int32_t *out_re,
+                        int32_t *out_im) {
   int64_t acc_re = 0;
   int64_t acc_im = 0;
-  for (int k = 0; k < model->entries; k++) {
-    int64_t c_re = model->page_re[b][state->page][word][k];
-    int64_t c_im = model->page_im[b][state->page][word][k];
-    acc_re += c_re * x_re[k] + c_im * x_im[k];
-    acc_im += c_re * x_im[k] - c_im * x_re[k];
+  for (int k = 0; k < entries; k++) {
+    acc_re += (int64_t)c_re[k] * x_re[k] + (int64_t)c_im[k] * x_im[k];
+    acc_im += (int64_t)c_re[k] * x_im[k] - (int64_t)c_im[k] * x_re[k];
   }
   *out_re = (int32_t)ndb_engine_sat(ndb_engine_rnd(acc_re, AUX_SHIFT), AUX_BITS);
   *out_im = (int32_t)ndb_engine_sat(ndb_engine_rnd(acc_im, AUX_SHIFT), AUX_BITS);
+}
+
+/* e = sat(d - rnd(sum conj(wa)·u, 20)) at the given width */
+void ndb_engine_error(int32_t d_re, int32_t d_im, const int32_t *wa_re, const int32_t *wa_im,
+                      const int32_t *u_re, const int32_t *u_im, int aux, int bits,
+                      int32_t *e_re, int32_t *e_im) {
+  int64_t acc_re = 0;
+  int64_t acc_im = 0;
+  for (int l = 0; l < aux; l++) {
+    acc_re += (int64_t)wa_re[l] * u_re[l] + (int64_t)wa_im[l] * u_im[l];
+    acc_im += (int64_t)wa_re[l] * u_im[l] - (int64_t)wa_im[l] * u_re[l];
+  }
+  *e_re = (int32_t)ndb_engine_sat(d_re - ndb_engine_rnd(acc_re, WA_FRAC), bits);
+  *e_im = (int32_t)ndb_engine_sat(d_im - ndb_engine_rnd(acc_im, WA_FRAC), bits);
+}
+
+/* sum of |v|² over count entries, for q and the weight norm */
+uint64_t ndb_engine_power(const int32_t *re, const int32_t *im, int count) {
+  uint64_t sum = 0;
+  for (int l = 0; l < count; l++) {
+    sum += (uint64_t)((int64_t)re[l] * re[l]) + (uint64_t)((int64_t)im[l] * im[l]);
+  }
+  return sum;
+}
+
+/*
+ * Smoothed power, reciprocal, gain and step setting from e and q. p and its
+ * reload mark are updated in place. since_clear counts the updates since wa
+ * was cleared and picks the acquisition or tracking setting.
+ */
+void ndb_engine_tail(const ndb_engine_cfg *cfg, uint32_t since_clear, uint64_t *p, int *reload,
+                     int32_t e_re, int32_t e_im, uint64_t q, ndb_engine_pass *pass) {
+  pass->e_re = e_re;
+  pass->e_im = e_im;
+
+  /* smoothed power */
+  if (*reload) {
+    *p = q;
+    *reload = 0;
+  } else {
+    int64_t step = ((int64_t)q - (int64_t)*p) >> cfg->smooth;
+    *p = (uint64_t)((int64_t)*p + step);
+  }
+  pass->q = q;
+  pass->p = *p;
+
+  /* normalized reciprocal */
+  uint64_t denom = *p + (uint64_t)cfg->delta;
+  if (denom == 0) denom = 1;
+  int nz = leading_zeros64(denom);
+  uint32_t mant = (uint32_t)((denom << nz) >> 40);
+  int64_t recip = ndb_engine_recip(mant);
+  pass->denom = denom;
+  pass->nz = nz;
+  pass->mant = mant;
+  pass->recip = recip;
+
+  /* gain g = conj(e)·R */
+  pass->g_re = (int32_t)ndb_engine_sat(ndb_engine_rnd((int64_t)e_re * recip, 24), AUX_BITS);
+  pass->g_im = (int32_t)ndb_engine_sat(ndb_engine_rnd(-(int64_t)e_im * recip, 24), AUX_BITS);
+
+  /* step setting */
+  int acquiring = since_clear < (uint32_t)cfg->acq_len;
+  int mu = acquiring ? cfg->acq_mu : cfg->trk_mu;
+  int leak = acquiring ? cfg->acq_leak : cfg->trk_leak;
+  int shift = 43 + mu - nz;
+  if (shift < 0) shift = 0;
+  pass->mu = mu;
+  pass->leak = leak;
+  pass->shift = shift;
+}
+
+/* wa <- sat24(wa - rnd(wa, leak) + rnd(u·g, shift)), returns the new norm */
+uint64_t ndb_engine_step(const int32_t *wa_re, const int32_t *wa_im, const int32_t *u_re,
+                         const int32_t *u_im, int aux, int32_t g_re, int32_t g_im, int shift,
+                         int leak, int32_t *new_re, int32_t *new_im) {
+  for (int l = 0; l < aux; l++) {
+    int64_t ug_re = (int64_t)u_re[l] * g_re - (int64_t)u_im[l] * g_im;
+    int64_t ug_im = (int64_t)u_re[l] * g_im + (int64_t)u_im[l] * g_re;
+    int64_t next_re = wa_re[l] + ndb_engine_rnd(ug_re, shift);
+    int64_t next_im = wa_im[l] + ndb_engine_rnd(ug_im, shift);
+    if (leak > 0) {
+      next_re -= ndb_engine_rnd(wa_re[l], leak);
+      next_im -= ndb_engine_rnd(wa_im[l], leak);
+    }
+    new_re[l] = (int32_t)ndb_engine_sat(next_re, WA_BITS);
+    new_im[l] = (int32_t)ndb_engine_sat(next_im, WA_BITS);
+  }
+  return ndb_engine_power(new_re, new_im, aux);
+}
+
+int ndb_engine_guard_trips(uint64_t norm, uint32_t guard) { return (norm >> 24) > (uint64_t)guard; }
+
+/* Commit countdown: 1 when the pass commits, and the countdown steps on */
+int ndb_engine_commit_due(int *countdown, int commit_period) {
+  if (*countdown == 0) {
+    *countdown = commit_period;
+    return 1;
+  }
+  (*countdown)--;
+  return 0;
 }
 
 static void run_pass(ndb_engine_model *model, int b, const int32_t *x_re, const int32_t *x_im) {
   beam_state *state = &model->beam[b];
   const ndb_engine_cfg *cfg = &state->cfg;
   int aux = aux_count(model, state);
+  const int16_t(*page_re)[NDB_ENGINE_MAX_ENTRIES] = model->page_re[b][state->page];
+  const int16_t(*page_im)[NDB_ENGINE_MAX_ENTRIES] = model->page_im[b][state->page];
   int32_t u_re[NDB_ENGINE_MAX_AUX];
   int32_t u_im[NDB_ENGINE_MAX_AUX];
   ndb_engine_pass pass;
@@ -331,94 +439,39 @@ static void run_pass(ndb_engine_model *model, int b, const int32_t *x_re, const 
   state->passes++;
 
   /* commit with the wa the pass started with */
-  if (state->countdown == 0) {
+  if (ndb_engine_commit_due(&state->countdown, cfg->commit_period)) {
     ndb_engine_record *commit = push_record(model);
     form_commit(model, b, state->wa_re, state->wa_im, commit);
     commit->swap = cfg->auto_swap ? 1 : 0;
     commit->passes = state->passes;
-    state->countdown = cfg->commit_period;
     state->commits++;
     push_traj(model, b, commit);
-  } else {
-    state->countdown--;
-    if (model->traj_per_update) {
-      ndb_engine_record start;
-      form_commit(model, b, state->wa_re, state->wa_im, &start);
-      push_traj(model, b, &start);
-    }
+  } else if (model->traj_per_update) {
+    ndb_engine_record start;
+    form_commit(model, b, state->wa_re, state->wa_im, &start);
+    push_traj(model, b, &start);
   }
 
   /* d and u */
-  project(model, b, 0, x_re, x_im, &pass.d_re, &pass.d_im);
-  for (int l = 1; l <= aux; l++) project(model, b, l, x_re, x_im, &u_re[l - 1], &u_im[l - 1]);
-
-  /* error */
-  int64_t acc_re = 0;
-  int64_t acc_im = 0;
-  for (int l = 0; l < aux; l++) {
-    acc_re += (int64_t)state->wa_re[l] * u_re[l] + (int64_t)state->wa_im[l] * u_im[l];
-    acc_im += (int64_t)state->wa_re[l] * u_im[l] - (int64_t)state->wa_im[l] * u_re[l];
+  ndb_engine_project(page_re[0], page_im[0], model->entries, x_re, x_im, &pass.d_re, &pass.d_im);
+  for (int l = 1; l <= aux; l++) {
+    ndb_engine_project(page_re[l], page_im[l], model->entries, x_re, x_im, &u_re[l - 1],
+                       &u_im[l - 1]);
   }
-  pass.e_re = (int32_t)ndb_engine_sat(pass.d_re - ndb_engine_rnd(acc_re, WA_FRAC), AUX_BITS);
-  pass.e_im = (int32_t)ndb_engine_sat(pass.d_im - ndb_engine_rnd(acc_im, WA_FRAC), AUX_BITS);
 
-  /* smoothed power */
-  uint64_t q = 0;
-  for (int l = 0; l < aux; l++) {
-    q += (uint64_t)((int64_t)u_re[l] * u_re[l]) + (uint64_t)((int64_t)u_im[l] * u_im[l]);
-  }
-  if (state->reload) {
-    state->p = q;
-    state->reload = 0;
-  } else {
-    int64_t step = ((int64_t)q - (int64_t)state->p) >> cfg->smooth;
-    state->p = (uint64_t)((int64_t)state->p + step);
-  }
-  pass.q = q;
-  pass.p = state->p;
-
-  /* normalized reciprocal */
-  uint64_t denom = state->p + (uint64_t)cfg->delta;
-  if (denom == 0) denom = 1;
-  int nz = leading_zeros64(denom);
-  uint32_t mant = (uint32_t)((denom << nz) >> 40);
-  int64_t recip = ndb_engine_recip(mant);
-  pass.denom = denom;
-  pass.nz = nz;
-  pass.mant = mant;
-  pass.recip = recip;
-
-  /* gain g = conj(e)·R */
-  pass.g_re = (int32_t)ndb_engine_sat(ndb_engine_rnd((int64_t)pass.e_re * recip, 24), AUX_BITS);
-  pass.g_im = (int32_t)ndb_engine_sat(ndb_engine_rnd(-(int64_t)pass.e_im * recip, 24), AUX_BITS);
-
-  /* step setting */
-  int acquiring = state->since_clear < (uint32_t)cfg->acq_len;
-  int mu = acquiring ? cfg->acq_mu : cfg->trk_mu;
-  int leak = acquiring ? cfg->acq_leak : cfg->trk_leak;
-  int shift = 43 + mu - nz;
-  if (shift < 0) shift = 0;
-  pass.mu = mu;
-  pass.leak = leak;
-  pass.shift = shift;
+  /* error, power, gain and step */
+  int32_t e_re;
+  int32_t e_im;
+  ndb_engine_error(pass.d_re, pass.d_im, state->wa_re, state->wa_im, u_re, u_im, aux, AUX_BITS,
+                   &e_re, &e_im);
+  uint64_t q = ndb_engine_power(u_re, u_im, aux);
+  ndb_engine_tail(cfg, state->since_clear, &state->p, &state->reload, e_re, e_im, q, &pass);
 
   /* weight update and norm */
   int32_t new_re[NDB_ENGINE_MAX_AUX];
   int32_t new_im[NDB_ENGINE_MAX_AUX];
-  uint64_t norm = 0;
-  for (int l = 0; l < aux; l++) {
-    int64_t ug_re = (int64_t)u_re[l] * pass.g_re - (int64_t)u_im[l] * pass.g_im;
-    int64_t ug_im = (int64_t)u_re[l] * pass.g_im + (int64_t)u_im[l] * pass.g_re;
-    int64_t next_re = state->wa_re[l] + ndb_engine_rnd(ug_re, shift);
-    int64_t next_im = state->wa_im[l] + ndb_engine_rnd(ug_im, shift);
-    if (leak > 0) {
-      next_re -= ndb_engine_rnd(state->wa_re[l], leak);
-      next_im -= ndb_engine_rnd(state->wa_im[l], leak);
-    }
-    new_re[l] = (int32_t)ndb_engine_sat(next_re, WA_BITS);
-    new_im[l] = (int32_t)ndb_engine_sat(next_im, WA_BITS);
-    norm += (uint64_t)((int64_t)new_re[l] * new_re[l]) + (uint64_t)((int64_t)new_im[l] * new_im[l]);
-  }
+  uint64_t norm = ndb_engine_step(state->wa_re, state->wa_im, u_re, u_im, aux, pass.g_re,
+                                  pass.g_im, pass.shift, pass.leak, new_re, new_im);
   pass.norm = norm;
 
   ndb_engine_record *update = push_record(model);
@@ -428,7 +481,7 @@ static void run_pass(ndb_engine_model *model, int b, const int32_t *x_re, const 
   update->passes = state->passes;
   update->pass = pass;
 
-  if ((norm >> 24) > (uint64_t)cfg->guard) {
+  if (ndb_engine_guard_trips(norm, cfg->guard)) {
     /* trip: discard, clear, commit wd and swap it live, then freeze */
     clear_wa(state);
     update->tripped = 1;

@@ -127,6 +127,25 @@ int64_t ndb_engine_rnd(int64_t value, int shift);
 int64_t ndb_engine_sat(int64_t value, int bits);
 int64_t ndb_engine_recip(uint32_t mant);
 
+/* Pass steps, shared with the cascade model */
+void ndb_engine_project(const int16_t *c_re, const int16_t *c_im, int entries,
+                        const int32_t *x_re, const int32_t *x_im, int32_t *out_re,
+                        int32_t *out_im);
+void ndb_engine_error(int32_t d_re, int32_t d_im, const int32_t *wa_re, const int32_t *wa_im,
+                      const int32_t *u_re, const int32_t *u_im, int aux, int bits,
+                      int32_t *e_re, int32_t *e_im);
+uint64_t ndb_engine_power(const int32_t *re, const int32_t *im, int count);
+void ndb_engine_tail(const ndb_engine_cfg *cfg, uint32_t since_clear, uint64_t *p, int *reload,
+                     int32_t e_re, int32_t e_im, uint64_t q, ndb_engine_pass *pass);
+uint64_t ndb_engine_step(const int32_t *wa_re, const int32_t *wa_im, const int32_t *u_re,
+                         const int32_t *u_im, int aux, int32_t g_re, int32_t g_im, int shift,
+                         int leak, int32_t *new_re, int32_t *new_im);
+int ndb_engine_guard_trips(uint64_t norm, uint32_t guard);
+int ndb_engine_commit_due(int *countdown, int commit_period);
+void ndb_engine_weights(const int16_t (*page_re)[NDB_ENGINE_MAX_ENTRIES],
+                        const int16_t (*page_im)[NDB_ENGINE_MAX_ENTRIES], int entries, int aux,
+                        const int32_t *wa_re, const int32_t *wa_im, int32_t *w_re, int32_t *w_im);
+
 /* Checks of the fixed-point path against double precision, returns failures */
 int ndb_engine_model_selfcheck(int verbose);
 
