@@ -37,6 +37,14 @@ $(BUILD)/precision_study: precision_study.c ndb_scene.h $(BUILD)/libndb_scene.a
 $(BUILD)/cascade_test: cascade_test.c ndb_cascade_model.c ndb_cascade_model.h ndb_model.c ndb_model.h | $(BUILD)
 	$(CC) $(CFLAGS) cascade_test.c ndb_cascade_model.c ndb_model.c -o $@
 
+ADAPT_SRC := cascade_adapt_test.c ndb_cascade_adapt.c ndb_cascade_scene.c ndb_cascade_optimum.c \
+             ndb_engine_model.c ndb_scene.c
+ADAPT_HDR := ndb_cascade_adapt.h ndb_cascade_scene.h ndb_cascade_optimum.h ndb_engine_model.h \
+             ndb_scene.h
+
+$(BUILD)/cascade_adapt_test: $(ADAPT_SRC) $(ADAPT_HDR) | $(BUILD)
+	$(CC) $(CFLAGS) $(ADAPT_SRC) -lm -o $@
+
 $(BUILD)/cascade_study: cascade_study.c ndb_cascade_optimum.c ndb_cascade_optimum.h | $(BUILD)
 	$(CC) $(CFLAGS) cascade_study.c ndb_cascade_optimum.c -lm -o $@
 
@@ -46,10 +54,11 @@ $(VENV)/bin/python: | $(BUILD)
 
 test: check
 
-check: $(BUILD)/ndb_scene $(BUILD)/cascade_test $(PYTHON_DEP)
+check: $(BUILD)/ndb_scene $(BUILD)/cascade_test $(BUILD)/cascade_adapt_test $(PYTHON_DEP)
 	$(BUILD)/ndb_scene selftest
-	$(PYTHON) check_optimum.py $(BUILD)/ndb_scene
+	$(PYTHON) check_optimum.py $(BUILD)/ndb_scene $(BUILD)/cascade_adapt_test
 	$(BUILD)/cascade_test
+	$(BUILD)/cascade_adapt_test
 
 # tables for doc/precision.rst, fails when the null requirement is missed
 precision: $(BUILD)/precision_study $(BUILD)/cascade_study
@@ -65,4 +74,5 @@ cascade-precision: $(BUILD)/cascade_study
 clean:
 	rm -f $(BUILD)/ndb_scene.o $(BUILD)/libndb_scene.a $(BUILD)/libndb_scene.so \
 	  $(BUILD)/ndb_scene $(BUILD)/precision_study $(BUILD)/precision.rst \
-	  $(BUILD)/cascade_test $(BUILD)/cascade_study $(BUILD)/cascade_precision.rst
+	  $(BUILD)/cascade_test $(BUILD)/cascade_study $(BUILD)/cascade_precision.rst \
+	  $(BUILD)/cascade_adapt_test

@@ -1,11 +1,16 @@
 #!/usr/bin/env python3
 """Cross-check of the C model's optimum weights and SINR bound with SciPy."""
 
+import os
 import subprocess
 import sys
 
-import numpy as np
-from scipy import integrate, linalg
+# one BLAS thread: the matrices are small, and threads on a busy machine cost far more than they save
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
+from scipy import integrate, linalg  # noqa: E402
 
 CARRIER_HZ = 28.0e9
 SAMPLE_RATE_HZ = 737.28e6
@@ -52,9 +57,9 @@ def parse(text):
         field = lines[i].split()
         i += 1
         key = field[0]
-        if key == "elements":
-            scene["elements"] = int(field[1])
-        elif key in ("snr_db", "look_deg", "sinr_db", "sinr_bound_db"):
+        if key in ("elements", "chips"):
+            scene[key] = int(field[1])
+        elif key in ("snr_db", "look_deg", "sinr_db", "sinr_bound_db", "sinr_block_db"):
             scene[key] = float(field[1])
         elif key == "source":
             scene["sources"].append((field[2], float(field[3]), float(field[4]),
@@ -228,14 +233,127 @@ def check_case(name, binary, args):
     return not failed, detail
 
 
+def source_covariance_gauss(scene, source, nodes=64):
+    """The same spectral integral by Gauss-Legendre on each smooth piece of the spectrum."""
+    _, angle, power_db, rate, rolloff = source
+    inner = (1 - rolloff) * rate / 2
+    outer = (1 + rolloff) * rate / 2
+    x, weight = np.polynomial.legendre.leggauss(nodes)
+    freqs, weights = [], []
+    for low, high in ((-outer, -inner), (-inner, inner), (inner, outer)):
+        freqs.append((high - low) / 2 * x + (high + low) / 2)
+        weights.append((high - low) / 2 * weight)
+    freqs = np.concatenate(freqs)
+    scale = np.concatenate(weights) * np.array([raised_cosine_psd(fr, rate, rolloff)
+                                                for fr in freqs])
+    a = np.array([steering(scene["elements"], angle, fr) for fr in freqs]).T
+    return 10 ** (power_db / 10) * (a * scale) @ a.conj().T
+
+
+def steering_derivative_exact(elements, angle_deg, freq):
+    e = np.repeat(np.arange(elements), TAPS)
+    slope = -1j * np.pi * e * np.cos(np.radians(angle_deg)) * (1 + freq / CARRIER_HZ)
+    return slope * steering(elements, angle_deg, freq)
+
+
+def check_cascade(binary, chips):
+    """Whole-array optimum of use case 1 on a cascade, with its block-diagonal GSC."""
+    run = subprocess.run([binary, "optimum", str(chips)], capture_output=True, text=True,
+                         check=False, timeout=300)
+    if run.returncode != 0:
+        return False, f"CLI failed ({run.returncode}): {run.stderr.strip()}"
+    scene = parse(run.stdout)
+    elements = scene["elements"]
+    dim = TAPS * elements
+    if scene["chips"] != chips or elements != 16 * chips:
+        return False, f"dump is for {scene['chips']} chips and {elements} elements"
+
+    parts = [source_covariance_gauss(scene, s) for s in scene["sources"]]
+    rs = parts[0]
+    rin = sum(parts[1:], np.zeros((dim, dim), dtype=complex)) + \
+        10 ** (-scene["snr_db"] / 10) * np.eye(dim)
+    r = rs + rin
+
+    # derivative columns in closed form, checked against finite differences
+    columns, response, difference = [], [], 0.0
+    for kind, freq in scene["constraints"]:
+        if kind == "look":
+            columns.append(steering(elements, scene["look_deg"], freq))
+            response.append(1.0)
+        else:
+            columns.append(steering_derivative_exact(elements, scene["look_deg"], freq))
+            response.append(0.0)
+            difference = max(difference, relative(steering_derivative(
+                elements, scene["look_deg"], freq), columns[-1]))
+    c = np.array(columns).T
+    f = np.array(response, dtype=complex)
+    num = c.shape[1]
+
+    # whole-array LCMV, and the GSC whose blocking matrix is block-diagonal per chip
+    r_inv_c = linalg.solve(r, c, assume_a="pos")
+    w = r_inv_c @ linalg.solve(c.conj().T @ r_inv_c, f)
+    wd = c @ linalg.solve(c.conj().T @ c, f)
+    aux = 64 - num
+    b_model = np.zeros((dim, aux * chips), dtype=complex)
+    b_null = np.zeros((dim, aux * chips), dtype=complex)
+    basis = {}
+    for chip in range(chips):
+        rows = slice(64 * chip, 64 * (chip + 1))
+        cols = slice(aux * chip, aux * (chip + 1))
+        block = scene["B"][:, cols]
+        null = linalg.null_space(c[rows].conj().T)
+        b_model[rows, cols] = block
+        b_null[rows, cols] = null
+        basis[f"C^H B chip {chip}"] = np.abs(c[rows].conj().T @ block).max() / np.abs(c).max()
+        basis[f"B^H B - I chip {chip}"] = np.abs(block.conj().T @ block - np.eye(aux)).max()
+        basis[f"P chip {chip}"] = np.abs(block @ block.conj().T - null @ null.conj().T).max()
+    wa = linalg.solve(b_null.conj().T @ r @ b_null, b_null.conj().T @ r @ wd, assume_a="pos")
+    w_block = wd - b_null @ wa
+
+    errors = {"Rs": relative(scene["Rs"], rs), "Rin": relative(scene["Rin"], rin)}
+    basis["C"] = relative(scene["C"], c)
+    weights = {
+        "finite differences": difference,
+        "w": relative(scene["w"][:, 0], w),
+        "wd": relative(scene["wd"][:, 0], wd),
+        "w_block": relative(scene["w_block"][:, 0], w_block),
+    }
+    bound_db = 10 * np.log10(linalg.eigh(rs, rin, eigvals_only=True,
+                                         subset_by_index=[dim - 1, dim - 1])[-1])
+    sinr = {
+        "sinr": abs(scene["sinr_db"] - sinr_db(w, rs, rin)),
+        "block sinr": abs(scene["sinr_block_db"] - sinr_db(w_block, rs, rin)),
+        "bound": abs(scene["sinr_bound_db"] - bound_db),
+    }
+
+    failed = [k for k, v in errors.items() if not v <= COVARIANCE_TOL]
+    failed += [k for k, v in basis.items() if not v <= BASIS_TOL]
+    failed += [k for k, v in weights.items() if not v <= WEIGHT_TOL]
+    failed += [k for k, v in sinr.items() if not v <= SINR_TOL_DB]
+    detail = (f"dim {dim}, M {num} per chip, R err {max(errors.values()):.1e}, "
+              f"w err {weights['w']:.1e}, block w err {weights['w_block']:.1e}, "
+              f"basis err {max(basis.values()):.1e}, "
+              f"LCMV SINR {scene['sinr_db']:.3f} dB (diff {sinr['sinr']:.1e}), "
+              f"block GSC SINR {scene['sinr_block_db']:.3f} dB (diff {sinr['block sinr']:.1e}), "
+              f"bound {bound_db:.3f} dB (diff {sinr['bound']:.1e})")
+    if failed:
+        detail += ", out of tolerance: " + ", ".join(failed)
+    return not failed, detail
+
+
 def main():
-    if len(sys.argv) != 2:
-        print("usage: check_optimum.py path/to/ndb_scene", file=sys.stderr)
+    if len(sys.argv) not in (2, 3):
+        print("usage: check_optimum.py path/to/ndb_scene [path/to/cascade_adapt_test]",
+              file=sys.stderr)
         return 2
+    runs = [(name, check_case, (sys.argv[1], args)) for name, args in CASES]
+    if len(sys.argv) == 3:
+        runs += [(f"whole array of {chips} chips", check_cascade, (sys.argv[2], chips))
+                 for chips in (2, 4)]
     passed = failed = 0
-    for name, args in CASES:
+    for name, check, args in runs:
         try:
-            ok, detail = check_case(name, sys.argv[1], args)
+            ok, detail = check(name, *args) if check is check_case else check(*args)
         except (OSError, ValueError, KeyError, IndexError, subprocess.TimeoutExpired,
                 np.linalg.LinAlgError) as err:
             ok, detail = False, f"error: {err}"
