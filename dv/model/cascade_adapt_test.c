@@ -1070,8 +1070,7 @@ static double joint_sinr_db(const array_case *a, int32_t w_re[][ENTRIES], int32_
  * uniform in ±0.25). A beam counts as converged from the first commit after
  * which every later commit of the run is within 3 dB of the optimum.
  */
-static int test_converge(int chips, char *detail, size_t size) {
-  char name[32];
+static int test_converge(const char *name, int chips, char *detail, size_t size) {
   static array_case a;
   static int32_t w_re[BEAMS][NDB_CASCADE_ADAPT_MAX_CHIPS][ENTRIES];
   static int32_t w_im[BEAMS][NDB_CASCADE_ADAPT_MAX_CHIPS][ENTRIES];
@@ -1082,7 +1081,6 @@ static int test_converge(int chips, char *detail, size_t size) {
   int before = failures;
   int updates = 0;
 
-  snprintf(name, sizeof name, "uc1_converge_%d_chips", chips);
   int status = array_setup(&a, chips, 11u + (uint64_t)chips);
   if (status) {
     fail(name, "scenario set-up", status, 0);
@@ -1220,9 +1218,27 @@ static int dump_optimum(int chips) {
 
 typedef int (*test_fn)(char *detail, size_t size);
 
-static int converge_two(char *detail, size_t size) { return test_converge(2, detail, size); }
+static int converge_two(char *detail, size_t size) {
+  return test_converge("uc1_converge_2_chips", 2, detail, size);
+}
 
-static int converge_four(char *detail, size_t size) { return test_converge(4, detail, size); }
+static int converge_four(char *detail, size_t size) {
+  return test_converge("uc1_converge_4_chips", 4, detail, size);
+}
+
+/* Two more draws of the random starts on four chips, seeded as the first draw plus 2 and 3 */
+static int converge_four_more(char *detail, size_t size) {
+  int ok = 1;
+  size_t used = 0;
+  for (int draw = 2; draw <= 3; draw++) {
+    rng_state = 0x9E3779B97F4A7C15ull * 8u + (uint64_t)draw;
+    used += (size_t)snprintf(detail + used, size - used, "%sdraw %d: ", draw > 2 ? " | " : "", draw);
+    if (used >= size) break;
+    ok &= test_converge("uc1_converge_4_chips_more_starts", 4, detail + used, size - used);
+    used += strlen(detail + used);
+  }
+  return ok;
+}
 
 /* Known issues: a test name, then its reason, one a line */
 static int known_issue(const char *path, const char *test, char *reason, size_t size) {
@@ -1258,6 +1274,7 @@ int main(int argc, char **argv) {
       {"record_words", test_records},
       {"uc1_converge_2_chips", converge_two},
       {"uc1_converge_4_chips", converge_four},
+      {"uc1_converge_4_chips_more_starts", converge_four_more},
   };
   int count = (int)(sizeof tests / sizeof tests[0]);
   int passed = 0, failed = 0, known = 0;
