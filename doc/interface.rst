@@ -1419,3 +1419,149 @@ When cascade requests meet
    * - A write of ``CAS_CTRL`` or ``CAS_LAG`` and the end of the soft reset
      - Cannot meet, the soft reset ends with a ``CTRL`` write and APB carries
        one access at a time
+
+Distributed adaptation arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a first, middle or last role every chip runs the Pass arithmetic on its
+own page and its own snapshot, but the update of ``wa`` waits for the update
+record. What a chip holds for each beam is listed below. ``L_c`` is the
+chip's own ``AD_CFG.NUM_AUX``, and every sum over ``l`` runs to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Kept by
+     - Use
+   * - Page, ``wa_c``, frozen and tripped state
+     - Every chip
+     - As standalone
+   * - Applied count: updates applied since ``wa_c`` was last cleared (by
+       ``rst_n``, soft reset, clear-wa or a trip)
+     - Every chip
+     - Sent as ``APPLIED`` (modulo 256). The last chip's count also picks
+       the acquisition or tracking setting
+   * - ``u_l`` of the pass and the commit ``w`` formed from the ``wa_c`` the
+       pass started with (Commits)
+     - Every chip, from the pass until its update record is applied
+     - Write-back and commit at ``A``
+   * - ``p`` with its reload mark, the commit countdown
+     - Last chip
+     - Decision
+
+The last chip decides with its own ``AD_STEP``, ``AD_ACQ_LEN``,
+``AD_DELTA``, ``AD_GUARD`` and ``AD_CFG.COMMIT_PERIOD``. These registers of
+the other chips are not used in a cascade role, and ``AD_CFG.AUTO_SWAP`` is
+ignored on every chip, because every commit swaps on the clock after its
+write. Engine-control events act on each chip as in Engine control and
+freeze, and a clear-wa also sets the applied count to zero.
+
+**Contribution.** A pass gives the record of Record words with ``d`` and
+``u_l`` of Pass arithmetic step 1, ``E = sat28(d − rnd(Σ_l conj(wa_l)·u_l,
+20))``, ``Q = Σ_l (Re(u_l)² + Im(u_l)²)`` and ``NORM = Σ_l (Re(wa_l)² +
+Im(wa_l)²)`` of the weights the pass started with. A frozen beam sends
+``VOID`` and ``FROZEN``, and a dropped snapshot sends ``VOID``. A void record
+has ``E``, ``Q`` and ``NORM`` zero. ``APPLIED`` and ``FROZEN`` are always the
+chip's own.
+
+**Merge.** A middle or last chip merges the arriving record with its own.
+Sums are formed in chain order, the arriving sum plus the chip's own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Merged value
+   * - ``E_RE``, ``E_IM``
+     - ``sat28(E_arriving + E_own)``
+   * - ``Q``, ``NORM``
+     - Exact sum, which fits its 56 bits (see Record words)
+   * - ``BEAM``, ``SNAP_INDEX``, ``FROZEN``, ``APPLIED``
+     - The merging chip's own
+   * - ``TIMEOUT``
+     - Set when either record has it
+   * - ``FAULT`` (word 0, bit 5)
+     - Set when the arriving record has it or the two disagree
+   * - ``VOID``
+     - Set when either record is void or ``FAULT`` is set. ``E``, ``Q`` and
+       ``NORM`` are then zero
+
+The two records disagree when the arriving ``SNAP_INDEX``, translated into
+the chip's own index, differs from its own, when ``FROZEN`` or ``APPLIED``
+differ, or when ``VOID`` differs and neither record has ``TIMEOUT``. A
+merge that times out sends the waiting record alone with ``VOID`` and
+``TIMEOUT`` set, ``FAULT`` clear and the sums zero. ``FAULT`` carries a
+disagreement found at a middle chip on to the last chip, where it decides.
+
+Because each merge saturates, a partial sum beyond ``2^27`` is not restored
+by later chips. With ``E_RE`` of 100,000,000 on each of the first two chips
+and −130,000,000 on the third, the second chip sends 134,217,727, the third
+4,217,727, and ``e`` is 4,217,727, where the exact sum 70,000,000 would have
+saturated ``e`` to 8,388,607. A merge saturates only when a partial sum
+exceeds 16 times the range of ``e``, and as long as none does, ``e`` equals
+``sat24`` of the exact sum.
+
+**Decision.** The last chip takes its merged record through these steps in
+order:
+
+#. ``FAULT`` set: the update record trips the beam (``TRIP``), and the last
+   chip raises the cascade-fault interrupt.
+#. ``VOID`` set: the update record is void.
+#. ``e = sat24(E)`` and ``q = Q``, then Pass arithmetic steps 3 to 7 with
+   the last chip's ``p``, settings and applied count give ``p``, ``g``, the
+   setting ``(k, ℓ)`` and ``h``.
+#. ``floor(NORM / 2^24) > AD_GUARD``: ``TRIP``. ``NORM`` is the summed norm
+   of the weights the pass started with, so a cascade trips one update later
+   than a standalone engine, on the norm that the standalone engine tested.
+#. Otherwise ``COMMIT`` is set when the commit countdown is zero, and the
+   countdown steps as in Commits.
+
+A real update record carries ``G = g``, ``H = h`` and ``LEAK = ℓ``. A void
+or trip record carries ``COMMIT``, ``G``, ``H`` and ``LEAK`` as zero. A
+guard trip has updated ``p``, and a cascade-fault trip leaves it as it was.
+The thaw that follows reloads it in either case.
+
+**Write-back.** At ``A`` every chip applies the record to its held pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Update record
+     - Effect on each chip
+   * - Real
+     - ``wa_l ← sat24(wa_l − rnd(wa_l, LEAK) + rnd(u_l·G, H))`` with the
+       chip's own ``u_l`` (the leakage term left out for ``LEAK = 0``).
+       The applied count and ``AD_UPDATE_CNT`` count. With ``COMMIT`` the
+       held ``w`` is written and swaps on the next clock, and
+       ``AD_COMMIT_CNT`` counts
+   * - Void
+     - The held pass is dropped. Nothing else changes: no ``wa``, ``p``,
+       countdown, applied count, counter or commit
+   * - Trip
+     - The held pass and its commit are dropped, ``wa_c`` and the applied
+       count are cleared, and the guard pass commits ``w = wd_c`` as in
+       Divergence guard, with the swap, freeze, ``TRIPPED`` and counts given
+       there. The last chip's countdown then holds ``COMMIT_PERIOD``, as after
+       a standalone guard commit
+   * - Any, arriving after ``A``
+     - Not applied and counted. The chip's applied count falls behind, so
+       its next record disagrees and trips the beam
+
+A chain of one chip in the last role gives bit for bit the ``wa``, ``e``,
+``p``, ``g``, ``h`` and commits of a standalone engine on the same snapshots,
+a snapshot dropped on every chip acting as one that never came. It differs in
+three ways only: the guard tests the norm one update later, every commit
+swaps, and a trip writes only the guard commit.
+
+For example, take two chips at ``APPLIED = 17`` and reset settings, with
+``p`` marked for reload. The first chip sends ``E = (1200, −340)``, ``Q =
+5,000,000,000`` and ``NORM = 30,000,000,000``, and the last chip's own
+record has ``E = (−800, 90)``, ``Q = 4,000,000,000`` and ``NORM =
+20,000,000,000``. The merge gives ``e = (400, −250)``, ``q = p =
+9,000,000,000`` and a norm of ``5·10^10``, which is 2,980 after the shift by
+24 and far below ``AD_GUARD``. Then ``D = 9,001,048,576``, ``n_z = 30``,
+``M = 8,790,086``, ``R = 16,010,934`` and ``g = (382, 239)``. The beam is in
+acquisition, so ``k = 3`` and ``ℓ = 6`` give ``H = 16`` and ``LEAK = 6``,
+and each chip updates ``wa_l ← sat24(wa_l − rnd(wa_l, 6) + rnd(u_l·(382 +
+239j), 16))`` with its own ``u_l``.
