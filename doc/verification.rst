@@ -1802,6 +1802,167 @@ Open points of these tests
 * The records of the distributed adaptation are not built, so only the
   forwarding and the sequence numbers are tested.
 
+Model of the distributed adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The distributed adaptation has no RTL yet, so it is so far checked in the
+model alone, by ``cascade_adapt_test`` in ``make -C dv/model test`` (part of
+``make test``). The model and its tests were written from the Multi-chip
+cascade section of the specification, Distributed adaptation arithmetic
+included. They take the record protocol's timing (apply index, time-outs,
+sequence numbers) as given and inject its outcomes: a drop, a merge
+time-out or a late update record on a chosen chip, and a wrong snapshot
+index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Part
+     - What it does
+   * - ``ndb_cascade_adapt.c``
+     - One to four chips, each with its own pages, ``wa_c``, held pass,
+       applied count and banks. Per snapshot and beam it forms every chip's
+       contribution record, the merges down the chain, the last chip's
+       decision and the write-back on every chip, and queues each chip's
+       updates and commits in the format of the engine model. The pass
+       steps (projection, error, power, the tail from ``p`` to ``h``, the
+       ``wa`` step, the guard, the countdown and the commit) are the
+       functions of ``ndb_engine_model.c``, called, not copied. Record
+       payloads pack to and from their words
+   * - ``ndb_cascade_scene.c``
+     - The whole array of 16 elements per chip: wideband plane waves, each
+       snapshot entry sampled at its exact delay from fresh root-raised-cosine
+       symbols (16-QAM or Gaussian), white noise, 12-bit samples at 12 dB
+       backoff taken as calibrated (``z = 8x``). Exact covariances from the
+       raised-cosine autocorrelation, look and derivative constraints of the
+       whole array, the block-diagonal basis (whole-array ``wd``, and per
+       chip the blocking matrix of its own rows of ``C``), the whole-array
+       LCMV and block-diagonal GSC optima, SINR and the SINR bound
+   * - ``check_optimum.py``
+     - Also checks the whole-array optimum of two and four chips with SciPy:
+       covariances by Gauss-Legendre quadrature of the source spectra, the
+       LCMV weights, the block-diagonal GSC weights from SciPy's null spaces,
+       both SINRs and the bound from the generalized eigenproblem
+
+Splitting the pass steps out of ``ndb_engine_model.c`` left its results
+unchanged: a run of 14,785 records over random pages, settings, events,
+soft resets and guard trips gave the same digest before and after, and
+``make -C dv/engine_tb test JOBS=2`` then gave 15 passed and 1 failed
+(``uc1_multiuser``, listed).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``standalone_equivalence``
+     - One chip in the last role against ``ndb_engine_model`` on the same
+       random pages, settings, snapshots, freezes, thaws, page selections
+       and clear-wa, with snapshots dropped on the chip (none on the
+       engine). Every update's ``wa`` and pass values, every commit, the
+       status and counts must be equal, and the guard operand must be the
+       norm of the ``wa`` the engine's pass started with. The guard is off
+       and every commit must swap (the two deliberate differences), and the
+       test must reach drops, frozen voids, leakage and a saturated ``e``
+   * - ``guard_one_update_later``
+     - The engine with a low ``AD_GUARD`` trips on some update. One chip
+       with the same limit must match the engine without a limit up to that
+       update and trip on the next, on the same norm, with ``wa = 0``, the
+       guard commit ``w = wd``, freeze and ``TRIPPED``
+   * - ``guard_summed_norm``
+     - Two chips, each loaded with a ``wa`` of 0.6 of the limit: the summed
+       norm trips every chip, each guard commit equal to its own page's
+       ``wd``. At 0.45 each, no chip trips
+   * - ``void_updates``
+     - Four chips. A snapshot dropped on every chip leaves each chip as a
+       twin model that never saw it. A merge time-out on the third chip
+       leaves beam 1 unchanged on every chip and is no fault, and a beam
+       frozen on every chip sends voids, makes no records and keeps its
+       state. Then no trips, and the applied counts agree
+   * - ``disagreement_trip``
+     - Three chips. A drop on the middle chip alone, a late update record
+       on the first chip (it must trip at the next record, not at once), a
+       freeze on the last chip alone and a wrong snapshot index from the
+       first chip (found by the middle chip and carried in ``FAULT``) each
+       trip the beam on every chip, with ``wa = 0``, applied count 0, one
+       guard commit of ``wd_c`` per chip, freeze and a cascade fault on the
+       last chip. A common thaw then runs every beam again
+   * - ``record_words``
+     - 20,000 random records packed and unpacked, merged sums against sums
+       formed in the test, and both examples of Distributed adaptation
+       arithmetic
+   * - ``uc1_converge_2_chips``, ``uc1_converge_4_chips``
+     - Use case 1 over the whole array (the scenario of the engine tests,
+       with the constraints taken over the whole array and ``M = 8`` per
+       chip, ``L = 56`` on each chip), four beams from their own random
+       starts (each ``wa`` component uniform in ±0.25, loaded into the
+       model), the engine settings of that scenario. A beam counts as
+       converged as in the engine tests, against the higher of the
+       whole-array LCMV and the block-diagonal GSC optimum. The run stops
+       when every beam has held for 1,024 updates, or after 4,096
+   * - ``uc1_converge_4_chips_more_starts``
+     - The four-chip test with two more draws of the random starts.
+       Listed in ``dv/model/known_fail.txt``
+
+Figures of ``make -C dv/model test``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - Two chips
+     - Four chips
+     - Limit
+   * - Whole-array LCMV SINR
+     - 18.85 dB
+     - 21.15 dB
+     - 
+   * - Block-diagonal GSC SINR (the target)
+     - 18.86 dB
+     - 21.78 dB
+     - 
+   * - SINR bound
+     - 25.90 dB
+     - 28.95 dB
+     - 
+   * - Update from which every beam stayed within 3 dB
+     - 1,928 to 2,224
+     - 3,952 to 3,984
+     - 4,096
+   * - SINR of the last commit
+     - 16.14 to 16.45 dB
+     - 18.84 to 19.15 dB
+     - 
+   * - SciPy against the model, SINRs and bound
+     - within 8·10^-12 dB
+     - within 6·10^-12 dB
+     - 0.01 dB
+
+On four chips the beams settle 2.6 to 3.1 dB below the block-diagonal
+optimum, so the 3 dB line is met late and not for every random start. In each
+of the two further draws one beam ends short, by 0.13 and 0.01 dB, which is
+the known issue. A double-precision NLMS of beam 0, run outside the suite
+with the same pages, start, settings and snapshots, stayed within 0.13 dB of
+the model at every 256th update (19.00 against 18.89 dB at update 4,096), so
+the shortfall belongs to the algorithm at these settings and not to the
+fixed-point or distributed arithmetic. Probes with tracking ``k = 6`` (17.8
+to 18.0 dB at update 4,096), ``k = 8`` (17.3 to 18.3 dB) and a 512-update
+acquisition (18.77 dB) ended lower.
+
+Open points of the model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The model has no soft reset or ``rst_n`` of one chip, and no time. The
+  apply index, time-outs and sequence numbers are the protocol's, so their
+  outcomes are injected rather than derived.
+* ``APPLIED`` is the count modulo 256, so a chip that falls behind by a
+  multiple of 256 updates (a soft reset after exactly 256 updates, for
+  example) is not seen as disagreeing.
+* ``standalone_equivalence`` reaches a saturated ``e`` on one update only.
+
 Coverage
 --------
 
