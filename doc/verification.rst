@@ -1846,8 +1846,9 @@ index.
        both SINRs and the bound from the generalized eigenproblem
 
 Splitting the pass steps out of ``ndb_engine_model.c`` left its results
-unchanged: a run of 14,785 records over random pages, settings, events,
-soft resets and guard trips gave the same digest before and after, and
+unchanged. A one-off program outside the suite ran 14,785 records over
+random pages, settings, events, soft resets and guard trips through the
+model before and after the split and gave the same digest, and
 ``make -C dv/engine_tb test JOBS=2`` then gave 15 passed and 1 failed
 (``uc1_multiuser``, listed).
 
@@ -1893,6 +1894,10 @@ soft resets and guard trips gave the same digest before and after, and
      - 20,000 random records packed and unpacked, merged sums against sums
        formed in the test, and both examples of Distributed adaptation
        arithmetic
+   * - ``merged_sums``
+     - Four chips with random pages, snapshots and ``wa``: the last chip's
+       ``e`` within one half LSB per chip of the whole array's error formed
+       in double precision in the test, and ``q`` and the norm exact
    * - ``uc1_converge_2_chips``, ``uc1_converge_4_chips``
      - Use case 1 over the whole array (the scenario of the engine tests,
        with the constraints taken over the whole array and ``M = 8`` per

@@ -1,4 +1,4 @@
-/* Distributed adaptation checks: one chip against the standalone engine, voids, trips, convergence */
+/* Distributed adaptation checks of the cascade model */
 #include <complex.h>
 #include <math.h>
 #include <stdint.h>
@@ -847,6 +847,88 @@ static int test_disagreement(char *detail, size_t size) {
   return failures == before;
 }
 
+/*
+ * Four chips' merged e, q and norm against the whole array's error and
+ * power formed here in double precision from the pages, snapshot and wa.
+ */
+static int test_sums(char *detail, size_t size) {
+  const char *name = "merged_sums";
+  const int chips = 4;
+  static int32_t page_re[NDB_CASCADE_ADAPT_MAX_CHIPS][64][ENTRIES];
+  static int32_t page_im[NDB_CASCADE_ADAPT_MAX_CHIPS][64][ENTRIES];
+  ndb_cascade_adapt *model = ndb_cascade_adapt_new(chips, 1);
+  ndb_engine_cfg cfg;
+  snap_t snap;
+  int before = failures;
+  double worst = 0.0;
+  long compared = 0;
+
+  working_cfg(&cfg);
+  cfg.guard = GUARD_OFF;
+  set_all_cfg(model, chips, 1, &cfg);
+  for (int c = 0; c < chips; c++) {
+    for (int word = 0; word < 64; word++) {
+      for (int k = 0; k < ENTRIES; k++) {
+        page_re[c][word][k] = draw_bits(15);
+        page_im[c][word][k] = draw_bits(15);
+      }
+      ndb_cascade_adapt_write_page(model, c, 0, 0, word, page_re[c][word], page_im[c][word]);
+    }
+  }
+  ndb_cascade_adapt_event(model, ALL_CHIPS, 0, NDB_RUN_THAW, 1, 0);
+
+  for (int n = 0; n < 200; n++) {
+    double e_re = 0.0, e_im = 0.0;
+    uint64_t q = 0, norm = 0;
+    random_array_snapshot(&snap, chips);
+    for (int c = 0; c < chips; c++) {
+      int32_t wa_re[NDB_ENGINE_MAX_AUX], wa_im[NDB_ENGINE_MAX_AUX];
+      if (n % 50 == 0) {
+        for (int l = 0; l < NDB_ENGINE_MAX_AUX; l++) {
+          wa_re[l] = draw_bits(20);
+          wa_im[l] = draw_bits(20);
+        }
+        ndb_cascade_adapt_load_wa(model, c, 0, wa_re, wa_im);
+      }
+      ndb_cascade_adapt_wa(model, c, 0, wa_re, wa_im);
+      for (int word = 0; word <= cfg.num_aux; word++) {
+        double re = 0.0, im = 0.0;
+        for (int k = 0; k < ENTRIES; k++) {
+          re += (double)page_re[c][word][k] * snap.re[c][k] + (double)page_im[c][word][k] * snap.im[c][k];
+          im += (double)page_re[c][word][k] * snap.im[c][k] - (double)page_im[c][word][k] * snap.re[c][k];
+        }
+        re = floor(re / 32768.0 + 0.5);
+        im = floor(im / 32768.0 + 0.5);
+        if (word == 0) {
+          e_re += re;
+          e_im += im;
+          continue;
+        }
+        int l = word - 1;
+        q += (uint64_t)(re * re + im * im);
+        e_re -= (wa_re[l] * re + wa_im[l] * im) / 1048576.0;
+        e_im -= (wa_re[l] * im - wa_im[l] * re) / 1048576.0;
+      }
+      norm += norm_of(wa_re, wa_im, cfg.num_aux);
+    }
+    ndb_cascade_adapt_snapshot(model, 1000u + 512u * (uint64_t)n, snap.re_ptr, snap.im_ptr, NULL);
+    ndb_cascade_trace trace;
+    ndb_cascade_adapt_trace(model, 0, &trace);
+    if (fabs(e_re) > 8000000.0 || fabs(e_im) > 8000000.0) continue;
+    double error = fmax(fabs(trace.decision.e_re - e_re), fabs(trace.decision.e_im - e_im));
+    if (error > worst) worst = error;
+    if (error > 0.5 * chips) fail(name, "e off the double-precision sum, snapshot", n, (long long)error);
+    check(name, "q", (long long)trace.decision.q, (long long)q);
+    check(name, "norm", (long long)trace.decision.norm, (long long)norm);
+    compared++;
+  }
+  snprintf(detail, size, "%ld snapshots on four chips, e within %.2f LSB of the double-precision "
+           "sum (at most one half per chip), q and the norm exact", compared, worst);
+  if (compared < 150) fail(name, "snapshots compared", compared, 150);
+  ndb_cascade_adapt_free(model);
+  return failures == before;
+}
+
 /* Record payloads and the merge arithmetic, with the specification's example */
 static int test_records(char *detail, size_t size) {
   const char *name = "record_words";
@@ -1275,6 +1357,7 @@ int main(int argc, char **argv) {
       {"uc1_converge_2_chips", converge_two},
       {"uc1_converge_4_chips", converge_four},
       {"uc1_converge_4_chips_more_starts", converge_four_more},
+      {"merged_sums", test_sums},
   };
   int count = (int)(sizeof tests / sizeof tests[0]);
   int passed = 0, failed = 0, known = 0;
