@@ -1957,6 +1957,31 @@ fixed-point or distributed arithmetic. Probes with tracking ``k = 6`` (17.8
 to 18.0 dB at update 4,096), ``k = 8`` (17.3 to 18.3 dB) and a 512-update
 acquisition (18.77 dB) ended lower.
 
+To see that the tests can fail, seven deliberate test bugs were each applied
+to a copy of ``ndb_cascade_adapt.c`` outside the suite, and the named test
+failed on every one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Deliberate test bug in the copy
+     - Failing test
+   * - Merged ``E`` saturated at 40 bits instead of 28
+     - ``record_words``
+   * - ``e`` taken from the merged ``E`` without ``sat24``
+     - ``standalone_equivalence``
+   * - Write-back without the record's leakage
+     - ``standalone_equivalence``
+   * - Guard on half the summed norm
+     - ``guard_summed_norm``
+   * - ``APPLIED`` left out of the disagreement check
+     - ``disagreement_trip``
+   * - A void update that counts as applied
+     - ``void_updates``
+   * - A time-out void taken as a disagreement
+     - ``void_updates``
+
 Open points of the model
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
