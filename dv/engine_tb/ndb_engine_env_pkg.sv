@@ -1266,6 +1266,161 @@ package ndb_engine_env_pkg;
       check_status("after acquisition");
     endtask
 
+    // Guard trips at commit periods 3, 7 and 0, each thawed with or without
+    // clear-wa. After the thaw the first pass commits and then every K-th, in
+    // the engine and in the model, and a commit on wa = 0 is w = wd.
+    task test_guard_thaw_commit();
+      int periods[4][NumBeam] = '{'{3, 7, 3, 7}, '{7, 3, 7, 3}, '{3, 7, 7, 3}, '{0, 0, 0, 0}};
+      bit clears[4][NumBeam] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}, '{1, 1, 1, 1}, '{0, 1, 0, 1}};
+      int after = 20;
+      int aux = 12;
+      int wd_re[NumBeam][64];
+      int wd_im[NumBeam][64];
+      int x_re[64];
+      int x_im[64];
+      int re[64];
+      int im[64];
+      int model_commits[NumBeam];
+      int engine_commits[NumBeam];
+      int frozen, page, tripped, acquiring, updates, commits, trips;
+      ectl_t ops[NumBeam];
+      setting_t s;
+      bit rejected;
+
+      reset_dut();
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int w = 0; w <= aux; w++) begin
+          for (int k = 0; k < Entries; k++) begin
+            re[k] = rand_signed(14);
+            im[k] = rand_signed(14);
+          end
+          if (w == 0) begin
+            wd_re[b] = re;
+            wd_im[b] = im;
+          end
+          write_page_word(b, 0, w, re, im, 1'b1, rejected);
+        end
+      end
+
+      for (int round = 0; round < 4; round++) begin
+        int warmup = rand_range(1, 12);
+        int tripping = 0;
+
+        // adapt with the guard off
+        for (int b = 0; b < NumBeam; b++) begin
+          s = default_setting();
+          s.num_aux = aux;
+          s.commit_period = periods[round][b];
+          s.auto_swap = (b + round) % 2;
+          s.guard = -1;
+          apply_setting(b, s);
+        end
+        tick(2);
+        send_all(RUN_THAW, 1'b1, 1'b0);
+        for (int n = 0; n < warmup; n++) begin
+          random_snapshot(x_re, x_im);
+          send_snapshot(x_re, x_im);
+        end
+        wait_idle(8);
+
+        // AD_GUARD 0 trips on the first norm of 2^24 or more
+        for (int b = 0; b < NumBeam; b++) begin
+          s = setting[b];
+          s.guard = 0;
+          apply_setting(b, s);
+        end
+        tick(2);
+        for (int n = 0; n < 16; n++) begin
+          int waiting = 0;
+          for (int b = 0; b < NumBeam; b++) begin
+            ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+            if (tripped == 0) waiting++;
+          end
+          if (waiting == 0) break;
+          for (int k = 0; k < Entries; k++) begin
+            x_re[k] = rand_signed(14);
+            x_im[k] = rand_signed(14);
+          end
+          send_snapshot(x_re, x_im);
+          tripping++;
+        end
+        wait_idle(8);
+        check_status($sformatf("round %0d after the trips", round));
+        for (int b = 0; b < NumBeam; b++) begin
+          ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+          if (tripped == 0 || tb.stat.tripped[b] !== 1'b1) begin
+            board.error($sformatf("round %0d: beam %0d did not trip", round, b));
+          end
+        end
+
+        // thaw with the guard off again
+        for (int b = 0; b < NumBeam; b++) begin
+          s = setting[b];
+          s.guard = -1;
+          apply_setting(b, s);
+          ops[b] = make_op(RUN_THAW, clears[round][b], 1'b0);
+        end
+        tick(2);
+        send_events('1, ops);
+        wait_idle(8);
+        check_status($sformatf("round %0d thawed", round));
+
+        // one snapshot at a time, commits counted per pass
+        for (int pass = 0; pass < after; pass++) begin
+          for (int b = 0; b < NumBeam; b++) begin
+            ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+            model_commits[b] = commits;
+            engine_commits[b] = board.commits_out[b];
+          end
+          for (int k = 0; k < Entries; k++) begin
+            x_re[k] = rand_signed(14);
+            x_im[k] = rand_signed(14);
+          end
+          send_snapshot(x_re, x_im);
+          wait_idle(8);
+          for (int b = 0; b < NumBeam; b++) begin
+            int expected = pass % (periods[round][b] + 1) == 0 ? 1 : 0;
+            ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+            model_commits[b] = commits - model_commits[b];
+            engine_commits[b] = board.commits_out[b] - engine_commits[b];
+            if (engine_commits[b] != expected || model_commits[b] != expected) begin
+              board.error($sformatf(
+                          "round %0d: beam %0d (K = %0d, clear-wa %0d) pass %0d after the thaw: engine %0d commits, model %0d, expected %0d",
+                          round,
+                          b,
+                          periods[round][b] + 1,
+                          clears[round][b],
+                          pass,
+                          engine_commits[b],
+                          model_commits[b],
+                          expected
+                          ));
+            end
+            if (pass == 0 && engine_commits[b] == 1) begin
+              for (int k = 0; k < Entries; k++) begin
+                if (board.last_commit_re[b][k] != wd_re[b][k] ||
+                    board.last_commit_im[b][k] != wd_im[b][k]) begin
+                  board.error($sformatf("round %0d: beam %0d first commit after the thaw is not wd",
+                                        round, b));
+                  break;
+                end
+              end
+            end
+          end
+        end
+        check_status($sformatf("round %0d end", round));
+        $display("round %0d: %0d warm-up snapshots, trips after %0d more, K %0d/%0d/%0d/%0d, clear-wa %b, commits %0d/%0d/%0d/%0d",
+                 round, warmup, tripping, periods[round][0] + 1, periods[round][1] + 1,
+                 periods[round][2] + 1, periods[round][3] + 1,
+                 {clears[round][3], clears[round][2], clears[round][1], clears[round][0]},
+                 board.commits_out[0], board.commits_out[1], board.commits_out[2],
+                 board.commits_out[3]);
+        send_all(RUN_FREEZE, 1'b0, 1'b0);
+        wait_idle(8);
+      end
+      check_status("end");
+    endtask
+
     // Freeze with work in flight: no later commit, ownership and page writes
     // change only once the earlier work is done
     task test_freeze_then_write();
@@ -1788,6 +1943,7 @@ package ndb_engine_env_pkg;
         "mu_sweep": test_mu_sweep();
         "guard_trip": test_guard_trip();
         "thaw_resume": test_thaw_resume();
+        "guard_thaw_commit": test_guard_thaw_commit();
         "freeze_then_write": test_freeze_then_write();
         "reset_midflight": test_reset_midflight();
         "guard_soft_reset": test_guard_soft_reset();

@@ -205,6 +205,7 @@ package ndb_engine_tb_pkg;
     int checked_trajs;
     int updates_seen[TbBeams];
     int commits_seen[TbBeams];
+    int commits_out[TbBeams];
     int trajs_seen[TbBeams];
     int guard_commits_seen[TbBeams];
     int guard_snapshot[TbBeams];
@@ -223,6 +224,7 @@ package ndb_engine_tb_pkg;
       for (int b = 0; b < TbBeams; b++) begin
         updates_seen[b] = 0;
         commits_seen[b] = 0;
+        commits_out[b] = 0;
         trajs_seen[b] = 0;
         guard_commits_seen[b] = 0;
       end
@@ -324,6 +326,11 @@ package ndb_engine_tb_pkg;
     function void check_commit(int beam, logic swap, logic [TbEntries-1:0][31:0] weight,
                                longint cycle);
       record_t expect_record;
+      commits_out[beam]++;
+      for (int k = 0; k < TbEntries; k++) begin
+        last_commit_re[beam][k] = w_re_of(weight[k]);
+        last_commit_im[beam][k] = w_im_of(weight[k]);
+      end
       if (commit_queue[beam].size() == 0) begin
         error($sformatf("cycle %0d: commit of beam %0d not expected", cycle, beam));
         return;
@@ -370,10 +377,6 @@ package ndb_engine_tb_pkg;
         end
       end
       last_commit_snapshot[beam] = expect_record.snapshot;
-      for (int k = 0; k < TbEntries; k++) begin
-        last_commit_re[beam][k] = w_re_of(weight[k]);
-        last_commit_im[beam][k] = w_im_of(weight[k]);
-      end
     endfunction
 
     // The update count must differ from the model's pass count by a fixed
