@@ -491,7 +491,8 @@ static void run_pass(ndb_engine_model *model, int b, const int32_t *x_re, const 
     commit->guard = 1;
     commit->swap = 1;
     commit->passes = state->passes;
-    state->countdown = cfg->commit_period;
+    /* The guard commit does not reload the countdown. clear_wa has zeroed it,
+       so the first pass after the thaw commits. */
     state->commits++;
     if (!model->traj_per_update) push_traj(model, b, commit);
     state->frozen = 1;
