@@ -62,8 +62,11 @@ $(CLIB): $(CSRC) $(REPO)/dv/model/ndb_engine_model.h $(REPO)/dv/model/ndb_scene.
 	@rm -f $@
 	@ar rcs $@ $(patsubst %.c,$(@D)/%.o,$(notdir $(CSRC)))
 
+# Verilator's own makefile links the model library without depending on it, so
+# the old binary is removed to have a changed model linked in
 $(SIM): $(RTL) $(CHECKERS) $(TB) $(BIND) $(CLIB)
 	@mkdir -p $(BUILD)
+	@rm -f $@
 	@echo "verilator, log in $(BUILD)/build.log"
 	@verilator $(VFLAGS) $(RTL) $(CHECKERS) $(BIND) $(TB) $(CLIB) > $(BUILD)/build.log 2>&1 || \
 	  { grep -E '%Error' $(BUILD)/build.log | head -20; tail -5 $(BUILD)/build.log; exit 1; }
