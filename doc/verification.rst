@@ -395,7 +395,9 @@ integers, with ``__int128`` for the Newton steps, and queues an update record
 (``wa`` after the pass), a commit record when the countdown is zero (the 64
 weights formed from the ``wa`` the pass started with, and the swap flag) and
 the trajectory record of the commit, or of every pass with
-``TRAJ_PER_UPDATE``.
+``TRAJ_PER_UPDATE``. A guard trip clears ``wa`` and with it the countdown,
+and the guard commit does not reload it, so the first pass after the thaw
+commits whether or not the thaw carries clear-wa.
 The ``model_selfcheck`` test compares the fixed-point path with the same
 formulas in double precision. The reciprocal is within 1.06 LSB of
 ``2^47/M`` over the whole mantissa range, and the ``wa`` step and the commit
@@ -433,9 +435,14 @@ writes a log per test to ``build/engine_tb/logs`` and prints PASS or FAIL per
 test and a last line ``N passed, M failed``. A test passes when its log has
 ``TEST RESULT: PASS`` and the simulator exited with status 0. Tests listed in
 ``dv/engine_tb/known_fail.txt`` with a reason are still run and counted as
-failed, but do not fail the target. Build and tests took 2 minutes 31
-seconds with two jobs on the development machine, and up to 5 minutes 9
-seconds while other jobs loaded it two to three times over.
+failed, but do not fail the target. Verilator's own makefile links the model
+library without depending on it, so the testbench makefile removes the old
+simulator before every build. Until it did, a change to the model alone left
+the old model linked in. Build and tests took 2 minutes 31
+seconds with two jobs on the development machine, up to 5 minutes 9
+seconds while other jobs loaded it two to three times over, and 5 minutes
+33 seconds in the last run with 14 tests, at a load about three and a half
+times the machine's cores.
 
 Random stimulus and the repeat run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -595,6 +602,17 @@ Tests
        clear-wa: acquiring again, first commit equal to ``wd``, back to
        tracking after 128 updates
      - Freeze and thaw rules
+   * - ``guard_thaw_commit``
+     - Random pages at ``L = 12``. Four rounds, each of 1 to 12 snapshots
+       with the guard off, then ``AD_GUARD`` 0 until every beam has tripped,
+       then a thaw with the guard off and 20 snapshots sent one at a time.
+       ``K`` is 4 or 8 on every beam with a thaw without clear-wa in the
+       first two rounds, 4 or 8 with clear-wa in the third, and 1 in the
+       fourth (two beams with clear-wa, two without). For every pass after
+       the thaw the engine's commits and the model's must both be one on
+       the first pass and every ``K``-th after it and zero otherwise, and
+       the first commit must equal ``wd``
+     - Divergence guard and commits
    * - ``freeze_then_write``
      - Write protection of the page of an unfrozen beam and of a page that
        a pending event selects. Then four snapshots with ``K = 1``, a lone
@@ -685,7 +703,7 @@ log of the test named.
    * - Updates, commits and trajectory records compared bit-exact over all
        tests
      - none
-     - 115,333, 15,801 and 16,280
+     - 115,797, 16,019 and 16,498
      - all
 
 With ``L = 63`` on four beams a round takes 262 clocks, longer than the
@@ -747,8 +765,13 @@ Open points of the engine
   sits in a ``p`` dominated by the interferers, so at ``k = 7`` its mode
   converges in thousands of updates. The model alone shows the same, so the
   cause is the step setting, not the RTL.
-* Whether the guard's commit reloads the commit countdown is not stated, so
-  every test thaws a tripped beam with clear-wa.
+* The Cascade section of the specification says that after a trip the last
+  chip's countdown holds ``COMMIT_PERIOD``, "as after a standalone guard
+  commit", while the Divergence guard section says that a trip clears the
+  countdown. The engine model and ``guard_thaw_commit`` follow the
+  Divergence guard section. ``dv/model/ndb_cascade_adapt.c`` keeps its own
+  countdown and follows the Cascade section, and no test compares the two
+  after a trip.
 * A thaw sets the reload mark. Whether a thaw of a beam that is not frozen
   does so is not stated, and no test sends one.
 * Outputs while ``soft_rst`` is high are not checked, and after a soft reset
