@@ -1542,8 +1542,8 @@ The thaw that follows reloads it in either case.
      - The held pass and its commit are dropped, ``wa_c`` and the applied
        count are cleared, and the guard pass commits ``w = wd_c`` as in
        Divergence guard, with the swap, freeze, ``TRIPPED`` and counts given
-       there. The last chip's countdown then holds ``COMMIT_PERIOD``, as after
-       a standalone guard commit
+       there. The last chip's countdown is then zero, as after a standalone
+       guard commit, so the first pass after the common thaw commits
    * - Any, arriving after ``A``
      - Not applied and counted. The chip's applied count falls behind, so
        its next record disagrees and trips the beam

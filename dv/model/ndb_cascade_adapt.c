@@ -430,7 +430,6 @@ static void apply(ndb_cascade_adapt *model, int c, int b, const ndb_update *upda
     record->passes = state->passes;
     record->pass = pass;
     clear_wa(state);
-    if (c == model->chips - 1) state->countdown = state->cfg.commit_period;
     ndb_engine_record *commit = push_record(model, c);
     ndb_engine_weights(chip->page_re[b][state->page], chip->page_im[b][state->page], ENTRIES, aux,
                        state->wa_re, state->wa_im, commit->w_re, commit->w_im);
