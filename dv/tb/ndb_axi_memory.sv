@@ -22,6 +22,11 @@ class ndb_axi_memory;
   int max_delay;
   // Read bursts from this address upward get error_resp, when not negative
   longint error_from;
+  // Read beats from error_beat_from up to error_beat_until get error_resp,
+  // also inside a burst, when error_beat_from is not negative and
+  // error_beat_until is negative or above the beat
+  longint error_beat_from;
+  longint error_beat_until;
   logic [1:0] error_resp;
   logic [127:0] mem[longint];
   burst_t writes[$];
@@ -41,6 +46,8 @@ class ndb_axi_memory;
     decerr_percent = 0;
     max_delay = 8;
     error_from = -1;
+    error_beat_from = -1;
+    error_beat_until = -1;
     error_resp = 2'b11;
     b_shown = 0;
     r_shown = 0;
@@ -186,6 +193,9 @@ class ndb_axi_memory;
       vif.rid = reads[0].id;
       vif.rdata = mem.exists(word) ? mem[word] : '0;
       vif.rresp = reads[0].resp;
+      if (error_beat_from >= 0 && (word << 4) >= error_beat_from &&
+          (error_beat_until < 0 || (word << 4) < error_beat_until))
+        vif.rresp = error_resp;
       vif.rlast = reads[0].beat == reads[0].len;
       if (vif.rready) begin
         ndb_digest::observe("axi r");
