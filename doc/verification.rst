@@ -41,8 +41,9 @@ The testbench lives in ``dv/tb`` and the model in ``dv/model``.
      - Firmware accesses returning PSLVERR, with a time-out, and a check of
        the wait-state bounds of the specification
    * - ``ndb_axi_memory.sv``
-     - AXI4 memory slave with random delays and SLVERR or DECERR injection,
-       serving the capture unit's drains and fills
+     - AXI4 memory slave with random delays and SLVERR, DECERR or EXOKAY
+       injection on whole bursts or on a range of read beats, serving the
+       capture unit's drains and fills
    * - ``ndb_scoreboard.sv``
      - Replays every clock of the beam ports against the model
    * - ``ndb_tb_protocol.sv``
@@ -1054,10 +1055,10 @@ Open points of these tests
   write, or from an error response, to the capture unit acting on it. The
   tests allow 2 clocks after the write completes (or the response is taken)
   before a new burst request counts as an error.
-* Capture and fill write whole rows only, and ``capture_partial_row``
-  checks the row in progress at a stop, an error or a soft reset. The tests
-  of this section compare the whole rows only and accept, for the rest, the
-  source or the old content.
+* Capture and fill write the buffer by 256-bit column, and
+  ``capture_partial_row`` checks every column of the row in progress at a
+  stop, an error or a soft reset. The tests of this section compare the
+  whole rows only and accept, for the rest, the source or the old content.
 * A capture started by an event near a soft reset is left to the soft-reset
   rules for timed events, so ``capture_soft_reset`` starts its capture with
   ``CAP_START`` and keeps every capture event away from the soft reset.
@@ -1428,16 +1429,32 @@ Open points of these tests
   ``drain_fill``. The filled rows are read back through the window rather
   than by playback, because playback uses only the low 12 bits of each half.
 
-Stopped rows and a guard trip at a soft reset
----------------------------------------------
+Buffer columns, stopped rows and a guard trip at a soft reset
+-------------------------------------------------------------
 
-Two top-level tests take the capture unit and the divergence guard through a
-stop at a chosen clock. ``capture_partial_row`` is in
-``dv/tb/ndb_tests_rows.sv`` and ``guard_trip_soft_reset`` in
-``dv/tb/ndb_tests_guard.sv``. Both were written from the Capture and
-playback, Divergence guard and Reset sections of the specification without
-reading the RTL, and they place the stop by the clock in which its APB write
-completes, checking that clock.
+The capture buffer is written one 256-bit column at a time. Column ``c`` of
+a row holds words ``8c`` to ``8c + 7``, so a row has 16 columns, and a
+capture, a fill or a ``WIN_CAPTURE`` write changes whole columns or, for the
+window, exactly one word. Two top-level tests in ``dv/tb/ndb_tests_rows.sv``
+check this: ``capture_window_column`` for window writes and
+``capture_partial_row`` for a capture or fill that is stopped inside a row.
+A third test, ``guard_trip_soft_reset`` in ``dv/tb/ndb_tests_guard.sv``,
+takes the divergence guard through a soft reset. They were written from the
+Capture and playback, Divergence guard and Reset sections of the
+specification without reading the RTL. The stopped cases are placed by the
+clock in which the stopping APB write completes, and the tests check that
+clock.
+
+For a capture we count the beats ``k`` that reached the capture input by
+clock ``T − 3`` (``S − 3`` for a soft reset), from the beat of the event on.
+With ``p`` words a beat (two per lane for the element sources, two per beam
+for the beams), the first ``8 · floor(k · p / 8)`` words of the capture
+are new and every word after them keeps what the buffer held before the case.
+For example, one lane stopped with 23 beats in gives 46 words, so columns 0
+to 4 of row 0 are new and column 5 (which holds words 40 to 47) is not. For
+a fill, the beats are counted in address order from ``CAP_ADDR`` up to the
+first SLVERR or DECERR beat, or to the end of the last burst issued, and the
+first ``8 · floor(bytes / 32)`` words are new.
 
 A soft reset flushes the beats inside the datapath, so the scoreboard never
 runs the model on the last beats the ingest took. For a capture stopped by a
@@ -1456,25 +1473,46 @@ one.
    * - Test
      - What it checks
      - Requirement
+   * - ``capture_window_column``
+     - Rows 0 to 3 are filled from random memory, and the middle row and the
+       last two rows (from ``CONFIG.CAP_ROWS``, which must match the build)
+       get distinct words through ``WIN_CAPTURE``. Groups of back-to-back
+       window writes then go to words 0, 7, 8, 119, 120 and 127 of row 0,
+       to the column edges of the last row, to both words of every column
+       edge (``8c + 7`` and ``8c + 8``) of the middle row, to all 8 words of
+       one column, to the same word in neighbouring rows and to one word
+       twice. After each group all 896 words of the seven rows are read and
+       only the words written may have changed. Reads of the next word, of
+       the next column and of the written word right after a write, and a
+       drain of rows 0 to 3 that must carry the window words to memory,
+       close the test
+     - A window write changes exactly its word
    * - ``capture_partial_row``
-     - Rows 0 to 4 are written through ``WIN_CAPTURE`` with random words
-       before every case. A raw capture of one lane (two words a beat, so 64
-       clocks a row) starts on a capture event at a known index and is
-       stopped by ``CAP_START = 2`` 5, 21, 40 or 59 clocks into row 0, 1 or
-       2, and 1 and 2 clocks into a row, where the row before is complete
-       only when its last beat was at the capture input by clock ``T − 3``.
-       Two more captures are stopped by a soft reset, 12 clocks and 1 clock
-       into a row, and the stream then realigns. A fill of 5 rows from
-       ``CAP_ADDR`` 64, 256 and 496 bytes past a 512-byte boundary (so a burst
-       boundary lies inside the rows) is stopped by ``CAP_START = 2`` after 2
-       to 4 bursts, ended by DECERR on every burst from a given address (one
-       of them in the middle of a row), and ended by a soft reset. Every
-       accepted burst must finish, and after a DECERR ``CAP_ERR_ADDR`` must
-       be the first failing burst. All five rows are read back. The rows
-       completed before the stop must hold the model's capture or the memory,
-       and the row in progress and every row after it must hold the words
-       written before
-     - Capture and fill in whole rows
+     - Rows 0 to 3 are written through ``WIN_CAPTURE`` with random words
+       at the start. A capture case reads back the rows up to the one after
+       the row it stops in, a fill case all four, and what a case reads is
+       the old content of the next one. A capture starts on a capture
+       event at a known index and is stopped by ``CAP_START = 2`` once
+       ``k`` beats reached the capture input, for the ``k`` that just
+       completes a given number of columns and for one beat fewer. One raw
+       lane (two words a beat) is stopped at all 16 column boundaries,
+       spread over rows 0 to 2. All lanes (one beat carries 4 columns at
+       full size), three lanes (columns straddle beats), the calibrated
+       stream of all lanes and the beams are stopped at a few boundaries
+       each, and one lane, all lanes and the beams are also stopped by a
+       soft reset, after which the stream realigns. A fill of 4 rows is
+       stopped by ``CAP_START = 2`` or a soft reset after 2 to 4 bursts,
+       with ``CAP_ADDR`` 16 bytes past a column so that the last burst ends
+       on the first beat of a column. Further fills get DECERR or SLVERR on
+       every beat from an even or an odd beat of a column, at the start of
+       a burst or inside one, on one beat only (the later OKAY beats must
+       not be taken), on the first beat, and at a row boundary, and one fill
+       gets EXOKAY from a beat on and must complete. Every accepted burst
+       must finish, and after an error ``CAP_ERR_ADDR`` must be the burst of
+       the first failing beat. Every word read must be new or old as given
+       above, and the log shows the columns of each row, expected and seen,
+       as ``n`` (new) and ``o`` (old)
+     - Capture and fill by column
    * - ``guard_trip_soft_reset``
      - Beam 0 adapts with the largest step (``k = 0`` without leakage, auto
        swap, ``AD_GUARD`` ``2^20``) on a 4 look and 4 derivative constraint
@@ -1518,13 +1556,25 @@ digests for their three X seeds on the reduced build.
    * - Test
      - Result
      - Seen
-   * - ``capture_partial_row``
+   * - ``capture_window_column``
      - pass
-     - Captures stopped 1 and 2 clocks into a row left 1 whole row, the
-       others ``row`` whole rows, and nothing else changed. The fills read
-       960, 1,024, 528, 704, 768 and 1,040 bytes and wrote 1, 2, 1, 1, 1 and
-       2 rows. The stop after 4 bursts from a 256-byte offset ended on a row
-       boundary, every other fill ended inside a row. 104,000 clocks, 23 s
+     - Full size and reduced size (``NumElem=4 NumBeam=1``), 256 rows in
+       both. All 896 words of the seven rows as expected after each of the
+       seven checks (62 window writes in groups), and the drain of rows 0
+       to 3 carries every window word. 34,000 clocks, 9 s at full size
+   * - ``capture_partial_row``
+     - fail, known failure
+     - The capture unit still writes whole rows. At full size 72 of 85
+       cases fail (47 raw, 4 calibrated, 12 beam and 9 fill cases), at the
+       reduced size 82 of 94. In every failing case the completed columns of
+       the row in progress are old, and nothing else differs: the rows
+       before it are new and the row in progress from its first incomplete
+       column on, and every later row, are old. The 13 cases that pass at
+       full size (12 at the reduced size) are those in which the stop falls
+       on a row boundary, the fill with DECERR on its first beat, and the
+       fill with EXOKAY, which must and does complete. Every stop landed in
+       its planned clock, and ``CAP_ERR_ADDR``, ``CAP_STATUS`` and the bursts
+       were as expected in every case. 194,000 clocks, 58 s at full size
    * - ``guard_trip_soft_reset``
      - pass
      - Pass 10 trips, the third with the interferer, and ``AD_UPDATE_CNT``
@@ -1555,13 +1605,16 @@ and in the 3 latch cases, ``irq`` rose 5 to 22 clocks after ``S`` and ``COV_INDE
 and ``S`` 7 clocks after a calibrated block's last snapshot,
 ``COV_MISSED_CNT`` went from 0 to 1 after ``S``. That run used the first
 version of the cases, without the boundary offsets and with either outcome
-accepted. ``capture_partial_row`` without the stops 1 and 2 clocks into a
-row, and ``guard_trip_soft_reset``, passed on that RTL too.
+accepted. The earlier whole-row form of ``capture_partial_row``, without
+the stops 1 and 2 clocks into a row, and ``guard_trip_soft_reset`` passed on
+that RTL too.
 
 To see that the checks can fail, wrong expectations were put into a copy of
-the three test files, never into the project's files, and the copy was run on
-the reduced build (``NumElem=4 NumBeam=1``), on which all three pass
-unchanged.
+the test files, never into the project's files, and the copy was run on the
+reduced build (``NumElem=4 NumBeam=1``). ``capture_partial_row`` already
+fails on the current RTL, so its row in the table checks the cases that
+pass, and the whole-row form of the test had its own two rows, which no
+longer apply and were dropped.
 
 .. list-table:: Deliberate test bugs in a copy of the tests
    :header-rows: 1
@@ -1570,12 +1623,18 @@ unchanged.
    * - Bug
      - Test
      - Outcome
-   * - The capture row in progress at the stop expected written
+   * - A capture stop expected one clock later than ``T − 3``, so one
+       more beat counts
      - ``capture_partial_row``
-     - caught, 36 errors
-   * - The fill row that received only part of its beats expected written
-     - ``capture_partial_row``
-     - caught, 25 errors
+     - caught, 87 of 94 cases fail instead of 82. The five more are the
+       captures stopped one beat short of a whole row (raw one lane and all
+       lanes, calibrated, beam)
+   * - The window write to word ``8c + 7`` of a column not recorded
+     - ``capture_window_column``
+     - caught, 54 errors
+   * - The window write to word ``8c + 7`` expected in word ``8c + 8`` too
+     - ``capture_window_column``
+     - caught, 30 errors
    * - The new-bank flag on the first beat after the soft reset expected
        inverted
      - ``guard_trip_soft_reset``
@@ -1607,9 +1666,14 @@ Open points of these tests
   because the specification does not say whether ``irq`` is registered after
   ``IRQ_STATUS``. A result kept at ``F = S − 1`` sets ``COV_READY`` in
   ``S + 1``.
-* ``capture_partial_row`` captures the raw stream of one lane only. The
-  calibrated, beam and trajectory rows, with their own capture-input clocks,
-  and SLVERR and EXOKAY on a fill are not tested there.
+* ``capture_partial_row`` does not stop a trajectory capture, whose rows are
+  written whole. Every capture starts on an even index, so a first beat that
+  carries sample 1 only is not stopped. A beat that carries several columns
+  (all lanes, 32 words a beat) occurs at full size only, because four lanes
+  give 8 words a beat.
+* The expected columns count every clock after the event as one beat at the
+  capture input, which holds because the lanes of these cases have no
+  gaps.
 * The beats flushed by a soft reset are run on a copy of the model as valid
   beats of the same stream. A lane that was not valid in those clocks would
   be recorded wrongly, and no test does that.
@@ -2050,7 +2114,13 @@ reduced build (``scripts/xinit.py`` on the build of ``make xinit``, 64 runs in
 94 s on a loaded machine). ``reset_soft_short``, ``capture_partial_row`` and
 ``guard_trip_soft_reset`` pass on the reduced build too, gave the same
 digests in the same way, and were added to the list, so ``make xinit`` now
-makes 73 runs.
+makes 73 runs. ``capture_partial_row`` later left the list when it was
+changed to the column rule, because it fails on the current RTL and a
+failing run has no digest to compare, and ``capture_window_column`` took its
+place. ``scripts/xinit.py`` with only that test in the list, on the reduced
+and on the full-size build, gave the same digests for its three X seeds and a different output digest with the next
+stimulus seed. It then ended with an error because the runs of that list
+digested no beam beats, which the whole list does.
 
 Gate-level checks
 -----------------

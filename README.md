@@ -131,7 +131,7 @@ measured at full size unless the row says otherwise.
 | Whole capture buffer: capture, drain and fill | all 256 rows (1 Mbit) | 256 rows bit-exact through a 512-burst drain, 256 filled rows read back exactly through `WIN_CAPTURE` | `make test` (`capture_full_buffer`) |
 | Soft resets of 3 to 48 clocks in a running stream | no beat or covariance term from before the soft reset (specification) | 30 of 30 cases, beam beats and `WIN_COV` bit-exact against the model | `make test` (`reset_soft_short`) |
 | Covariance result across a soft reset, S from 4 clocks before to 28 after the last snapshot of a block, and latches 3 to 12 clocks before S | no result from before S after it (specification) | 19 of 19 cases; the design before the fix updated the readout up to 22 clocks after S | `make test` (`reset_soft_short`) |
-| Capture and fill stopped inside a row (stop command, DECERR, soft reset) | whole rows only (specification) | every completed row new and the row in progress unchanged, read back through `WIN_CAPTURE` | `make test` (`capture_partial_row`) |
+| Capture and fill stopped inside a row (stop command, SLVERR, DECERR, soft reset) | every completed 256-bit column written, the rest kept (specification) | fails, known: 72 of 85 cases, because the completed columns of the row in progress stay old (whole-row RTL) | `make test` (`capture_partial_row`) |
 | Guard trip met by a soft reset, read at the top level | a counted trip completes (specification) | 17 offsets from 40 clocks before to 64 after the trip count, 7 trips aborted and 10 completed, banks, `AD_STATUS`, counters and `AD_SWAP_INDEX` as the model gives | `make test` (`guard_trip_soft_reset`) |
 | Cascade latency, last of four reduced chips, 16-clock hops | at most 128 clocks | 81 clocks (41 clocks on the last of two full-size chips; 20 clocks standalone, unchanged) | `make test` (`cas_link_errors`) |
 | Cascade output bit-exact against the chained model, two full-size and four reduced chips, random weights | every sample | every beat of every chip, none lost or duplicated while the links are up | `make test` (`cas_bitexact`) |
@@ -261,8 +261,10 @@ weakness found, with its reason.
   the same index is not proved.
 - `guard_trip_soft_reset` tells an aborted trip from a completed one by
   `AD_UPDATE_CNT`, not by the clock of the count, and polls `FROZEN` for up to
-  40 clocks. `capture_partial_row` stops raw one-lane captures and fills with
-  DECERR only, not calibrated, beam or trajectory rows or SLVERR.
+  40 clocks.
+- `capture_partial_row` checks the column rule for a capture or fill stopped
+  inside a row and fails on the current capture unit, which writes whole rows
+  (listed in `dv/tb/known_fail.txt`). It does not stop trajectory captures.
 - The 2,048-sample bound of `AD_SWAP_INDEX` is argued from the pass and
   write-back times, not proved. The tests measured at most 488 samples.
 - `snap_drop` learns which snapshots were taken from the block's own
