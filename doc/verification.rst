@@ -1677,6 +1677,7 @@ Open points of these tests
 * The beats flushed by a soft reset are run on a copy of the model as valid
   beats of the same stream. A lane that was not valid in those clocks would
   be recorded wrongly, and no test does that.
+
 Multi-chip cascade tests
 ------------------------
 
