@@ -13,6 +13,7 @@ rtl/if/ndb_commit_if.sv
 rtl/if/ndb_traj_if.sv
 rtl/if/ndb_playback_if.sv
 rtl/common/ndb_ram_sp.sv
+rtl/common/ndb_ram_cols.sv
 rtl/common/ndb_ram_2p.sv
 rtl/common/ndb_reset_sync.sv
 rtl/common/ndb_reset_stage.sv
@@ -39,6 +40,7 @@ rtl/covariance/ndb_covariance_lane.sv
 rtl/covariance/ndb_covariance.sv
 rtl/capture/ndb_capture_pack.sv
 rtl/capture/ndb_capture_axi.sv
+rtl/capture/ndb_capture_drain.sv
 rtl/capture/ndb_capture.sv
 rtl/adapt/ndb_adapt_pkg.sv
 rtl/adapt/ndb_recip.sv

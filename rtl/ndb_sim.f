@@ -2,6 +2,7 @@
 dv/models/fakeram7_256x256.sv
 dv/models/fakeregfile_128x64.sv
 rtl/assert/ndb_ram_sp_chk.sv
+rtl/assert/ndb_ram_cols_chk.sv
 rtl/assert/ndb_ram_2p_chk.sv
 rtl/assert/ndb_cascade_link_chk.sv
 rtl/assert/ndb_cascade_delay_chk.sv

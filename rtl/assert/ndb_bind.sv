@@ -10,6 +10,17 @@ bind ndb_ram_sp ndb_ram_sp_chk #(
     .addr(addr)
 );
 
+bind ndb_ram_cols ndb_ram_cols_chk #(
+    .Depth(Depth),
+    .Cols (Cols)
+) u_ram_cols_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .re   (re),
+    .we   (we),
+    .addr (addr)
+);
+
 bind ndb_sat_counter ndb_sat_counter_chk #(
     .Width (Width),
     .MaxInc(MaxInc)
@@ -376,16 +387,29 @@ bind ndb_covariance ndb_covariance_chk #(
     .index       (stat.index)
 );
 
-bind ndb_capture ndb_capture_chk u_capture_chk (
+bind ndb_capture ndb_capture_chk #(
+    .Cols     (CapCols),
+    .ChunkCols(ChunkCols)
+) u_capture_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .soft_rst       (soft_rst),
     .busy           (stat.busy),
     .stop           (cfg.stop),
     .capturing      (state_q == StCapture),
-    .row_captured   (pack_valid && pack_row_done),
-    .row_filled     (state_q == StFill && rbeat_valid && &beat_ptr_q),
-    .row_write      (write_pending_q),
+    .filling        (state_q == StFill),
+    .draining       (state_q == StDrain),
+    .win_writing    (state_q == StWinData && win_write_q),
+    .cols_done      (pack_valid && !pack_record_valid),
+    .record         (pack_record_valid),
+    .fill_pair      (fill_write),
+    .row_open       ((32'(cap_ptr_q) & (CapCols - 1)) != 0),
+    .col_read       (ram_re),
+    .col_write      (ram_we),
+    .col_taken      (ram_taken),
+    .wbeat_valid    (wbeat_valid),
+    .wbeat_ready    (wbeat_ready),
+    .drain_read_all (drain_read_all),
     .soft_rst_ready (soft_rst_ready),
     .mem_req        (mem.req),
     .mem_done       (mem.done),

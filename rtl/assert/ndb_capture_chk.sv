@@ -1,52 +1,65 @@
-// Checks on ndb_capture: AXI4 master rules, window response, whole rows and playback
-module ndb_capture_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         soft_rst,
-    input logic         busy,
-    input logic         stop,
-    input logic         capturing,
-    input logic         row_captured,
-    input logic         row_filled,
-    input logic         row_write,
-    input logic         soft_rst_ready,
-    input logic         mem_req,
-    input logic         mem_done,
-    input logic         mem_error,
-    input logic         playback_active,
-    input logic         playback_take,
-    input logic [  3:0] m_axi_awid,
-    input logic [ 63:0] m_axi_awaddr,
-    input logic [  7:0] m_axi_awlen,
-    input logic [  2:0] m_axi_awsize,
-    input logic [  1:0] m_axi_awburst,
-    input logic         m_axi_awlock,
-    input logic [  3:0] m_axi_awcache,
-    input logic [  2:0] m_axi_awprot,
-    input logic [  3:0] m_axi_awqos,
-    input logic         m_axi_awvalid,
-    input logic         m_axi_awready,
-    input logic [127:0] m_axi_wdata,
-    input logic [ 15:0] m_axi_wstrb,
-    input logic         m_axi_wlast,
-    input logic         m_axi_wvalid,
-    input logic         m_axi_wready,
-    input logic         m_axi_bvalid,
-    input logic         m_axi_bready,
-    input logic [  3:0] m_axi_arid,
-    input logic [ 63:0] m_axi_araddr,
-    input logic [  7:0] m_axi_arlen,
-    input logic [  2:0] m_axi_arsize,
-    input logic [  1:0] m_axi_arburst,
-    input logic         m_axi_arlock,
-    input logic [  3:0] m_axi_arcache,
-    input logic [  2:0] m_axi_arprot,
-    input logic [  3:0] m_axi_arqos,
-    input logic         m_axi_arvalid,
-    input logic         m_axi_arready,
-    input logic         m_axi_rlast,
-    input logic         m_axi_rvalid,
-    input logic         m_axi_rready
+// Checks on ndb_capture: AXI4 master rules, window response, column writes and reads, playback
+module ndb_capture_chk #(
+    parameter int unsigned Cols      = 16,
+    parameter int unsigned ChunkCols = 4
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            soft_rst,
+    input logic            busy,
+    input logic            stop,
+    input logic            capturing,
+    input logic            filling,
+    input logic            draining,
+    input logic            win_writing,
+    input logic            cols_done,
+    input logic            record,
+    input logic            fill_pair,
+    input logic            row_open,
+    input logic [Cols-1:0] col_read,
+    input logic [Cols-1:0] col_write,
+    input logic [Cols-1:0] col_taken,
+    input logic            wbeat_valid,
+    input logic            wbeat_ready,
+    input logic            drain_read_all,
+    input logic            soft_rst_ready,
+    input logic            mem_req,
+    input logic            mem_done,
+    input logic            mem_error,
+    input logic            playback_active,
+    input logic            playback_take,
+    input logic [     3:0] m_axi_awid,
+    input logic [    63:0] m_axi_awaddr,
+    input logic [     7:0] m_axi_awlen,
+    input logic [     2:0] m_axi_awsize,
+    input logic [     1:0] m_axi_awburst,
+    input logic            m_axi_awlock,
+    input logic [     3:0] m_axi_awcache,
+    input logic [     2:0] m_axi_awprot,
+    input logic [     3:0] m_axi_awqos,
+    input logic            m_axi_awvalid,
+    input logic            m_axi_awready,
+    input logic [   127:0] m_axi_wdata,
+    input logic [    15:0] m_axi_wstrb,
+    input logic            m_axi_wlast,
+    input logic            m_axi_wvalid,
+    input logic            m_axi_wready,
+    input logic            m_axi_bvalid,
+    input logic            m_axi_bready,
+    input logic [     3:0] m_axi_arid,
+    input logic [    63:0] m_axi_araddr,
+    input logic [     7:0] m_axi_arlen,
+    input logic [     2:0] m_axi_arsize,
+    input logic [     1:0] m_axi_arburst,
+    input logic            m_axi_arlock,
+    input logic [     3:0] m_axi_arcache,
+    input logic [     2:0] m_axi_arprot,
+    input logic [     3:0] m_axi_arqos,
+    input logic            m_axi_arvalid,
+    input logic            m_axi_arready,
+    input logic            m_axi_rlast,
+    input logic            m_axi_rvalid,
+    input logic            m_axi_rready
 );
 
   localparam int MaxOutstanding = 4;
@@ -218,17 +231,62 @@ module ndb_capture_chk (
   ) |=> mem_done && mem_error)
   else $error("ndb_capture_chk: window access while busy not refused at once");
 
-  // Capture and fill write whole rows only, and a stop or soft reset drops the
-  // capture row that completes in its clock
-  a_whole_row :
-  assert property (@(posedge clk) disable iff (!rst_n) row_write |-> $past(
-      row_filled || (capturing && row_captured && !stop && !soft_rst)
-  ))
-  else $error("ndb_capture_chk: buffer row written without a whole row");
+  // Capture writes only completed columns or a whole trajectory row, and
+  // none in the clock of a stop or soft reset
+  a_capture_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capturing && |col_write |-> (cols_done || record) && !stop && !soft_rst)
+  else $error("ndb_capture_chk: capture column written without a completed column");
 
-  a_stop_row :
-  assert property (@(posedge clk) disable iff (!rst_n) capturing && (stop || soft_rst) |=> !row_write)
-  else $error("ndb_capture_chk: row in progress written after a stop");
+  a_capture_width :
+  assert property (@(posedge clk) disable iff (!rst_n) capturing && !record |-> $countones(
+      col_write
+  ) <= ChunkCols)
+  else $error("ndb_capture_chk: %0d capture columns written in one clock", $countones(col_write));
+
+  a_record_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capturing && record && |col_write |-> &col_write)
+  else $error("ndb_capture_chk: trajectory row written in part");
+
+  a_stop_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capturing && (stop || soft_rst) |=> col_write == '0)
+  else $error("ndb_capture_chk: column written after a stop");
+
+  // A fill writes one column on its second beat, a window write its own column
+  a_fill_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filling && |col_write |-> fill_pair && $onehot(
+      col_write
+  ))
+  else $error("ndb_capture_chk: fill column written without both beats");
+
+  a_window_write :
+  assert property (@(posedge clk) disable iff (!rst_n) win_writing |-> $onehot(col_write))
+  else $error("ndb_capture_chk: window write not to exactly one column");
+
+  a_idle_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy && !win_writing |-> col_write == '0)
+  else $error("ndb_capture_chk: column written while idle");
+
+  // Read data is taken only in the clock after the read of its column
+  for (genvar col = 0; col < Cols; col++) begin : g_col
+    a_taken_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n) col_taken[col] |-> $past(
+        col_read[col]
+    ) && $past(
+        rst_n
+    ))
+    else $error("ndb_capture_chk: column %0d read data used without a read", col);
+  end
+
+  // Drain beats stay back to back until every column has been read
+  a_drain_supply :
+  assert property (@(posedge clk) disable iff (!rst_n) draining && $past(
+      draining && wbeat_valid
+  ) && !wbeat_valid |-> drain_read_all)
+  else $error("ndb_capture_chk: drain ran out of read-ahead columns");
 
   // The ingest takes a playback beat in every clock
   a_playback_take :
@@ -236,8 +294,18 @@ module ndb_capture_chk (
       playback_active && !soft_rst |-> playback_take)
   else $error("ndb_capture_chk: playback beat not taken");
 
-  c_stop_on_row_end :
-  cover property (@(posedge clk) disable iff (!rst_n) capturing && row_captured && stop);
+  c_stop_in_row :
+  cover property (@(posedge clk) disable iff (!rst_n) capturing && row_open && stop);
+
+  c_soft_reset_in_row :
+  cover property (@(posedge clk) disable iff (!rst_n) capturing && row_open && soft_rst);
+
+  c_two_rows :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      capturing && col_write[0] && col_write[Cols-1] && Cols > ChunkCols);
+
+  c_drain_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) draining && wbeat_valid && !wbeat_ready);
 
   c_full_burst :
   cover property (@(posedge clk) disable iff (!rst_n) aw_done && m_axi_awlen == 8'd15);

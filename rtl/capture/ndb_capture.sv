@@ -1,14 +1,19 @@
 // Capture buffer with capture, drain, fill, playback and window access
 //
-// The buffer is CapRows rows of 4,096 bits in one RAM, and one row register
-// serves every mode: it collects packed quarters or fill beats before a row
-// write, holds the row being drained or played back, and holds the row of a
-// window write while one word is replaced. One state machine runs one mode at
-// a time, and a window access while it is busy completes at once with an error.
+// The buffer is CapRows rows of CapCols columns, and each column of 256 bits
+// (8 words) is one RAM macro with its own enables and address. Every mode
+// moves whole columns: the packer hands out each column it completes, a
+// drain reads one column per two AXI beats with the next column read ahead,
+// a fill writes a column once its second beat arrives, playback reads the
+// columns of the next beat each clock, and a window write reads its column
+// and writes it back with one word replaced. One state machine runs one mode
+// at a time, and a window access while it is busy completes at once with an
+// error.
 module ndb_capture #(
     parameter int unsigned NumElem = 16,
     parameter int unsigned NumBeam = 4,
-    parameter int unsigned CapRows = 256
+    parameter int unsigned CapRows = 256,
+    parameter int unsigned CapCols = 16
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -63,42 +68,76 @@ module ndb_capture #(
 
   import ndb_pkg::*;
 
-  localparam int unsigned RowWidth = 4096;
+  // Buffer geometry
   localparam int unsigned NumRows = CapRows;
   localparam int unsigned RowAddrWidth = $clog2(NumRows);
-  localparam int unsigned MaxRowAddrWidth = 8;
   localparam int unsigned RowCountWidth = RowAddrWidth + 1;
   localparam int unsigned WordBits = 32;
-  localparam int unsigned RowWords = RowWidth / WordBits;
-  localparam int unsigned ColWidth = $clog2(RowWords);
+  localparam int unsigned ColWidth = 256;
+  localparam int unsigned ColWords = ColWidth / WordBits;
+  localparam int unsigned ColWordBits = $clog2(ColWords);
+  localparam int unsigned ColBits = $clog2(CapCols);
+  localparam int unsigned ColIndexWidth = (CapCols > 1) ? ColBits : 1;
+  localparam int unsigned ColPtrWidth = RowCountWidth + ColBits;
+  localparam int unsigned RowWidth = CapCols * ColWidth;
+  localparam int unsigned RowWords = CapCols * ColWords;
   localparam int unsigned BeatWidth = 128;
   localparam int unsigned RowBeats = RowWidth / BeatWidth;
-  localparam int unsigned BeatIndexWidth = $clog2(RowBeats);
   localparam int unsigned MaxBeats = NumRows * RowBeats;
   localparam int unsigned BeatsWidth = $clog2(MaxBeats + 1);
 
-  // Playback beats in the raw all-lane format
+  // Window words keep the stride of the full row, 128 words
+  localparam int unsigned WinWordWidth = 7;
+  localparam int unsigned WinColWidth = WinWordWidth - ColWordBits;
+  localparam int unsigned MaxRowAddrWidth = 8;
+
+  // Packer window, enough columns for the widest beat
+  localparam int unsigned PackWords = 2 * ((NumElem > NumBeam) ? NumElem : NumBeam);
+  localparam int unsigned ChunkCols = 1 << $clog2((PackWords + ColWords - 1) / ColWords);
+  localparam int unsigned ChunkBits = $clog2(ChunkCols);
+  localparam int unsigned ChunkCountWidth = $clog2(ChunkCols + 1);
+  localparam int unsigned Groups = CapCols / ChunkCols;
+  localparam int unsigned GroupBits = $clog2(Groups);
+  localparam int unsigned RecordWidth = 128 + NumElem * StTaps * WordBits;
+
+  // Playback beats in the raw all-lane format, read a span of columns each
   localparam int unsigned PlayWords = SamplesPerClk * NumElem;
   localparam int unsigned PlayBeats = RowWords / PlayWords;
-  localparam int unsigned PlayIndexWidth = (PlayBeats > 1) ? $clog2(PlayBeats) : 1;
+  localparam int unsigned PlayBeatBits = $clog2(PlayBeats);
+  localparam int unsigned PlayBeatWidth = (PlayBeats > 1) ? PlayBeatBits : 1;
+  localparam int unsigned PlaySpanWords = (PlayWords > ColWords) ? PlayWords : ColWords;
+  localparam int unsigned PlaySpanBits = $clog2(PlaySpanWords / ColWords);
+  localparam int unsigned PlaySubBits = $clog2(PlaySpanWords / PlayWords);
+  localparam int unsigned PlayPtrWidth = RowCountWidth + PlayBeatBits;
 
   localparam logic [2:0] ModeCapture = 3'd1;
   localparam logic [2:0] ModeDrain = 3'd2;
   localparam logic [2:0] ModeFill = 3'd3;
   localparam logic [2:0] ModePlayback = 3'd4;
 
-  if (PlayWords * PlayBeats != RowWords || PlayBeats < 2) begin : g_elem_check
-    $error("ndb_capture: playback needs NumElem a power of two up to 32, got %0d", NumElem);
-  end
-
   if (NumRows < 2 || NumRows > 256 || (NumRows & (NumRows - 1)) != 0) begin : g_rows_check
     $error("ndb_capture: CapRows must be a power of two from 2 to 256, got %0d", CapRows);
+  end
+
+  if (CapCols < 1 || CapCols > 16 || (CapCols & (CapCols - 1)) != 0) begin : g_cols_check
+    $error("ndb_capture: CapCols must be a power of two from 1 to 16, got %0d", CapCols);
+  end
+
+  if (ChunkCols > CapCols || RecordWidth > RowWidth) begin : g_format_check
+    $error("ndb_capture: %0d columns cannot hold a beat or a trajectory record", CapCols);
+  end
+
+  if ((PlayWords & (PlayWords - 1)) != 0 || PlayWords > RowWords) begin : g_elem_check
+    $error(
+        "ndb_capture: playback needs NumElem a power of two up to %0d, got %0d",
+        RowWords / SamplesPerClk,
+        NumElem
+    );
   end
 
   typedef enum logic [3:0] {
     StIdle,
     StWinData,
-    StWinWrite,
     StCapture,
     StDrain,
     StFill,
@@ -107,68 +146,86 @@ module ndb_capture #(
     StPlay
   } state_e;
 
-  state_e                      state_q;
-  logic                        busy;
-  logic                        start;
-  logic                        ending;
-  logic                        aborting_q;
-  logic   [ RowCountWidth-1:0] total_rows;
-  logic   [ RowCountWidth-1:0] total_q;
-  logic   [ RowCountWidth-1:0] row_ptr_q;
-  logic   [BeatIndexWidth-1:0] beat_ptr_q;
-  logic                        write_pending_q;
-  logic   [      RowWidth-1:0] row_q;
+  state_e                     state_q;
+  logic                       busy;
+  logic                       start;
+  logic                       ending;
+  logic                       aborting_q;
+  logic   [RowCountWidth-1:0] total_rows;
+  logic   [RowCountWidth-1:0] total_q;
+  logic   [  ColPtrWidth-1:0] total_cols;
 
-  assign busy = !(state_q inside {StIdle, StWinData, StWinWrite});
+  assign busy = !(state_q inside {StIdle, StWinData});
   assign start = cfg.start && !soft_rst && (state_q == StIdle)
       && (cfg.mode inside {ModeCapture, ModeDrain, ModeFill, ModePlayback});
   assign total_rows = (cfg.length == '0 || 32'(cfg.length) > NumRows) ? RowCountWidth'(NumRows)
                                                                      : RowCountWidth'(cfg.length);
+  assign total_cols = ColPtrWidth'(total_q) << ColBits;
 
   // Buffer RAM
-  logic                    ram_read;
-  logic [RowAddrWidth-1:0] ram_read_row;
-  logic                    ram_write;
-  logic [RowAddrWidth-1:0] ram_write_row;
-  logic [    RowWidth-1:0] ram_rdata;
+  logic [CapCols-1:0]                   ram_re;
+  logic [CapCols-1:0]                   ram_we;
+  logic [CapCols-1:0][RowAddrWidth-1:0] ram_addr;
+  logic [CapCols-1:0][    ColWidth-1:0] ram_wdata;
+  logic [CapCols-1:0][    ColWidth-1:0] ram_rdata;
 
-  ndb_ram_sp #(
+  ndb_ram_cols #(
       .Depth(NumRows),
-      .Width(RowWidth)
+      .Cols (CapCols)
   ) u_buffer (
       .clk  (clk),
-      .rst_n (rst_n),
-      .en   (ram_read || ram_write),
-      .we   (ram_write),
-      .addr (ram_write ? ram_write_row : ram_read_row),
-      .wdata(row_q),
+      .rst_n(rst_n),
+      .re   (ram_re),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
 
   // Window access
-  logic                    win_accept;
-  logic                    win_in_range;
-  logic                    win_ok;
-  logic                    win_open;
-  logic                    win_busy_q;
-  logic                    win_done_q;
-  logic                    win_error_q;
-  logic                    win_write_q;
-  logic [    WordBits-1:0] win_wdata_q;
-  logic [RowAddrWidth-1:0] win_row_q;
-  logic [    ColWidth-1:0] win_col_q;
-  logic [    WordBits-1:0] win_rdata_q;
+  logic                     win_accept;
+  logic                     win_in_range;
+  logic                     win_ok;
+  logic                     win_open;
+  logic                     win_busy_q;
+  logic                     win_done_q;
+  logic                     win_error_q;
+  logic                     win_write_q;
+  logic [     WordBits-1:0] win_wdata_q;
+  logic [ RowAddrWidth-1:0] win_row;
+  logic [ColIndexWidth-1:0] win_col;
+  logic [ RowAddrWidth-1:0] win_row_q;
+  logic [ColIndexWidth-1:0] win_col_q;
+  logic [  ColWordBits-1:0] win_word_q;
+  logic [     WordBits-1:0] win_rdata_q;
+  logic                     win_rows_ok;
+  logic                     win_cols_ok;
 
-  assign win_accept = mem.req && !win_busy_q && !win_done_q && !write_pending_q;
+  assign win_accept = mem.req && !win_busy_q && !win_done_q;
   assign win_ok = (state_q == StIdle) && !cfg.start && (!mem.write || mem.strb == 4'hF)
       && win_in_range;
   assign win_open = win_accept && win_ok;
+  assign win_row = mem.addr[2+WinWordWidth+:RowAddrWidth];
+  assign win_in_range = win_rows_ok && win_cols_ok;
 
-  // Window rows past the build's own rows are unmapped
-  if (RowAddrWidth < MaxRowAddrWidth) begin : g_win_range
-    assign win_in_range = (mem.addr[2+ColWidth+RowAddrWidth+:MaxRowAddrWidth-RowAddrWidth] == '0);
-  end else begin : g_win_full
-    assign win_in_range = 1'b1;
+  // Window rows past the build's own rows, and words past its row width, are unmapped
+  if (RowAddrWidth < MaxRowAddrWidth) begin : g_win_rows
+    assign win_rows_ok = (mem.addr[2+WinWordWidth+RowAddrWidth+:MaxRowAddrWidth-RowAddrWidth]
+        == '0);
+  end else begin : g_win_rows_full
+    assign win_rows_ok = 1'b1;
+  end
+
+  if (CapCols > 1) begin : g_win_col
+    assign win_col = mem.addr[2+ColWordBits+:ColIndexWidth];
+  end else begin : g_win_one_col
+    assign win_col = '0;
+  end
+
+  if (ColBits < WinColWidth) begin : g_win_cols
+    assign win_cols_ok = (mem.addr[2+ColWordBits+ColBits+:WinColWidth-ColBits] == '0);
+  end else begin : g_win_cols_full
+    assign win_cols_ok = 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -187,11 +244,12 @@ module ndb_capture #(
     if (win_open) begin
       win_write_q <= mem.write;
       win_wdata_q <= mem.wdata;
-      win_row_q   <= mem.addr[2+ColWidth+:RowAddrWidth];
-      win_col_q   <= mem.addr[2+:ColWidth];
+      win_row_q   <= win_row;
+      win_col_q   <= win_col;
+      win_word_q  <= mem.addr[2+:ColWordBits];
     end
     if (state_q == StWinData) begin
-      win_rdata_q <= win_write_q ? '0 : ram_rdata[32'(win_col_q)*WordBits+:WordBits];
+      win_rdata_q <= win_write_q ? '0 : ram_rdata[win_col_q][32'(win_word_q)*WordBits+:WordBits];
     end
   end
 
@@ -200,14 +258,15 @@ module ndb_capture #(
   assign mem.rdata = win_error_q ? '0 : win_rdata_q;
 
   // Packer
-  logic                pack_arm_q;
-  logic                pack_valid;
-  logic [         3:0] pack_quarter;
-  logic                pack_row_done;
-  logic [RowWidth-1:0] pack_data;
-  logic                capture_last;
-  logic [         1:0] source_q;
-  logic                on_event_q;
+  logic                                     pack_arm_q;
+  logic                                     pack_valid;
+  logic                                     pack_record_valid;
+  logic [      ChunkCols-1:0]               pack_cols;
+  logic [ChunkCountWidth-1:0]               pack_count;
+  logic [      ChunkCols-1:0][ColWidth-1:0] pack_data;
+  logic [    RecordWidth-1:0]               pack_record;
+  logic [                1:0]               source_q;
+  logic                                     on_event_q;
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -217,27 +276,74 @@ module ndb_capture #(
   end
 
   ndb_capture_pack #(
-      .NumElem(NumElem),
-      .NumBeam(NumBeam)
+      .NumElem  (NumElem),
+      .NumBeam  (NumBeam),
+      .ChunkCols(ChunkCols)
   ) u_pack (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .run         (state_q == StCapture),
-      .arm         (pack_arm_q),
-      .source      (source_q),
-      .on_event    (on_event_q),
-      .lanes       (cfg.lanes),
-      .raw         (raw),
-      .cal         (cal),
-      .beams       (beams),
-      .traj        (traj),
-      .out_valid   (pack_valid),
-      .out_quarter (pack_quarter),
-      .out_row_done(pack_row_done),
-      .out_data    (pack_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (state_q == StCapture),
+      .arm             (pack_arm_q),
+      .source          (source_q),
+      .on_event        (on_event_q),
+      .lanes           (cfg.lanes),
+      .raw             (raw),
+      .cal             (cal),
+      .beams           (beams),
+      .traj            (traj),
+      .out_valid       (pack_valid),
+      .out_record_valid(pack_record_valid),
+      .out_cols        (pack_cols),
+      .out_count       (pack_count),
+      .out_data        (pack_data),
+      .out_record      (pack_record)
   );
 
-  assign capture_last = write_pending_q && (row_ptr_q + 1'b1 == total_q);
+  // Capture columns. The packer's window place r goes to the macros r,
+  // r + ChunkCols and so on, at the window of its column, which may already
+  // be in the next row.
+  logic [  ColPtrWidth-1:0]                   cap_ptr_q;
+  logic [RowCountWidth-1:0]                   cap_row;
+  logic                                       cap_write;
+  logic                                       capture_last;
+  logic [      CapCols-1:0]                   cap_we;
+  logic [      CapCols-1:0][RowAddrWidth-1:0] cap_addr;
+  logic [     RowWidth-1:0]                   record_row;
+
+  assign cap_row = cap_ptr_q[ColBits+:RowCountWidth];
+  assign cap_write = (state_q == StCapture) && !cfg.stop && !soft_rst;
+  assign capture_last = (state_q == StCapture) && (cap_row >= total_q);
+  assign record_row = RowWidth'(pack_record);
+
+  always_comb begin
+    for (int unsigned m = 0; m < CapCols; m++) begin
+      int unsigned place;
+      int unsigned open;
+      int unsigned chunk;
+      int unsigned row;
+      place = m & (ChunkCols - 1);
+      open  = 32'(cap_ptr_q) & (ChunkCols - 1);
+      chunk = (32'(cap_ptr_q) >> ChunkBits) + ((place < open) ? 1 : 0);
+      row   = chunk >> GroupBits;
+      if (pack_record_valid) begin
+        cap_we[m]   = cap_write && (cap_row < total_q);
+        cap_addr[m] = cap_row[RowAddrWidth-1:0];
+      end else begin
+        cap_we[m] = cap_write && pack_cols[place] && ((chunk & (Groups - 1)) == (m >> ChunkBits))
+            && (row < 32'(total_q));
+        cap_addr[m] = RowAddrWidth'(row);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      cap_ptr_q <= '0;
+    end else if (state_q == StCapture && pack_valid) begin
+      cap_ptr_q <= pack_record_valid ? cap_ptr_q + ColPtrWidth'(CapCols)
+                                     : cap_ptr_q + ColPtrWidth'(pack_count);
+    end
+  end
 
   // AXI4 master
   logic                 axi_start;
@@ -318,41 +424,81 @@ module ndb_capture #(
 
   assign soft_rst_ready = axi_quiet;
 
-  // Drain row supply, the next row is read as the last beat of a row leaves
-  logic                     drain_loaded_q;
-  logic                     drain_fetch_q;
+  // Fill, the low beat of a column waits for the high one
+  logic [ BeatsWidth-1:0] fill_ptr_q;
+  logic [  BeatWidth-1:0] fill_low_q;
+  logic                   fill_write;
+  logic [ColPtrWidth-1:0] fill_col;
+
+  assign fill_write = (state_q == StFill) && rbeat_valid && fill_ptr_q[0];
+  assign fill_col   = ColPtrWidth'(fill_ptr_q >> 1);
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      fill_ptr_q <= '0;
+    end else if (state_q == StFill && rbeat_valid) begin
+      fill_ptr_q <= fill_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == StFill && rbeat_valid && !fill_ptr_q[0]) begin
+      fill_low_q <= rbeat_data;
+    end
+  end
+
+  // Drain
   logic                     drain_fetch;
-  logic [RowCountWidth-1:0] drain_row_q;
-  logic                     drain_last_beat;
+  logic [  ColPtrWidth-1:0] drain_ptr;
+  logic                     drain_arrived;
+  logic                     drain_read_all;
+  logic [ColIndexWidth-1:0] drain_arrival_col_q;
 
-  assign drain_last_beat = wbeat_ready && (beat_ptr_q == BeatIndexWidth'(RowBeats - 1));
-  assign drain_fetch = (state_q == StDrain) && (drain_row_q != total_q) && !drain_fetch_q
-      && (!drain_loaded_q || drain_last_beat);
-  assign wbeat_valid = (state_q == StDrain) && drain_loaded_q;
-  assign wbeat_data = row_q[32'(beat_ptr_q)*BeatWidth+:BeatWidth];
+  ndb_capture_drain #(
+      .PtrWidth(ColPtrWidth)
+  ) u_drain (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .run       (state_q == StDrain),
+      .start     (start),
+      .total     (total_cols),
+      .fetch     (drain_fetch),
+      .ptr       (drain_ptr),
+      .arrived   (drain_arrived),
+      .column    (ram_rdata[drain_arrival_col_q]),
+      .read_all  (drain_read_all),
+      .beat_data (wbeat_data),
+      .beat_valid(wbeat_valid),
+      .beat_ready(wbeat_ready)
+  );
 
-  // Playback, the next row is read one beat before the row switch
-  logic [PlayIndexWidth-1:0]                              play_beat_q;
-  logic [ RowCountWidth-1:0]                              play_row_q;
-  logic [ RowCountWidth-1:0]                              play_next_row;
-  logic                                                   play_active_q;
-  logic [ SamplesPerClk-1:0][NumElem-1:0][2*RawWidth-1:0] play_data_q;
-  logic                                                   play_switch;
-  logic                                                   play_fetch;
-  logic [ SamplesPerClk-1:0][NumElem-1:0][2*RawWidth-1:0] play_from_row;
-  logic [ SamplesPerClk-1:0][NumElem-1:0][2*RawWidth-1:0] play_from_ram;
+  always_ff @(posedge clk) begin
+    drain_arrival_col_q <= ColIndexWidth'(32'(drain_ptr) & (CapCols - 1));
+  end
 
-  assign play_next_row = (play_row_q + 1'b1 == total_q) ? '0 : play_row_q + 1'b1;
-  assign play_switch = (state_q == StPlay) && playback.take
-      && (play_beat_q == PlayIndexWidth'(PlayBeats - 1));
-  assign play_fetch = (state_q == StPlay) && playback.take
-      && (play_beat_q == PlayIndexWidth'(PlayBeats - 2));
+  // Playback reads the columns of a beat in the clock before it is loaded
+  logic                                                  play_read;
+  logic [ PlayPtrWidth-1:0]                              play_ptr_q;
+  logic [ PlayPtrWidth-1:0]                              play_next;
+  logic [ PlayPtrWidth-1:0]                              play_total;
+  logic [PlayBeatWidth-1:0]                              play_beat;
+  logic [PlayBeatWidth-1:0]                              play_beat_q;
+  logic                                                  play_load;
+  logic                                                  play_active_q;
+  logic [SamplesPerClk-1:0][NumElem-1:0][2*RawWidth-1:0] play_data_q;
+
+  assign play_read = (state_q inside {StPlayLoad, StPlayFirst})
+      || (state_q == StPlay && playback.take);
+  assign play_load = (state_q == StPlayFirst) || (state_q == StPlay && playback.take);
+  assign play_total = PlayPtrWidth'(total_q) << PlayBeatBits;
+  assign play_next = (play_ptr_q + 1'b1 == play_total) ? '0 : play_ptr_q + 1'b1;
+  assign play_beat = PlayBeatWidth'(32'(play_ptr_q) & (PlayBeats - 1));
 
   function automatic logic [SamplesPerClk-1:0][NumElem-1:0][2*RawWidth-1:0] play_slice(
-      input logic [RowWidth-1:0] row, input logic [PlayIndexWidth-1:0] beat);
+      input logic [RowWidth-1:0] row, input int unsigned beat);
     logic [SamplesPerClk-1:0][NumElem-1:0][2*RawWidth-1:0] result;
     logic [PlayWords*WordBits-1:0] words;
-    words = row[32'(beat)*PlayWords*WordBits+:PlayWords*WordBits];
+    words = row[beat*PlayWords*WordBits+:PlayWords*WordBits];
     for (int unsigned s = 0; s < SamplesPerClk; s++) begin
       for (int unsigned l = 0; l < NumElem; l++) begin
         result[s][l] = {
@@ -363,69 +509,94 @@ module ndb_capture #(
     return result;
   endfunction
 
-  assign play_from_row = play_slice(row_q, play_beat_q + 1'b1);
-  assign play_from_ram = play_slice(ram_rdata, '0);
-
-  // RAM port
-  always_comb begin
-    ram_read     = 1'b0;
-    ram_read_row = '0;
-    if (win_open) begin
-      ram_read     = 1'b1;
-      ram_read_row = mem.addr[2+ColWidth+:RowAddrWidth];
-    end else if (drain_fetch) begin
-      ram_read     = 1'b1;
-      ram_read_row = drain_row_q[RowAddrWidth-1:0];
-    end else if (state_q == StPlayLoad) begin
-      ram_read = 1'b1;
-    end else if (play_fetch) begin
-      ram_read     = 1'b1;
-      ram_read_row = play_next_row[RowAddrWidth-1:0];
+  always_ff @(posedge clk) begin
+    if (start) begin
+      play_ptr_q <= '0;
+    end else if (play_read) begin
+      play_ptr_q <= play_next;
     end
   end
 
-  assign ram_write = write_pending_q || (state_q == StWinWrite);
-  assign ram_write_row = (state_q == StWinWrite) ? win_row_q : row_ptr_q[RowAddrWidth-1:0];
+  always_ff @(posedge clk) begin
+    play_beat_q <= play_beat;
+    if (play_load) begin
+      play_data_q <= play_slice(ram_rdata, 32'(play_beat_q));
+    end
+  end
+
+  assign playback.active = play_active_q;
+  assign playback.data   = play_data_q;
+
+  // RAM ports, by state
+  always_comb begin
+    for (int unsigned m = 0; m < CapCols; m++) begin
+      ram_re[m]    = 1'b0;
+      ram_we[m]    = 1'b0;
+      ram_addr[m]  = '0;
+      ram_wdata[m] = '0;
+      case (state_q)
+        StIdle: begin
+          ram_re[m]   = win_open && (32'(win_col) == m);
+          ram_addr[m] = win_row;
+        end
+        StWinData: begin
+          ram_we[m] = win_write_q && (32'(win_col_q) == m);
+          ram_addr[m] = win_row_q;
+          ram_wdata[m] = ram_rdata[m];
+          ram_wdata[m][32'(win_word_q)*WordBits+:WordBits] = win_wdata_q;
+        end
+        StCapture: begin
+          ram_we[m] = cap_we[m];
+          ram_addr[m] = cap_addr[m];
+          ram_wdata[m] = pack_record_valid ? record_row[m*ColWidth+:ColWidth]
+                                           : pack_data[m&(ChunkCols-1)];
+        end
+        StFill: begin
+          ram_we[m]    = fill_write && ((32'(fill_col) & (CapCols - 1)) == m);
+          ram_addr[m]  = RowAddrWidth'(fill_col >> ColBits);
+          ram_wdata[m] = {rbeat_data, fill_low_q};
+        end
+        StDrain: begin
+          ram_re[m]   = drain_fetch && ((32'(drain_ptr) & (CapCols - 1)) == m);
+          ram_addr[m] = RowAddrWidth'(drain_ptr >> ColBits);
+        end
+        StPlayLoad, StPlayFirst, StPlay: begin
+          ram_re[m]   = play_read && ((m >> PlaySpanBits) == (32'(play_beat) >> PlaySubBits));
+          ram_addr[m] = RowAddrWidth'(play_ptr_q >> PlayBeatBits);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Columns whose read data is taken in this clock
+  logic [CapCols-1:0] ram_taken;
+
+  always_comb begin
+    for (int unsigned m = 0; m < CapCols; m++) begin
+      ram_taken[m] = ((state_q == StWinData) && (32'(win_col_q) == m))
+          || (drain_arrived && (32'(drain_arrival_col_q) == m))
+          || (play_load && ((m >> PlaySpanBits) == (32'(play_beat_q) >> PlaySubBits)));
+    end
+  end
 
   // State machine
-  assign ending = ((state_q == StCapture) && capture_last)
-      || ((state_q inside {StDrain, StFill}) && axi_finished_q && !write_pending_q);
+  assign ending = capture_last || ((state_q inside {StDrain, StFill}) && axi_finished_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q         <= StIdle;
-      aborting_q      <= 1'b0;
-      pack_arm_q      <= 1'b0;
-      write_pending_q <= 1'b0;
-      axi_finished_q  <= 1'b0;
-      drain_loaded_q  <= 1'b0;
-      drain_fetch_q   <= 1'b0;
-      play_active_q   <= 1'b0;
+      state_q        <= StIdle;
+      aborting_q     <= 1'b0;
+      pack_arm_q     <= 1'b0;
+      axi_finished_q <= 1'b0;
+      play_active_q  <= 1'b0;
     end else begin
-      pack_arm_q    <= start && (cfg.mode == ModeCapture);
-      drain_fetch_q <= drain_fetch;
+      pack_arm_q <= start && (cfg.mode == ModeCapture);
 
       if (axi_finish) begin
         axi_finished_q <= 1'b1;
       end else if (start) begin
         axi_finished_q <= 1'b0;
-      end
-
-      if (write_pending_q) begin
-        write_pending_q <= 1'b0;
-      end
-      if (state_q == StCapture && pack_valid && pack_row_done
-          && !(cfg.stop || soft_rst || capture_last)) begin
-        write_pending_q <= 1'b1;
-      end
-      if (state_q == StFill && rbeat_valid && beat_ptr_q == BeatIndexWidth'(RowBeats - 1)) begin
-        write_pending_q <= 1'b1;
-      end
-
-      if (drain_fetch_q) begin
-        drain_loaded_q <= 1'b1;
-      end else if (drain_last_beat) begin
-        drain_loaded_q <= 1'b0;
       end
 
       case (state_q)
@@ -442,8 +613,7 @@ module ndb_capture #(
             endcase
           end
         end
-        StWinData:  state_q <= win_write_q ? StWinWrite : StIdle;
-        StWinWrite: state_q <= StIdle;
+        StWinData: state_q <= StIdle;
         StCapture: begin
           if (cfg.stop || soft_rst || capture_last) begin
             state_q <= StIdle;
@@ -454,8 +624,7 @@ module ndb_capture #(
             aborting_q <= 1'b1;
           end
           if (ending) begin
-            state_q        <= StIdle;
-            drain_loaded_q <= 1'b0;
+            state_q <= StIdle;
           end
         end
         StPlayLoad: begin
@@ -475,71 +644,14 @@ module ndb_capture #(
             play_active_q <= 1'b0;
           end
         end
-        default:    state_q <= StIdle;
+        default:   state_q <= StIdle;
       endcase
     end
   end
 
-  // Row pointers
   always_ff @(posedge clk) begin
     if (start) begin
-      total_q     <= total_rows;
-      row_ptr_q   <= '0;
-      beat_ptr_q  <= '0;
-      drain_row_q <= '0;
-    end else begin
-      if (write_pending_q && state_q != StWinWrite) begin
-        row_ptr_q <= row_ptr_q + 1'b1;
-      end
-      if (drain_fetch) begin
-        drain_row_q <= drain_row_q + 1'b1;
-      end
-      if ((state_q == StDrain && wbeat_ready) || (state_q == StFill && rbeat_valid)) begin
-        beat_ptr_q <= beat_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == StPlayFirst) begin
-      play_beat_q <= '0;
-      play_row_q  <= '0;
-    end else if (play_switch) begin
-      play_beat_q <= '0;
-      play_row_q  <= play_next_row;
-    end else if (state_q == StPlay && playback.take) begin
-      play_beat_q <= play_beat_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == StPlayFirst || play_switch) begin
-      play_data_q <= play_from_ram;
-    end else if (state_q == StPlay && playback.take) begin
-      play_data_q <= play_from_row;
-    end
-  end
-
-  assign playback.active = play_active_q;
-  assign playback.data   = play_data_q;
-
-  // Row register
-  always_ff @(posedge clk) begin
-    if (state_q == StWinData) begin
-      row_q <= ram_rdata;
-      row_q[32'(win_col_q)*WordBits+:WordBits] <= win_wdata_q;
-    end else if (state_q == StCapture && pack_valid) begin
-      for (int unsigned q = 0; q < 4; q++) begin
-        if (pack_quarter[q]) begin
-          row_q[q*RowWidth/4+:RowWidth/4] <= pack_data[q*RowWidth/4+:RowWidth/4];
-        end
-      end
-    end else if (state_q == StDrain && drain_fetch_q) begin
-      row_q <= ram_rdata;
-    end else if (state_q == StFill && rbeat_valid) begin
-      row_q[32'(beat_ptr_q)*BeatWidth+:BeatWidth] <= rbeat_data;
-    end else if (state_q == StPlayFirst || play_switch) begin
-      row_q <= ram_rdata;
+      total_q <= total_rows;
     end
   end
 
@@ -595,6 +707,6 @@ module ndb_capture #(
 
   // Fields with no use in this unit
   logic unused;
-  assign unused = ^{mem.addr[1:0], mem.addr[ndb_regmap_pkg::AddrWidth-1:2+ColWidth+MaxRowAddrWidth]};
+  assign unused = ^{mem.addr[1:0], mem.addr[ndb_regmap_pkg::AddrWidth-1:2+WinWordWidth+MaxRowAddrWidth]};
 
 endmodule

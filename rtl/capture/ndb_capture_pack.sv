@@ -1,13 +1,18 @@
-// Capture row packer for element, beam and trajectory sources
+// Capture packer for element, beam and trajectory sources
 //
 // Element beats are compacted to the lanes of the mask and beam beats are
-// taken whole, and the words are appended to a two-quarter buffer at its fill
-// level, from which every full quarter row (1,024 bits) is handed out. A
-// trajectory record becomes one whole row.
+// taken whole, and the words are appended at the fill level of a window of
+// ChunkCols buffer columns (256 bits, 8 words each). Every column that a beat
+// completes is handed out in the clock after, at its place in the window, so
+// the capture unit writes column c to the macros whose index is c modulo
+// ChunkCols. A trajectory record is handed out whole in the clock it arrives.
 module ndb_capture_pack #(
-    parameter  int unsigned NumElem  = 16,
-    parameter  int unsigned NumBeam  = 4,
-    localparam int unsigned RowWidth = 4096
+    parameter  int unsigned NumElem     = 16,
+    parameter  int unsigned NumBeam     = 4,
+    parameter  int unsigned ChunkCols   = 4,
+    localparam int unsigned ColWidth    = 256,
+    localparam int unsigned CountWidth  = $clog2(ChunkCols + 1),
+    localparam int unsigned RecordWidth = 128 + NumElem * ndb_pkg::StTaps * 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,22 +28,28 @@ module ndb_capture_pack #(
     ndb_beam_if.sink    beams,
     ndb_traj_if.capture traj,
 
-    output logic                out_valid,
-    output logic [         3:0] out_quarter,   // quarters of the row written
-    output logic                out_row_done,  // the row is complete
-    output logic [RowWidth-1:0] out_data
+    output logic                                 out_valid,
+    output logic                                 out_record_valid,
+    output logic [  ChunkCols-1:0]               out_cols,          // window places completed
+    output logic [ CountWidth-1:0]               out_count,
+    output logic [  ChunkCols-1:0][ColWidth-1:0] out_data,
+    output logic [RecordWidth-1:0]               out_record
 );
 
   import ndb_pkg::*;
 
   localparam int unsigned WordBits = 32;
+  localparam int unsigned ColWords = ColWidth / WordBits;
+  localparam int unsigned ColBits = $clog2(ColWords);
   localparam int unsigned ElemWords = SamplesPerClk * NumElem;
   localparam int unsigned BeamWords = SamplesPerClk * NumBeam;
   localparam int unsigned Words = (ElemWords > BeamWords) ? ElemWords : BeamWords;
-  localparam int unsigned ChunkWords = RowWidth / WordBits / 4;
-  localparam int unsigned BufferWords = 2 * ChunkWords;
+  localparam int unsigned ChunkWords = ChunkCols * ColWords;
+  localparam int unsigned SpanCols = 2 * ChunkCols;
+  localparam int unsigned SpanWords = 2 * ChunkWords;
   localparam int unsigned FillWidth = $clog2(ChunkWords);
-  localparam int unsigned CountWidth = $clog2(ChunkWords + 1);
+  localparam int unsigned TotalWidth = FillWidth + 1;
+  localparam int unsigned WordCountWidth = $clog2(ChunkWords + 1);
   localparam int unsigned LaneCountWidth = $clog2(NumElem + 1);
   localparam int unsigned Entries = NumElem * StTaps;
 
@@ -51,11 +62,15 @@ module ndb_capture_pack #(
   localparam int unsigned TrajIndexLsb = 64;
   localparam int unsigned TrajWeightLsb = 128;
 
-  if (Words > ChunkWords) begin : g_words_check
-    $error("ndb_capture_pack: a beat of %0d words exceeds a quarter row", Words);
+  // A beat completes at most ChunkCols columns
+  if (ChunkWords < Words || (ChunkCols & (ChunkCols - 1)) != 0) begin : g_chunk_check
+    $error(
+        "ndb_capture_pack: %0d window columns are too few for a beat of %0d words", ChunkCols, Words
+    );
   end
 
   typedef logic [WordBits-1:0] word_t;
+  typedef word_t [ColWords-1:0] column_t;
 
   // Lane selection, frozen while a capture runs
   logic [       NumElem-1:0]                lane_mask;
@@ -188,9 +203,9 @@ module ndb_capture_pack #(
   end
 
   // Stage 1, compacted words
-  word_t [     Words-1:0] words_q;
-  logic  [CountWidth-1:0] count_q;
-  logic                   valid_q;
+  word_t [         Words-1:0] words_q;
+  logic  [WordCountWidth-1:0] count_q;
+  logic                       valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !run) begin
@@ -224,78 +239,100 @@ module ndb_capture_pack #(
   always_ff @(posedge clk) begin
     words_q <= picked;
     if (!is_elem) begin
-      count_q <= CountWidth'(BeamWords);
+      count_q <= WordCountWidth'(BeamWords);
     end else if (half) begin
-      count_q <= CountWidth'(lane_count_q);
+      count_q <= WordCountWidth'(lane_count_q);
     end else begin
-      count_q <= CountWidth'(2 * 32'(lane_count_q));
+      count_q <= WordCountWidth'(2 * 32'(lane_count_q));
     end
   end
 
-  // Stage 2, append at the fill level and hand out full quarters
-  word_t [        BufferWords-1:0] shifted;
-  word_t [        BufferWords-1:0] merged;
-  word_t [        BufferWords-1:0] buffer_q;
-  logic  [          FillWidth-1:0] fill_q;
-  logic  [         CountWidth-1:0] total;
-  logic  [ChunkWords*WordBits-1:0] chunk_q;
-  logic                            chunk_valid_q;
-  logic  [                    1:0] quarter_q;
-  logic  [                    1:0] chunk_quarter_q;
+  // Stage 2, append at the fill level and hand out completed columns. The
+  // window and the one after it are formed, because a beat can run on past
+  // the end of the window.
+  word_t       [ SpanWords-1:0] shifted;
+  column_t     [  SpanCols-1:0] merged;
+  column_t                      open_q;
+  logic        [ FillWidth-1:0] fill_q;
+  logic        [TotalWidth-1:0] total;
+  logic        [ ChunkCols-1:0] done_cols;
+  logic        [CountWidth-1:0] done_count;
+  column_t     [ ChunkCols-1:0] chunk_q;
+  logic        [ ChunkCols-1:0] chunk_cols_q;
+  logic        [CountWidth-1:0] chunk_count_q;
+  logic                         chunk_valid_q;
+  int unsigned                  open_col;
+  int unsigned                  open_words;
+  int unsigned                  end_col;
+
+  assign total = TotalWidth'(fill_q) + TotalWidth'(count_q);
+  assign open_col = 32'(fill_q) >> ColBits;
+  assign open_words = 32'(fill_q) & (ColWords - 1);
+  assign end_col = 32'(total) >> ColBits;
 
   always_comb begin
-    word_t [BufferWords-1:0] stage;
+    word_t [SpanWords-1:0] stage;
     stage = '0;
     for (int unsigned w = 0; w < Words; w++) begin
       stage[w] = words_q[w];
     end
     for (int unsigned bit_index = 0; bit_index < FillWidth; bit_index++) begin
       if (fill_q[bit_index]) begin
-        for (int p = BufferWords - 1; p >= 0; p--) begin
+        for (int p = SpanWords - 1; p >= 0; p--) begin
           stage[p] = (p >= (1 << bit_index)) ? stage[p-(1<<bit_index)] : '0;
         end
       end
     end
     shifted = stage;
-    for (int unsigned p = 0; p < BufferWords; p++) begin
-      merged[p] = ((p < 32'(fill_q)) ? buffer_q[p] : '0) | shifted[p];
+    for (int unsigned c = 0; c < SpanCols; c++) begin
+      for (int unsigned p = 0; p < ColWords; p++) begin
+        merged[c][p] = shifted[c*ColWords+p];
+        if (c == open_col && p < open_words) begin
+          merged[c][p] = merged[c][p] | open_q[p];
+        end
+      end
     end
   end
 
-  assign total = CountWidth'(fill_q) + count_q;
+  // Window place r holds column r of this window or, below the open column,
+  // column r of the next
+  always_comb begin
+    for (int unsigned r = 0; r < ChunkCols; r++) begin
+      done_cols[r] = (r >= open_col) ? ((r + 1) * ColWords <= 32'(total))
+                                     : ((ChunkCols + r + 1) * ColWords <= 32'(total));
+    end
+    done_count = CountWidth'(end_col - open_col);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !run) begin
       fill_q        <= '0;
-      quarter_q     <= '0;
       chunk_valid_q <= 1'b0;
+      chunk_cols_q  <= '0;
+      chunk_count_q <= '0;
     end else begin
-      chunk_valid_q <= valid_q && total[CountWidth-1];
+      chunk_valid_q <= valid_q && (done_count != '0);
+      chunk_cols_q  <= valid_q ? done_cols : '0;
+      chunk_count_q <= valid_q ? done_count : '0;
       if (valid_q) begin
         fill_q <= total[FillWidth-1:0];
-        if (total[CountWidth-1]) begin
-          quarter_q <= quarter_q + 2'd1;
-        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q) begin
-      if (total[CountWidth-1]) begin
-        for (int unsigned p = 0; p < ChunkWords; p++) begin
-          chunk_q[p*WordBits+:WordBits] <= merged[p];
-          buffer_q[p] <= merged[ChunkWords+p];
+      open_q <= merged[end_col];
+      for (int unsigned r = 0; r < ChunkCols; r++) begin
+        if (done_cols[r]) begin
+          chunk_q[r] <= (r >= open_col) ? merged[r] : merged[ChunkCols+r];
         end
-        chunk_quarter_q <= quarter_q;
-      end else begin
-        buffer_q <= merged;
       end
     end
   end
 
-  // Trajectory record row
-  logic [RowWidth-1:0] record;
+  // Trajectory record
+  logic [RecordWidth-1:0] record;
 
   always_comb begin
     record = '0;
@@ -308,9 +345,11 @@ module ndb_capture_pack #(
   end
 
   assign out_valid = traj_take || chunk_valid_q;
-  assign out_quarter = traj_take ? 4'b1111 : (4'b0001 << chunk_quarter_q);
-  assign out_row_done = traj_take || (chunk_valid_q && chunk_quarter_q == 2'd3);
-  assign out_data = traj_take ? record : {4{chunk_q}};
+  assign out_record_valid = traj_take;
+  assign out_cols = chunk_cols_q;
+  assign out_count = chunk_count_q;
+  assign out_data = chunk_q;
+  assign out_record = record;
 
   // Fields with no use in the packer
   logic unused;
