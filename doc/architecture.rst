@@ -77,6 +77,11 @@ Units
      - Constraint store (``ndb_cstore``), MAC array and pass sequencer
        (``ndb_adapt``), NLMS tail (``ndb_adapt_tail``, ``ndb_recip``) and
        commit path (``ndb_commit``)
+   * - Capture unit
+     - ``ndb_capture``
+     - 1 Mbit buffer of 256-bit columns, row packer (``ndb_capture_pack``),
+       AXI4 master for drain and fill (``ndb_capture_axi``), playback into the
+       ingest
    * - Register file
      - ``ndb_regs``
      - APB4 slave, configuration, counters, interrupt, window routing
@@ -204,9 +209,42 @@ Memories
 Arrays of up to 4,096 bits are flops. Larger ones go through ``ndb_ram_sp``,
 which builds them from the single-port 256 × 256 macros of the ASAP7 platform.
 The constraint store is 8 pages of 64 words of 2,048 bits, 16 macros. The
-cascade's alignment RAM needs a write and a read in every clock, so it goes
+capture buffer goes through ``ndb_ram_cols`` instead, which gives each 256-bit
+column (one macro) its own read enable, write enable and address, so the
+capture unit touches only the columns it needs. The cascade's alignment RAM needs a write and a read in every clock, so it goes
 through ``ndb_ram_2p``, which tiles the 128 × 64 one-read-one-write register
 file (``fakeregfile_128x64``) in the same way. At full size it is six macros.
+
+Capture
+-------
+
+The capture buffer is 256 rows of 16 columns, and a column of 8 words is one
+macro. No mode holds a whole row. Each mode moves columns at the rate it
+needs, and each macro sees at most one access per clock.
+
+* Capture: the packer appends the words of each beat at the fill level of a
+  window of a few columns (four at full size, where a beat of 16 lanes is 32
+  words) and hands out every column that the beat completes. Column ``c``
+  comes out at window place ``c`` modulo the window size, and each macro
+  listens to one place, so no column needs steering. A beat can complete the
+  last columns of one row and the first of the next, so each macro gets its
+  own row address. A trajectory record goes straight to all 16 macros in the
+  clock it arrives.
+* Drain: one column read gives two AXI beats. A head register sends them and
+  a second register holds the column read ahead, so the beats stay back to
+  back on W even when W stalls.
+* Fill: the first beat of a column waits in a 128-bit register, and the
+  column is written when the second arrives.
+* Playback: each clock reads the columns of the next playback beat (four at
+  full size, 1,024 bits), and the beat register takes them one clock later.
+* Window: a read takes one column. A write reads its column and writes it
+  back one clock later with the word replaced.
+
+The columns written before a stop follow from this. A column is written in
+the clock in which the packer hands it out, two clocks after its last beat was
+at the capture input, unless a stop or soft reset comes in that clock. The
+unit can be built with fewer columns (``CapCols``) for its layout run, where
+one element and one beam fit in one column and one macro.
 
 Cascade
 -------

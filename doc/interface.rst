@@ -728,10 +728,12 @@ missed. After the soft reset the estimate starts over as it does when
 Capture and playback
 --------------------
 
-The capture buffer holds 256 rows of 4,096 bits (1 Mbit). A reduced build may
-have fewer rows, a power of two given by ``CapRows``, and ``CONFIG.CAP_ROWS``
-reads the row count of the build. Samples are stored as 32 bits
-(I in the low half, Q in the high half, raw values sign-extended to 16 bits).
+The capture buffer holds 256 rows of 4,096 bits (1 Mbit). Each row is 16
+columns of 256 bits, and column ``c`` holds words ``8c`` to ``8c + 7`` of the
+row (bits ``256c`` upward). A reduced build may have fewer rows, a power of
+two given by ``CapRows``, and ``CONFIG.CAP_ROWS`` reads the row count of the
+build. Samples are stored as 32 bits (I in the low half, Q in the high half,
+raw values sign-extended to 16 bits).
 One state machine runs one mode at a time, selected by ``CAP_CTRL.MODE`` and
 started by writing 1 to ``CAP_START``.
 
@@ -782,29 +784,69 @@ PSLVERR. A soft reset waits for outstanding AXI transactions, then returns the
 state machine to idle without setting ``DONE``, and a start written during a
 soft reset is ignored.
 
-Capture and fill write the buffer in whole rows, so a stop never leaves a row
-partly written. A capture stopped by ``CAP_START = 2`` or by a soft reset
-writes the rows completed before the stop and leaves the row in progress, and
-every row after it, as they were. Let ``T`` be the clock in which the stopping
+Capture and fill write the buffer in whole columns, so a stop never leaves a
+column partly written, but it can leave a row partly written. A capture
+stopped by ``CAP_START = 2`` or by a soft reset writes the columns completed
+before the stop and leaves every later column of the row in progress, and
+every later row, as they were. Let ``T`` be the clock in which the stopping
 ``CAP_START`` write completes, or ``S`` for a soft reset. An element or beam
-row is complete when the beat that carries its last word was at the capture
-input in clock ``T − 3`` or earlier. The capture input sees the beat of sample
-index ``n`` in clock ``c`` for the raw source, ``c + 6`` for the calibrated
-source and ``c + 15`` for the beams. A trajectory row is complete when its
-record was offered in clock ``T − 1`` or earlier.
+capture writes every column whose last word was carried by a beat that was at
+the capture input in clock ``T − 3`` (or ``S − 3``) or earlier. The capture
+input sees the beat of sample index ``n`` in clock ``c`` for the raw source,
+``c + 6`` for the calibrated source and ``c + 15`` for the beams. For example,
+a raw capture of three lanes packs six words per beat, so its second beat
+completes column 0 of row 0. If that beat was at the capture input in clock
+``T − 3`` and the next one in ``T − 2``, the stop leaves row 0 with column 0
+written and columns 1 to 15 as they were. A trajectory row is written whole, and it is written when its record
+was offered in clock ``T − 1`` (or ``S − 1``) or earlier.
 
-A fill writes a row once all 32 of its beats have arrived with an OKAY or
-EXOKAY response. A stop by ``CAP_START = 2`` or a soft reset issues no further
-burst, but the beats of the bursts already issued are still taken, so every
-row whose beats all arrive is written. After the first SLVERR or DECERR
-response no beat is taken, so the rows written are those whose beats all
-arrived before it. A row that received only some of its beats keeps its old
-content, and so does every row after it.
+A fill writes a column once both of its 128-bit beats have arrived with an
+OKAY or EXOKAY response. A stop by ``CAP_START = 2`` or a soft reset issues no
+further burst, but the beats of the bursts already issued are still taken, so
+every column whose two beats arrive is written. After the first SLVERR or
+DECERR response no beat is taken. A column that received only one beat keeps
+its old content, and so does every later column. A ``WIN_CAPTURE`` write
+changes exactly its own 32-bit word.
 
-No register counts the rows written, and ``CAP_LENGTH`` keeps the value that
-firmware wrote. Firmware that needs to know how far a stopped capture or fill
-got can write a known pattern into the rows first and read them back through
-``WIN_CAPTURE``.
+No register counts the columns written, and ``CAP_LENGTH`` keeps the value
+that firmware wrote. Firmware that needs to know how far a stopped capture or
+fill got can write a known pattern into the rows first and read them back
+through ``WIN_CAPTURE``.
+
+Fewer columns
+~~~~~~~~~~~~~
+
+The capture unit can be built on its own with fewer columns per row
+(``CapCols``, a power of two from 1 to 16) for a layout run at a reduced size.
+The block always has 16. A row then holds ``8·CapCols`` words
+(``256·CapCols`` bits) and otherwise follows the rules above, with these
+changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Rule with ``CapCols`` columns
+   * - Element and beam capture
+     - Words run on from row to row at the row width of the build
+   * - Trajectory capture
+     - The record keeps its bit positions, so the row must hold
+       ``128 + 128·NumElem`` bits
+   * - Playback
+     - A row holds ``8·CapCols / (2·NumElem)`` beats, so ``2·NumElem`` must
+       not exceed ``8·CapCols``
+   * - Drain and fill
+     - ``2·CapCols`` beats per row, and rows follow each other in system
+       memory every ``32·CapCols`` bytes
+   * - ``WIN_CAPTURE``
+     - Word ``w`` still holds row ``floor(w / 128)``, bits
+       ``32·(w mod 128)`` upward, and words with ``w mod 128`` of
+       ``8·CapCols`` or more are unmapped
+
+The build also needs at least as many columns as the widest beat that the
+packer takes in one clock fills (``2·NumElem`` or ``2·NumBeam`` words, in
+columns of 8 words, rounded up to a power of two). One element and one beam
+fit in one column.
 
 Registers
 ---------
