@@ -409,7 +409,8 @@ module ndb_pnr_capture
 #(
     parameter int unsigned NumElem = 16,
     parameter int unsigned NumBeam = 4,
-    parameter int unsigned CapRows = 256
+    parameter int unsigned CapRows = 256,
+    parameter int unsigned CapCols = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -479,7 +480,8 @@ module ndb_pnr_capture
   ndb_capture #(
       .NumElem(NumElem),
       .NumBeam(NumBeam),
-      .CapRows(CapRows)
+      .CapRows(CapRows),
+      .CapCols(CapCols)
   ) u_unit (.*);
 endmodule
 
@@ -698,39 +700,4 @@ module ndb_pnr_engine_recip #(
     output logic [SideWidth-1:0] out_side
 );
   ndb_recip #(.SideWidth(SideWidth)) u_unit (.*);
-endmodule
-
-// Capture row packer, laid out on its own
-module ndb_pnr_capture_pack
-  import ndb_pkg::*;
-#(
-    parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
-) (
-    input logic clk,
-    input logic rst_n,
-    input logic run,
-    input logic arm,
-    input logic [1:0] source,
-    input logic on_event,
-    input logic [MaxElem-1:0] lanes,
-    `NDB_PNR_ELEM_PORTS(raw, input, NumElem, NumBeam, RawWidth),
-    `NDB_PNR_ELEM_PORTS(cal, input, NumElem, NumBeam, CalWidth),
-    `NDB_PNR_BEAM_PORTS(beams, input, NumBeam),
-    `NDB_PNR_TRAJ_PORTS(traj, input, NumElem),
-    output logic out_valid,
-    output logic [3:0] out_quarter,
-    output logic out_row_done,
-    output logic [4095:0] out_data
-);
-  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(RawWidth)) raw ();
-  ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(CalWidth)) cal ();
-  ndb_beam_if #(.NumBeam(NumBeam)) beams ();
-  ndb_traj_if #(.NumElem(NumElem), .NumBeam(NumBeam)) traj ();
-  `NDB_PNR_ELEM_JOIN(raw., raw_)
-  `NDB_PNR_ELEM_JOIN(cal., cal_)
-  `NDB_PNR_BEAM_JOIN(beams., beams_)
-  `NDB_PNR_TRAJ_JOIN(traj., traj_)
-
-  ndb_capture_pack #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
 endmodule
