@@ -797,8 +797,9 @@ input sees the beat of sample index ``n`` in clock ``c`` for the raw source,
 a raw capture of three lanes packs six words per beat, so its second beat
 completes column 0 of row 0. If that beat was at the capture input in clock
 ``T − 3`` and the next one in ``T − 2``, the stop leaves row 0 with column 0
-written and columns 1 to 15 as they were. A trajectory row is written whole, and it is written when its record
-was offered in clock ``T − 1`` (or ``S − 1``) or earlier.
+written and columns 1 to 15 as they were. A trajectory row is written whole,
+and it is written when its record was offered in clock ``T − 1`` (or
+``S − 1``) or earlier.
 
 A fill writes a column once both of its 128-bit beats have arrived with an
 OKAY or EXOKAY response. A stop by ``CAP_START = 2`` or a soft reset issues no
