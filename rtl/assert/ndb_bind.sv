@@ -24,6 +24,7 @@ bind ndb_sat_counter ndb_sat_counter_chk #(
 bind ndb_equalizer ndb_equalizer_chk #(
     .NumElem     (NumElem),
     .NumBeam     (NumBeam),
+    .Taps        (Taps),
     .Latency     (Latency),
     .RoundedWidth(RoundedWidth)
 ) u_equalizer_chk (

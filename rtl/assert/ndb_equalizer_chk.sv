@@ -4,6 +4,7 @@ module ndb_equalizer_chk
 #(
     parameter int unsigned NumElem = 16,
     parameter int unsigned NumBeam = 4,
+    parameter int unsigned Taps = EqTaps,
     parameter int unsigned Latency = 6,
     parameter int unsigned RoundedWidth = 22,
     localparam int unsigned FlagWidth = 1 + SamplesPerClk * (NumElem + 2 * NumBeam + 3) +
@@ -29,7 +30,7 @@ module ndb_equalizer_chk
     input logic                                                                       mem_done,
     input logic                                                                       mem_error,
     input logic                                                                       swap,
-    input cplx16_t [      NumElem-1:0][ EqTaps-1:0]                                   active
+    input cplx16_t [      NumElem-1:0][   Taps-1:0]                                   active
 );
 
   localparam int unsigned WaitLimit = 4;
