@@ -24,11 +24,11 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
-VERILATOR_LINT := --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(SIM_FILES)
+VERILATOR_LINT := --lint-only -Wall $(LINT_WAIVERS) -f $(SIM_FILES)
 # slang runs -Wextra rather than -Weverything. -Weverything adds sign-conversion
 # and operand-type warnings on the deliberate mixed-width arithmetic throughout
 # the RTL, and Verilator -Wall already checks widths.
-SLANG_LINT := --top $(TOP) -Wextra -Werror -f $(SIM_FILES)
+SLANG_LINT := -Wextra -Werror -f $(SIM_FILES)
 
 # slang waivers. The packages hold every shared constant, type and function,
 # and each unit uses only its own subset of them.
@@ -48,14 +48,20 @@ SLANG_LINT += -Wno-useless-cast
 # defined outcome in synthesis, which slang reports as redundant.
 SLANG_LINT += -Wno-case-redundant-default
 
-LINT_BUILDS := full reduced
-full_VERILATOR_PARAMS :=
-full_SLANG_PARAMS :=
-reduced_VERILATOR_PARAMS := $(addprefix -G,$(REDUCED_PARAMS))
-reduced_SLANG_PARAMS := $(addprefix -G ,$(REDUCED_PARAMS))
+# Builds: full, reduced, and pnr-<unit> for every layout wrapper at its size
+# in syn/pnr/units.txt. A wrapper build adds the wrappers and their waivers.
+comma := ,
+PNR_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
+BUILDS := full reduced $(addprefix pnr-,$(PNR_UNITS))
+reduced_PARAMS := $(REDUCED_PARAMS)
+pnr_params = $(subst $(comma), ,$(shell awk '$$1 == "$(1)" { print $$2 }' syn/pnr/units.txt))
+build_top = $(if $(filter pnr-%,$1),ndb_pnr_$(1:pnr-%=%),$(TOP))
+build_params = $(if $(filter pnr-%,$1),$(call pnr_params,$(1:pnr-%=%)),$($1_PARAMS))
+build_files = $(if $(filter pnr-%,$1),syn/pnr/ndb_pnr_wrap.sv)
+build_waivers = $(if $(filter pnr-%,$1),syn/pnr/lint_waivers.vlt)
 
-LINT_VERILATOR := $(addprefix lint-verilator-,$(LINT_BUILDS))
-LINT_SLANG := $(addprefix lint-slang-,$(LINT_BUILDS))
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
 TEST_DIRS := model tb engine_tb tb_cascade
 TESTS := $(addprefix test-,$(TEST_DIRS))
@@ -71,11 +77,13 @@ lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-header
 
 $(LINT_VERILATOR): lint-verilator-%:
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) $(VERILATOR_LINT) $($*_VERILATOR_PARAMS) 2>&1 | tee $(BUILD)/lint/verilator-$*.log
+	$(VERILATOR) $(VERILATOR_LINT) $(call build_waivers,$*) $(call build_files,$*) --top-module $(call build_top,$*) \
+	  $(addprefix -G,$(call build_params,$*)) 2>&1 | tee $(BUILD)/lint/verilator-$*.log
 
 $(LINT_SLANG): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
-	$(SLANG) $(SLANG_LINT) $($*_SLANG_PARAMS) 2>&1 | tee $(BUILD)/lint/slang-$*.log
+	$(SLANG) $(SLANG_LINT) $(call build_files,$*) --top $(call build_top,$*) \
+	  $(addprefix -G ,$(call build_params,$*)) 2>&1 | tee $(BUILD)/lint/slang-$*.log
 
 # The firmware's register header must compile cleanly as C and as C++
 lint-header:
@@ -85,18 +93,19 @@ lint-header:
 	  g++ -std=c++11 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c++ -
 
 # Elaboration, one Yosys run per build, side by side under make -j
-ELAB_BUILDS := full reduced
-.PHONY: $(addprefix elab-,$(ELAB_BUILDS))
+ELAB := $(addprefix elab-,$(BUILDS))
+.PHONY: $(ELAB)
 
-elab: $(addprefix elab-,$(ELAB_BUILDS))
+elab: $(ELAB)
 
-$(addprefix elab-,$(ELAB_BUILDS)): elab-%:
+$(ELAB): elab-%:
 	@for lib in $(MACRO_LIBS); do \
 	  test -f "$$lib" || { echo "elab: macro Liberty $$lib not found, set FLOW_HOME" >&2; exit 1; }; \
 	done
 	@mkdir -p $(BUILD)/elab
-	ELAB_TOP=$(TOP) ELAB_FILELIST=$(RTL_FILES) ELAB_LIBS="$(MACRO_LIBS)" ELAB_BUILDS=$* \
-	  ELAB_DIR=$(BUILD)/elab ELAB_REDUCED="$(REDUCED_PARAMS)" TMPDIR=/tmp \
+	ELAB_TOP=$(call build_top,$*) ELAB_SOURCES="-f $(RTL_FILES) $(call build_files,$*)" \
+	  ELAB_PARAMS="$(call build_params,$*)" ELAB_LIBS="$(MACRO_LIBS)" ELAB_BUILD=$* \
+	  ELAB_DIR=$(BUILD)/elab TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(BUILD)/elab/elab-$*.log -c syn/elab.tcl || \
 	  { grep -E -i -A3 'error|warning|undriven' $(BUILD)/elab/elab-$*.log | head -60; exit 1; }
 	@grep '^== ' $(BUILD)/elab/elab-$*.log
@@ -111,7 +120,7 @@ $(TESTS): test-%:
 # Tests of dv/tb/xinit_tests.txt with three X-initialization seeds each, on
 # the reduced build. CI runs them at full size on the build of make test
 # (XINIT_BUILD=build/tb XINIT_PARAMS=).
-XINIT_PARAMS ?= $(reduced_VERILATOR_PARAMS)
+XINIT_PARAMS ?= $(addprefix -G,$(REDUCED_PARAMS))
 XINIT_BUILD ?= $(BUILD)/tb_xinit
 
 .PHONY: xinit

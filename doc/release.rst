@@ -318,12 +318,14 @@ Features
        build
      - yes
      - Verilator and slang, with a written reason for every waiver
-       (``rtl/lint_waivers.vlt``, the slang options in the Makefile and one
-       inline waiver in the equalizer)
+       (``rtl/lint_waivers.vlt``, ``syn/pnr/lint_waivers.vlt`` for the layout
+       wrappers, the slang options in the Makefile and one inline waiver in
+       the equalizer)
      - ``make lint``
    * - Elaboration without latch, loop, undriven or multiply driven net
      - yes
-     - Yosys on the full and the reduced build
+     - Yosys on the full and the reduced build and on every layout wrapper
+       at its size in ``syn/pnr/units.txt``
      - ``make elab``
 
 Measured figures

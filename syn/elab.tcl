@@ -6,14 +6,9 @@
 # RTL must not assign 'x as a don't-care value.
 
 set top $::env(ELAB_TOP)
-set filelist $::env(ELAB_FILELIST)
-set libs $::env(ELAB_LIBS)
+set build $::env(ELAB_BUILD)
+set params $::env(ELAB_PARAMS)
 set outdir $::env(ELAB_DIR)
-set all_builds [dict create full {} reduced $::env(ELAB_REDUCED)]
-set builds {}
-foreach build $::env(ELAB_BUILDS) {
-  dict set builds $build [dict get $all_builds $build]
-}
 
 proc scan_x {netlist} {
   set found {}
@@ -30,44 +25,38 @@ proc scan_x {netlist} {
   return $found
 }
 
-dict for {build params} $builds {
-  set gargs {}
-  foreach param $params {
-    lappend gargs -G $param
-  }
-
-  yosys log -push
-  yosys design -reset
-  yosys log "== $top, $build build ($params)"
-
-  # Macros as black boxes
-  foreach lib $libs {
-    yosys read_liberty -lib $lib
-  }
-
-  yosys read_slang -f $filelist --top $top {*}$gargs
-  yosys hierarchy -check -top $top
-  yosys proc
-  yosys opt_clean
-
-  # Latches and initial values
-  yosys select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$_DLATCH*}
-  yosys select -assert-none a:init
-
-  # Undriven bits
-  set netlist [file join $outdir "$build.il"]
-  yosys write_rtlil $netlist
-  set found [scan_x $netlist]
-  if {[llength $found] > 0} {
-    foreach item [lrange $found 0 19] {
-      yosys log "undriven (x) in $item"
-    }
-    error "$build build: [llength $found] connections to an undriven (x) value, see $netlist"
-  }
-
-  # Loops, undriven and multiply driven nets
-  yosys check -assert
-  yosys tee -o [file join $outdir "$build.stat"] stat
-  yosys log "== $build build passed"
-  yosys log -pop
+set gargs {}
+foreach param $params {
+  lappend gargs -G $param
 }
+yosys log "== $top, $build build ($params)"
+
+# Macros as black boxes
+foreach lib $::env(ELAB_LIBS) {
+  yosys read_liberty -lib $lib
+}
+
+yosys read_slang {*}$::env(ELAB_SOURCES) --top $top {*}$gargs
+yosys hierarchy -check -top $top
+yosys proc
+yosys opt_clean
+
+# Latches and initial values
+yosys select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$_DLATCH*}
+yosys select -assert-none a:init
+
+# Undriven bits
+set netlist [file join $outdir "$build.il"]
+yosys write_rtlil $netlist
+set found [scan_x $netlist]
+if {[llength $found] > 0} {
+  foreach item [lrange $found 0 19] {
+    yosys log "undriven (x) in $item"
+  }
+  error "$build build: [llength $found] connections to an undriven (x) value, see $netlist"
+}
+
+# Loops, undriven and multiply driven nets
+yosys check -assert
+yosys tee -o [file join $outdir "$build.stat"] stat
+yosys log "== $build build passed"
