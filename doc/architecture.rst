@@ -74,9 +74,11 @@ Units
        buffers, engine events in sample order
    * - Adaptation engine
      - ``ndb_engine``
-     - Constraint store (``ndb_cstore``), MAC array and pass sequencer
-       (``ndb_adapt``), NLMS tail (``ndb_adapt_tail``, ``ndb_recip``) and
-       commit path (``ndb_commit``)
+     - Constraint store (``ndb_cstore``), pass sequencer and MAC array
+       (``ndb_adapt`` with ``ndb_adapt_seq`` and ``ndb_adapt_mac``), NLMS
+       tail (``ndb_adapt_tail`` with ``ndb_adapt_sums``, ``ndb_adapt_step``,
+       ``ndb_recip`` and ``ndb_adapt_update``) and commit path
+       (``ndb_commit``)
    * - Register file
      - ``ndb_regs``
      - APB4 slave, configuration, counters, interrupt, window routing

@@ -396,7 +396,7 @@ part of ``make formal``, and the product RTL was not changed.
      - caught, ``a_token_slot_index`` fails at step 9, and the simulation
        stops on ``a_token_slot_index_sva`` at its 93,730th clock
    * - An event is applied without waiting for the commit pipeline to
-       drain (``commit_idle`` left out of ``all_idle`` in ``ndb_adapt.sv``)
+       drain (``commit_idle`` left out of ``all_idle`` in ``ndb_adapt_seq.sv``)
      - engine ``bmc``
      - caught, ``a_event_after_commits`` fails at step 14
    * - An event is applied while a pass of the beam is still in the tail
@@ -498,7 +498,8 @@ Gaps
   across a soft reset, which flushes every pass in flight. The values of the
   committed weights are left to the engine testbench. Its bound of 32 clocks
   holds a few snapshots with their passes.
-* The harnesses name internal signals of ``ndb_adapt`` (the apply strobe,
-  the issue and word registers, the queue head and the tail ports). A change
+* The harnesses name internal signals of the sequencer ``ndb_adapt_seq``
+  (the apply strobe, the issue and word registers, the queue head) and the
+  tail ports in ``ndb_adapt``. A change
   to those names stops the proof and the simulation build, and the engine
   proof's file list must follow any new file that the adaptation RTL reads.

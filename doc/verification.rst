@@ -1887,7 +1887,7 @@ nets of ``ndb_top`` as follows.
 Verilator 5.052 never counts the ``if`` point of an ``if`` whose body is a
 ``return``, however often it is taken (a small module with such a function
 shows it). The saturating clamps of the adaptation units (``sat24`` and
-``sat16`` style functions in ``ndb_adapt_mac``, ``ndb_adapt_tail``,
+``sat16`` style functions in ``ndb_adapt_mac``, ``ndb_adapt_step``,
 ``ndb_adapt_update`` and ``ndb_commit``), ``clz16`` and the zero clamp of
 ``NUM_AUX`` are written that way. Their points stay in the count and read as
 missed, so the branch figure is a lower bound. They are not excluded, because

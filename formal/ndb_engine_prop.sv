@@ -124,15 +124,15 @@ module ndb_engine_prop
   logic       done_trip;
 
   assign live         = rst_n && !soft_rst;
-  assign applied      = live && dut.u_adapt.apply_events;
-  assign iss_valid    = dut.u_adapt.iss_valid;
-  assign iss_first    = dut.u_adapt.iss_first;
-  assign iss_guard    = dut.u_adapt.iss_guard;
-  assign iss_beam     = dut.u_adapt.iss_beam;
-  assign word_valid   = dut.u_adapt.word_valid;
-  assign word_last    = dut.u_adapt.word_tag.last;
-  assign word_guard   = dut.u_adapt.word_tag.guard;
-  assign word_beam    = dut.u_adapt.word_tag.beam;
+  assign applied      = live && dut.u_adapt.u_seq.apply_events;
+  assign iss_valid    = dut.u_adapt.u_seq.iss_valid;
+  assign iss_first    = dut.u_adapt.u_seq.iss_first;
+  assign iss_guard    = dut.u_adapt.u_seq.iss_guard;
+  assign iss_beam     = dut.u_adapt.u_seq.iss_beam;
+  assign word_valid   = dut.u_adapt.u_seq.word_valid;
+  assign word_last    = dut.u_adapt.u_seq.word_tag.last;
+  assign word_guard   = dut.u_adapt.u_seq.word_tag.guard;
+  assign word_beam    = dut.u_adapt.u_seq.word_tag.beam;
   assign ctx_write    = dut.u_adapt.tail_ctx_write;
   assign ctx_slot     = dut.u_adapt.tail_ctx_slot;
   assign slot_release = dut.u_adapt.tail_slot_release;
@@ -224,7 +224,7 @@ module ndb_engine_prop
           slot_ctx[s]      <= 1'b1;
           slot_streamed[s] <= 1'b0;
         end
-        if (streamed && 32'(dut.u_adapt.word_tag.slot) == s) begin
+        if (streamed && 32'(dut.u_adapt.u_seq.word_tag.slot) == s) begin
           slot_streamed[s] <= 1'b1;
         end
         if (slot_release[s]) begin
@@ -270,7 +270,7 @@ module ndb_engine_prop
   logic                               take_item;
 
   assign accept_data = live && snap_valid && snap.ready && snap_has_data;
-  assign take_item   = live && dut.u_adapt.take_item;
+  assign take_item   = live && dut.u_adapt.u_seq.take_item;
 
   always_ff @(posedge clk) begin
     if (!live) begin
@@ -326,10 +326,10 @@ module ndb_engine_prop
       // once the events that came with it are applied
       a_snapshots_in_order :
       assert (!take_item || (taken_count != accepted_count
-          && dut.u_adapt.items[0].index[NoteBits-1:0] == note_index[taken_count[1:0]]
-          && dut.u_adapt.items[0].buffer == note_buffer[taken_count[1:0]]));
+          && dut.u_adapt.u_seq.items[0].index[NoteBits-1:0] == note_index[taken_count[1:0]]
+          && dut.u_adapt.u_seq.items[0].buffer == note_buffer[taken_count[1:0]]));
       a_queue_bound : assert (!live || 3'(accepted_count - taken_count) <= 3'd2);
-      a_passes_after_events : assert (!(dut.u_adapt.start_pass && dut.u_adapt.cur_ev_valid != '0));
+      a_passes_after_events : assert (!(dut.u_adapt.u_seq.start_pass && dut.u_adapt.u_seq.cur_ev_valid != '0));
 
     end
   end
@@ -345,7 +345,7 @@ module ndb_engine_prop
 
   always_comb begin
     if (started && live) begin
-      c_event_applied : cover (token_start && dut.u_adapt.cur_has_data);
+      c_event_applied : cover (token_start && dut.u_adapt.u_seq.cur_has_data);
       c_old_write_before : cover (token_active && commit.valid && !commit_old);
       c_guard_commit : cover (commit.valid && commit.swap && !token_active && started);
       c_event_after_guard : cover (token_start && guard_old != '0);
@@ -370,8 +370,8 @@ module ndb_engine_prop
 
   a_snapshots_in_order_sva :
   assert property (take_item |-> taken_count != accepted_count
-      && dut.u_adapt.items[0].index[NoteBits-1:0] == note_index[taken_count[1:0]]
-      && dut.u_adapt.items[0].buffer == note_buffer[taken_count[1:0]])
+      && dut.u_adapt.u_seq.items[0].index[NoteBits-1:0] == note_index[taken_count[1:0]]
+      && dut.u_adapt.u_seq.items[0].buffer == note_buffer[taken_count[1:0]])
   else $error("ndb_engine_prop: snapshot taken out of order");
 
   a_queue_bound_sva :
@@ -379,7 +379,7 @@ module ndb_engine_prop
   else $error("ndb_engine_prop: more than two snapshots queued");
 
   a_passes_after_events_sva :
-  assert property (dut.u_adapt.start_pass |-> dut.u_adapt.cur_ev_valid == '0)
+  assert property (dut.u_adapt.u_seq.start_pass |-> dut.u_adapt.u_seq.cur_ev_valid == '0)
   else $error("ndb_engine_prop: pass started before the snapshot's events were applied");
 
   for (genvar b = 0; b < NumBeam; b++) begin : g_tail

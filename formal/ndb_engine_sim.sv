@@ -145,7 +145,7 @@ module ndb_engine_sim
       if (u_prop.commit.valid && u_prop.dut.commit_done_guard) begin
         guard_writes++;
       end
-      if (u_prop.dut.u_adapt.state == 3'd1 && !u_prop.dut.u_adapt.all_idle
+      if (u_prop.dut.u_adapt.u_seq.state == 3'd1 && !u_prop.dut.u_adapt.u_seq.all_idle
           && u_prop.pipe_valid != '0) begin
         waits_on_commit++;
       end

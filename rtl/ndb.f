@@ -44,7 +44,10 @@ rtl/adapt/ndb_adapt_pkg.sv
 rtl/adapt/ndb_recip.sv
 rtl/adapt/ndb_adapt_mac.sv
 rtl/adapt/ndb_adapt_update.sv
+rtl/adapt/ndb_adapt_sums.sv
+rtl/adapt/ndb_adapt_step.sv
 rtl/adapt/ndb_adapt_tail.sv
+rtl/adapt/ndb_adapt_seq.sv
 rtl/adapt/ndb_adapt.sv
 rtl/adapt/ndb_commit.sv
 rtl/adapt/ndb_cstore.sv
