@@ -4,10 +4,14 @@
 // pipelined binary tree sums the lanes, one add per level. The sum is rounded
 // by 2^15 and saturated to 24 bits. The word's tag and wa entry ride along, so
 // the tail sees d and every u_l with its wa_l.
+//
+// Lanes is a layout-only parameter. A layout run builds fewer lanes than the
+// page has entries, and the entries of the missing lanes go unused.
 module ndb_adapt_mac
   import ndb_pkg::*;
 #(
     parameter  int unsigned NumElem = 16,
+    parameter  int unsigned Lanes   = NumElem * StTaps,
     localparam int unsigned Entries = NumElem * StTaps
 ) (
     input logic clk,
@@ -32,8 +36,8 @@ module ndb_adapt_mac
     output cplx24_t       out_wa
 );
 
-  localparam int unsigned Padded = 1 << $clog2(Entries);
-  localparam int unsigned TreeLevels = $clog2(Entries);
+  localparam int unsigned Padded = 1 << $clog2(Lanes);
+  localparam int unsigned TreeLevels = $clog2(Lanes);
   localparam int unsigned TreeWidth = 40;
   localparam int unsigned MacStages = TreeLevels + 4;
   localparam int unsigned AuxShift15 = AuxShift;
@@ -68,7 +72,7 @@ module ndb_adapt_mac
   logic signed [TreeWidth-1:0] heap_im[1:2*Padded-1];
 
   for (genvar lane = 0; lane < Padded; lane++) begin : g_lane
-    if (lane < Entries) begin : g_used
+    if (lane < Lanes) begin : g_used
       cplx16_t coef;
       cplx16_t sample;
       logic signed [2*CoefWidth-1:0] prod_rr;
@@ -93,6 +97,11 @@ module ndb_adapt_mac
         heap_im[Padded+lane] <= '0;
       end
     end
+  end
+
+  if (Lanes < Entries) begin : g_missing
+    logic unused_lanes;
+    assign unused_lanes = ^{in_word_data[Entries-1:Lanes], in_sample[Entries-1:Lanes]};
   end
 
   for (genvar node = 1; node < Padded; node++) begin : g_node

@@ -6,11 +6,15 @@
 // the negated sum half down gives exactly c_0 - rnd(sum, 20). The weights of
 // every pass are formed, and a pass that commits writes them to the beam's
 // shadow bank in one clock.
+//
+// Lanes is a layout-only parameter. A layout run builds fewer lanes than the
+// page has entries, and the weights of the missing lanes are zero.
 module ndb_commit
   import ndb_pkg::*;
 #(
     parameter  int unsigned NumElem = 16,
     parameter  int unsigned NumBeam = 4,
+    parameter  int unsigned Lanes   = NumElem * StTaps,
     localparam int unsigned Entries = NumElem * StTaps
 ) (
     input logic clk,
@@ -86,7 +90,7 @@ module ndb_commit
     return value[WeightWidth-1:0];
   endfunction
 
-  for (genvar lane = 0; lane < Entries; lane++) begin : g_lane
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     cplx16_t coef;
     assign coef = page.word[lane];
 
@@ -159,6 +163,10 @@ module ndb_commit
     end
 
     assign weight_q[lane] = lane_weight;
+  end
+
+  if (Lanes < Entries) begin : g_missing
+    assign weight_q[Entries-1:Lanes] = '0;
   end
 
   // Report and shadow write
