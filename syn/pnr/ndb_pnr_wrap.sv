@@ -574,11 +574,158 @@ module ndb_pnr_combiner
   ) u_unit (.*);
 endmodule
 
+// Multi-chip cascade
+module ndb_pnr_cascade
+  import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
+#(
+    parameter int unsigned NumBeam = 4,
+    localparam int unsigned LinkDataWidth = NumBeam * SamplesPerClk * 2 * LinkWidth
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input cas_cfg_t cfg,
+    output cas_stat_t stat,
+    `NDB_PNR_PART_PORTS(part, input, NumBeam),
+    `NDB_PNR_BEAM_PORTS(out, output, NumBeam),
+    input logic cas_in_valid,
+    input logic cas_in_marker,
+    input logic [IndexWidth-1:0] cas_in_index,
+    input logic [LinkDataWidth-1:0] cas_in_data,
+    input logic cas_in_rec_valid,
+    input logic [RecWidth-1:0] cas_in_rec,
+    output logic cas_out_valid,
+    output logic cas_out_marker,
+    output logic [IndexWidth-1:0] cas_out_index,
+    output logic [LinkDataWidth-1:0] cas_out_data,
+    output logic cas_out_rec_valid,
+    output logic [RecWidth-1:0] cas_out_rec,
+    input logic ret_in_valid,
+    input logic [RecWidth-1:0] ret_in_rec,
+    output logic ret_out_valid,
+    output logic [RecWidth-1:0] ret_out_rec
+);
+  ndb_part_if #(.NumBeam(NumBeam)) part ();
+  ndb_beam_if #(.NumBeam(NumBeam)) out ();
+  `NDB_PNR_PART_JOIN(part., part_)
+  `NDB_PNR_BEAM_JOIN(out_, out.)
+
+  ndb_cascade #(.NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine pass sequencer, laid out on its own
+module ndb_pnr_engine_seq
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input adapt_cfg_t cfg,
+    `NDB_PNR_SNAP_PORTS(snap, input, output, NumElem, NumBeam),
+    output logic rd_en,
+    output logic [1:0] rd_beam,
+    output logic rd_page,
+    output logic [5:0] rd_word,
+    input logic [NumElem*StTaps-1:0][2*CoefWidth-1:0] rd_data,
+    output logic page_valid,
+    output logic [1:0] page_beam,
+    output logic [$clog2(PageWords)-1:0] page_word_index,
+    output logic page_first,
+    output logic page_last,
+    output logic page_do_commit,
+    output logic page_swap_now,
+    output logic [NumElem*StTaps-1:0][2*CoefWidth-1:0] page_word,
+    output cplx24_t page_wa,
+    input logic commit_done,
+    input logic [1:0] commit_done_beam,
+    input logic commit_done_guard,
+    input logic commit_idle,
+    output logic [NumBeam-1:0] frozen,
+    output logic [NumBeam-1:0] page_sel,
+    output logic [NumBeam-1:0] tripped,
+    output logic [NumBeam-1:0] acquiring,
+    output logic [NumBeam-1:0][1:0] page_held,
+    output logic [NumBeam-1:0] trip_pulse,
+    output index_t [NumBeam-1:0] pass_index,
+    output logic [NumBeam-1:0][31:0] pass_count,
+    output logic mac_in_valid,
+    output logic mac_in_first,
+    output logic mac_in_last,
+    output logic mac_in_slot,
+    output logic [5:0] mac_in_word,
+    output cplx24_t mac_in_wa,
+    output logic [NumElem*StTaps-1:0][2*CoefWidth-1:0] mac_in_word_data,
+    output logic [NumElem*StTaps-1:0][2*CalWidth-1:0] mac_in_sample,
+    output logic tail_ctx_write,
+    output logic tail_ctx_slot,
+    output logic [1:0] tail_ctx_beam,
+    output logic [5:0] tail_ctx_num_aux,
+    output logic [3:0] tail_ctx_mu,
+    output logic [4:0] tail_ctx_leak,
+    output logic [3:0] tail_ctx_smooth,
+    output logic tail_ctx_reload,
+    output logic [31:0] tail_ctx_delta,
+    output logic [31:0] tail_ctx_guard,
+    output logic [1:0] tail_rd_beam,
+    output logic [5:0] tail_rd_entry,
+    input cplx24_t tail_rd_wa,
+    output logic [NumBeam-1:0] tail_clear_wa,
+    input logic [1:0] tail_slot_release,
+    input logic tail_done_valid,
+    input logic [1:0] tail_done_beam,
+    input logic tail_done_trip
+);
+  ndb_snap_if #(.NumElem(NumElem), .NumBeam(NumBeam)) snap ();
+  ndb_page_if #(.NumElem(NumElem), .NumBeam(NumBeam)) page ();
+  `NDB_PNR_SNAP_FWD(snap., snap_)
+  `NDB_PNR_SNAP_BACK(snap_, snap.)
+  assign page_valid = page.valid;
+  assign page_beam = page.beam;
+  assign page_word_index = page.word_index;
+  assign page_first = page.first;
+  assign page_last = page.last;
+  assign page_do_commit = page.do_commit;
+  assign page_swap_now = page.swap_now;
+  assign page_word = page.word;
+  assign page_wa = page.wa;
+
+  ndb_adapt_seq #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine constraint store, laid out on its own
+module ndb_pnr_engine_cstore
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    `NDB_PNR_MEM_PORTS(mem, input, output),
+    input logic rd_en,
+    input logic [1:0] rd_beam,
+    input logic rd_page,
+    input logic [5:0] rd_word,
+    output logic [NumElem*StTaps-1:0][2*CoefWidth-1:0] rd_data,
+    input logic [NumBeam-1:0][1:0] page_lock
+);
+  ndb_mem_if mem ();
+  `NDB_PNR_MEM_FWD(mem., mem_)
+  `NDB_PNR_MEM_BACK(mem_, mem.)
+
+  ndb_cstore #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
 // Engine MAC array, laid out on its own
 module ndb_pnr_engine_mac
   import ndb_pkg::*;
 #(
-    parameter int unsigned NumElem = 16
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned Lanes = NumElem * StTaps
 ) (
     input logic clk,
     input logic rst_n,
@@ -599,7 +746,10 @@ module ndb_pnr_engine_mac
     output cplx24_t out_value,
     output cplx24_t out_wa
 );
-  ndb_adapt_mac #(.NumElem(NumElem)) u_unit (.*);
+  ndb_adapt_mac #(
+      .NumElem(NumElem),
+      .Lanes  (Lanes)
+  ) u_unit (.*);
 endmodule
 
 // Engine commit path, laid out on its own
@@ -607,7 +757,8 @@ module ndb_pnr_engine_commit
   import ndb_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    parameter int unsigned Lanes = NumElem * StTaps
 ) (
     input logic clk,
     input logic rst_n,
@@ -643,7 +794,11 @@ module ndb_pnr_engine_commit
   assign page.wa = page_wa;
   `NDB_PNR_COMMIT_JOIN(commit_, commit.)
 
-  ndb_commit #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+  ndb_commit #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam),
+      .Lanes  (Lanes)
+  ) u_unit (.*);
 endmodule
 
 // Engine wa update stage, laid out on its own
@@ -681,6 +836,77 @@ module ndb_pnr_engine_update
     output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa
 );
   ndb_adapt_update #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine tail's stream store and pass sums, laid out on its own
+module ndb_pnr_engine_sums
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic st_valid,
+    input logic st_first,
+    input logic st_last,
+    input logic st_slot,
+    input logic [5:0] st_word,
+    input cplx24_t st_value,
+    input cplx24_t st_wa,
+    output cplx24_t [1:0][NumElem*StTaps-2:0] ubuf,
+    output cplx24_t [1:0] d_hold,
+    output logic launch,
+    output logic launch_slot,
+    output logic signed [55:0] sum_a_re,
+    output logic signed [55:0] sum_a_im
+);
+  ndb_adapt_sums #(.NumElem(NumElem)) u_unit (.*);
+endmodule
+
+// Engine tail's step stage, laid out on its own
+module ndb_pnr_engine_step
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic ctx_write,
+    input logic ctx_slot,
+    input logic [1:0] ctx_beam,
+    input logic [5:0] ctx_num_aux,
+    input logic [3:0] ctx_mu,
+    input logic [4:0] ctx_leak,
+    input logic [3:0] ctx_smooth,
+    input logic ctx_reload,
+    input logic [31:0] ctx_delta,
+    input logic [31:0] ctx_guard,
+    output logic [1:0][1:0] slot_beam,
+    output logic [1:0][5:0] slot_num_aux,
+    output logic [1:0][4:0] slot_leak,
+    output logic [1:0][31:0] slot_guard,
+    input logic st_valid,
+    input logic st_first,
+    input cplx24_t st_value,
+    input logic launch,
+    input logic launch_slot,
+    input logic signed [55:0] sum_a_re,
+    input logic signed [55:0] sum_a_im,
+    input cplx24_t [1:0] d_hold,
+    output logic recip_valid,
+    output logic [23:0] recip_mantissa,
+    output logic [2*WaWidth+6:0] recip_side,
+    input logic r_valid,
+    input logic [23:0] r_recip,
+    input logic [2*WaWidth+6:0] r_side,
+    output logic result_valid,
+    output logic result_slot,
+    output cplx24_t result_gain,
+    output logic [5:0] result_exp
+);
+  ndb_adapt_step #(.NumBeam(NumBeam)) u_unit (.*);
 endmodule
 
 // Engine reciprocal, laid out on its own

@@ -173,10 +173,12 @@ separate minimum and maximum delays on every port), because the whole block is
 about 5.6 million cells. The sizes are beam_out at 4 beams; schedule, regs,
 snapshot and weight_bank at 4 elements and 1 beam; ingest and covariance at 2
 elements; capture at 1 element, 1 beam and 16 rows, with its row packer also
-laid out alone; equalizer and combiner at 1 element, 1 beam and 2 taps (a
-layout-only parameter whose default is the specification's tap count); the
-engine as separate runs of its MAC array, commit path, update stage and
-reciprocal, which are hierarchy boundaries of the shipped RTL.
+laid out alone; equalizer and combiner at 1 element, 1 beam and 2 and 1 taps
+(a layout-only parameter whose default is the specification's tap count); the
+cascade at 1 beam; the engine as one run per module: sequencer, MAC array at 2
+of its 4 lanes, the tail's sums and step stages, reciprocal, update stage,
+constraint store, and commit path at 1 of its 4 lanes (`Lanes`, another
+layout-only parameter).
 
 ## Known issues
 
@@ -191,14 +193,14 @@ weakness found, with its reason.
   (2 elements, about 33,000 cells) was stopped in detailed routing after 2 h
   46 min, with 3,969 violations at 40% of the first routing pass and 9.9 GB in
   use, so it stays open with global routing as its best step. The new sizes of
-  `syn/pnr/units.txt` have not been laid out: equalizer and combiner at one
-  element with 2 of their taps (25,074 and 35,332 cells after synthesis), the
-  engine as four submodule runs (MAC array 31,109, update 31,914, reciprocal
-  21,143, commit path 54,895 cells, the last still above the size of a run),
-  and the capture row packer alone (13,464 cells). The whole capture unit
+  `syn/pnr/units.txt` have not been laid out: the equalizer at one element
+  with 2 of its taps (25,074 cells after synthesis), the combiner with 1 of
+  its taps (17,723 cells in a quick Yosys synthesis), the engine as one run
+  per module (the update stage, 30,796 cells in a quick Yosys synthesis, is
+  still above the size of a run), the cascade at one beam, and the capture
+  row packer alone (13,464 cells). The whole capture unit
   stays at 75,986 cells with 16 macros even at one element and 16 rows,
-  because a 4,096-bit row is read in one clock. The cascade unit has no layout
-  wrapper yet.
+  because a 4,096-bit row is read in one clock.
 - Full-size `make synth` (`syn/results.rst`) is from an earlier revision,
   before the reset stages, the cascade unit, the combiner's merged shift and
   saturation stage and the capture `WLAST` reset. With the false paths gone,
