@@ -96,9 +96,9 @@ for the tools, installs what is missing, and runs the make targets below.
 |---|---|
 | `make test` | SciPy cross-check of the double-precision model, model tests of the cascade chain, top-level tests, engine tests, multi-chip tests (`dv/tb_cascade`, four reduced chips and two full-size chips) |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level and engine testbenches, from the data files that `make test` leaves |
-| `make lint` | Verilator `-Wall` and slang on the full and the reduced build, and the register header compiled as C and C++ |
+| `make lint` | Verilator `-Wall` and slang on the full and the reduced build and on every layout wrapper at its size in `syn/pnr/units.txt`, and the register header compiled as C and C++ |
 | `make xinit` | tests of `dv/tb/xinit_tests.txt` with three X-initialization seeds each, output and stimulus digests compared (CI runs it at full size on the test build) |
-| `make elab` | Yosys reads the whole design and fails on a latch, a loop, an undriven or multiply driven net |
+| `make elab` | Yosys reads the same builds as `make lint` and fails on a latch, a loop, an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at small sizes, and a Verilator run of every property's SVA copy |
 | `make mutants-ci` | the mutant table (deliberate test bugs, each applied to a copy) of the units in `dv/mutants_ci.txt`, which now lists every unit with rows |
 | `make synth`, `make synth-reduced` | synthesis and slow-corner timing, outside CI |
@@ -173,10 +173,12 @@ separate minimum and maximum delays on every port), because the whole block is
 about 5.6 million cells. The sizes are beam_out at 4 beams; schedule, regs,
 snapshot and weight_bank at 4 elements and 1 beam; ingest and covariance at 2
 elements; capture at 1 element, 1 beam and 16 rows, with its row packer also
-laid out alone; equalizer and combiner at 1 element, 1 beam and 2 taps (a
-layout-only parameter whose default is the specification's tap count); the
-engine as separate runs of its MAC array, commit path, update stage and
-reciprocal, which are hierarchy boundaries of the shipped RTL.
+laid out alone; equalizer and combiner at 1 element, 1 beam and 2 and 1 taps
+(a layout-only parameter whose default is the specification's tap count); the
+cascade at 1 beam; the engine as one run per module: sequencer, MAC array at 2
+of its 4 lanes, the tail's sums and step stages, reciprocal, update stage,
+constraint store, and commit path at 1 of its 4 lanes (`Lanes`, another
+layout-only parameter).
 
 ## Known issues
 
@@ -191,14 +193,14 @@ weakness found, with its reason.
   (2 elements, about 33,000 cells) was stopped in detailed routing after 2 h
   46 min, with 3,969 violations at 40% of the first routing pass and 9.9 GB in
   use, so it stays open with global routing as its best step. The new sizes of
-  `syn/pnr/units.txt` have not been laid out: equalizer and combiner at one
-  element with 2 of their taps (25,074 and 35,332 cells after synthesis), the
-  engine as four submodule runs (MAC array 31,109, update 31,914, reciprocal
-  21,143, commit path 54,895 cells, the last still above the size of a run),
-  and the capture row packer alone (13,464 cells). The whole capture unit
+  `syn/pnr/units.txt` have not been laid out: the equalizer at one element
+  with 2 of its taps (25,074 cells after synthesis), the combiner with 1 of
+  its taps (17,723 cells in a quick Yosys synthesis), the engine as one run
+  per module (the update stage, 30,796 cells in a quick Yosys synthesis, is
+  still above the size of a run), the cascade at one beam, and the capture
+  row packer alone (13,464 cells). The whole capture unit
   stays at 75,986 cells with 16 macros even at one element and 16 rows,
-  because a 4,096-bit row is read in one clock. The cascade unit has no layout
-  wrapper yet.
+  because a 4,096-bit row is read in one clock.
 - Full-size `make synth` (`syn/results.rst`) is from an earlier revision,
   before the reset stages, the cascade unit, the combiner's merged shift and
   saturation stage and the capture `WLAST` reset. With the false paths gone,
