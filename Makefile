@@ -60,7 +60,7 @@ LINT_SLANG := $(addprefix lint-slang-,$(LINT_BUILDS))
 TEST_DIRS := model tb engine_tb tb_cascade
 TESTS := $(addprefix test-,$(TEST_DIRS))
 
-.PHONY: all lint elab test formal synth synth-reduced gates mutants mutants-ci clean
+.PHONY: all lint elab test formal model synth synth-reduced gates mutants mutants-ci clean
 .PHONY: pnr
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) lint-header $(TESTS)
 
@@ -150,6 +150,10 @@ gates:
 # Formal proofs, small builds of single units
 formal:
 	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
+
+# Murphi model of the cascade record protocol, outside CI, needs rumur
+model:
+	$(MAKE) -C formal/murphi BUILD=$(abspath $(BUILD))/model
 
 # Mutants, deliberate test bugs applied to copies under build/mutants
 MUTANTS := $(PYTHON) scripts/mutants.py
