@@ -1298,8 +1298,8 @@ is counted on that hop and again on every later one.
 
 The records of the distributed adaptation will have these payloads. A record's indices are
 the low 28 bits of a sample index in the receiving chip's own index, so each
-hop adds the low 28 bits of its ``CAS_OFFSET`` (for update records going up,
-subtracts them) modulo ``2^28``. Records are outstanding for far fewer than
+hop subtracts the low 28 bits of its ``CAS_OFFSET`` (for update records going up,
+adds them) modulo ``2^28``. Records are outstanding for far fewer than
 ``2^27`` samples, so the low bits identify them. A chip turns an apply index
 into the full index nearest its own current index.
 
@@ -1356,6 +1356,315 @@ saturate to 24 bits exactly as the Pass arithmetic's ``e``. Every field that
 is zero in this table is sent as zero and ignored on receipt. Four records of
 8 words per 64 clocks, the most that snapshots every 64 clocks can give, fill
 half of a link's word slots.
+
+Record protocol
+~~~~~~~~~~~~~~~
+
+This is the protocol that the merge and the engine of the distributed
+adaptation must follow. It is not in the RTL yet. Its rules were model-checked
+in Murphi before the RTL (see the formal page, section Cascade record
+protocol), and several of them exist because a first version of the model
+found a case that ended with two chips holding different weights and no error.
+The numbers that the records carry are defined in Distributed adaptation
+arithmetic.
+
+In a cascade role a pass no longer updates ``wa`` at its end. It sends a
+contribution record and holds its ``u_c`` and the commit it formed. The first
+chip sends its records on ``cas_out_rec``. A middle chip merges each of its own
+records with the arriving record of the same beam and snapshot and sends the
+merged record on. The last chip merges too, decides the update exactly as a
+standalone engine would, and sends one update record back for every merged
+record. Each chip applies the update at the apply index ``A`` that the record
+carries, in the same clock on every chip, and the last chip applies its own
+update at ``A`` as well. In standalone ``A`` is the current index and nothing
+of this section applies.
+
+**Record kinds.** Each chip in a cascade role sends exactly one contribution
+record per snapshot and beam, in snapshot order and within a snapshot in beam
+order. Its kind is given by word 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - ``VOID``
+     - ``FROZEN``
+     - ``TIMEOUT``
+     - Sent for
+   * - Pass
+     - 0
+     - 0
+     - 0
+     - A pass of the beam, with ``APPLIED`` and the numbers
+   * - Frozen
+     - 1
+     - 1
+     - 0
+     - A snapshot that the beam skips because it is frozen
+   * - Dropped
+     - 1
+     - 0
+     - 0
+     - A dropped snapshot
+   * - Time-out void
+     - 1
+     - 0
+     - 1
+     - Formed only by a merge, see below
+   * - Trip request
+     - 0
+     - 1
+     - 0
+     - A disagreement found at a merge, or a pass of a beam marked by a
+       reset (see Reset of one chip)
+
+Every field that the kind does not use is sent as zero. A record's key is its
+beam and snapshot index. Key ``(s1, b1)`` comes before ``(s2, b2)`` when
+``s1 − s2`` modulo ``2^28``, read as a signed 28-bit number, is negative, or
+when it is zero and ``b1 < b2``.
+
+``APPLIED`` counts the updates that the chip has applied to the beam since its
+``wa`` was last cleared, by ``rst_n``, a soft reset, clear-wa or a trip,
+modulo 256.
+
+**Words on the link.** A sender puts the words of one record on its link in
+consecutive clocks, with no gap, and a middle chip forwards return-link words
+with their clocks unchanged. A receiver takes a record when its ``START`` word
+and the words after it arrive in consecutive clocks, each with the sequence
+number that follows the one before (see Record words), until the record has
+its 8 or 5 words. It discards the record, and counts it in
+``CAS_REC_DROP_CNT``, when a clock inside it has no word, when a word is out
+of sequence, or when a ``START`` word comes before it is complete. A word that
+belongs to no open record is discarded and counted the same way. A ``START``
+word with a sequence error still opens a new record.
+
+The rule on gaps is needed because sequence numbers of 3 bits cannot see 8
+lost words. Suppose the first chip sends two records back to back and the link
+loses the last 3 words of the first and the first 5 of the second. Without the
+rule, words 0 to 4 of the first record and words 5 to 7 of the second arrive
+with sequence numbers that follow on, and form one well-formed record with the
+first record's beam, snapshot and count and the second record's power and norm.
+It merges like any other record, and every chip applies the wrong update. On the
+return link the same loss across three update records can join the header and
+``A`` of one record to the ``g`` of another, and only the chips after the loss
+apply that ``g``, while their counts stay equal to the others'.
+
+**Hops.** A middle or last chip takes contribution records only while its
+partial-sum link is aligned, and subtracts the low 28 bits of ``CAS_OFFSET``
+from ``SNAP_INDEX``. A middle or last chip sends update records, its own or
+forwarded, only while its partial-sum link is aligned, and adds the low 28
+bits of ``CAS_OFFSET`` to ``SNAP_INDEX`` and ``APPLY`` before it sends them. A
+record that cannot cross a hop is discarded and counted in
+``CAS_REC_DROP_CNT``.
+
+**Merge.** A middle or last chip keeps two record FIFOs of 16 records each,
+one for its own records and one for the records taken from ``cas_in``. An
+upstream head whose key is not after the key of the last pop is stale,
+because its partner has already left by a time-out. In every clock the merge
+first discards stale heads, counting each in ``CAS_STALE_CNT``, and then pops
+at most once, by the first of these rules that applies:
+
+#. When both heads have the same key, both are popped and merged.
+#. When both heads have different keys, the head with the earlier key is
+   popped alone as a trip request and ``CAS_DISAGREE_CNT`` counts. Records
+   arrive in key order, so its partner was lost or the chips sample different
+   snapshots.
+#. When only one FIFO holds a record, its head is popped alone once it has
+   been in the FIFO for ``CAS_TIMEOUT.MERGE`` clocks. It becomes a time-out
+   void, unless it is a trip request, which stays one.
+   ``CAS_MERGE_TIMEOUT_CNT`` counts.
+
+A merged record goes out on ``cas_out_rec`` of a middle chip at most 4 clocks
+after both parts are complete. Two records with the same key merge as follows,
+the first row that applies deciding:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parts
+     - Merged record
+   * - Either is a trip request
+     - Trip request
+   * - Either is a time-out void
+     - Time-out void
+   * - Kinds differ (pass, frozen or dropped)
+     - Trip request, ``CAS_DISAGREE_CNT`` counts
+   * - Both pass records, ``APPLIED`` differs
+     - Trip request, ``CAS_DISAGREE_CNT`` counts
+   * - Both of one kind
+     - That kind. Two pass records give the sums of Distributed adaptation
+       arithmetic
+
+So every disagreement found anywhere in the chain reaches the last chip as a
+trip request. A time-out can hide a disagreement for one snapshot, and the
+records of the next snapshot show it again, as long as
+``CAS_TIMEOUT.MERGE`` covers fault-free operation (see Timing). A record
+waits at most ``CAS_TIMEOUT.MERGE`` clocks, so with that setting at most
+``2·SNAP_INTERVAL`` the own FIFO holds the records of at most three snapshots,
+12 with four beams.
+
+**Decision.** For each merged record the last chip sends one update record on
+``ret_out_rec`` with the record's beam and snapshot index and ``A = I +
+2·CAS_APPLY_LEAD``, where ``I`` is the index at its ingest output in the
+clock of the decision:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Merged record
+     - Update record
+   * - Pass, summed norm within ``AD_GUARD``
+     - ``COMMIT`` from the commit countdown, ``g``, ``H`` and ``LEAK`` as in
+       Distributed adaptation arithmetic
+   * - Pass, summed norm above ``AD_GUARD``
+     - ``TRIP``
+   * - Trip request
+     - ``TRIP``. ``CAS_FAULT_CNT`` counts and ``IRQ_STATUS.CAS_FAULT`` is
+       raised
+   * - Frozen, dropped or time-out void
+     - ``VOID``
+
+Update records leave in the order of the decisions. The commit countdowns,
+``p`` and the acquisition counts are kept by the last chip alone and move
+only on pass decisions.
+
+**Apply.** A chip that holds a pass of beam ``b`` on snapshot ``s`` waits for
+the update record with that key. The record is on time when its last word is
+taken in a clock before the one in which the chip's ingest output has index
+``A``. Then, in the clock of ``A``:
+
+* an update that is neither ``VOID`` nor ``TRIP`` starts the write-back of ``wa_c`` with
+  the chip's own ``u_c`` and the record's ``g``, ``H`` and ``LEAK``, and
+  writes the held commit if ``COMMIT`` is set, which swaps in the next clock.
+  ``APPLIED`` counts;
+* a ``VOID`` update releases the held pass and changes nothing;
+* a ``TRIP`` update clears ``wa_c`` and ``APPLIED``, discards any held pass of
+  the beam, and runs the commit-only pass of ``w = wd_c`` at the first free
+  pass slot at or after ``A``, with the swap in the next clock, the freeze,
+  ``AD_STATUS.TRIPPED``, ``AD_TRIP_CNT`` and ``IRQ_STATUS.GUARD_TRIP[b]`` as
+  for a standalone trip.
+
+A ``TRIP`` record acts on every chip that takes it, whether or not that chip
+holds a pass with its key. A ``TRIP`` record that is not on time acts at once,
+at the first free pass slot, and counts in ``CAS_LATE_UPDATE_CNT``. Any other
+update record that is not on time leaves the pass unapplied and counts in
+``CAS_LATE_UPDATE_CNT``. A chip gives a held pass up in clock ``e +
+CAS_TIMEOUT.HOLD + 1``, where ``e`` is the clock in which the pass ended,
+unless it has taken an update record with its key by then, that clock
+included. ``CAS_HOLD_TIMEOUT_CNT`` counts. An update record whose key matches no held
+pass is ignored. The next pass of a beam starts only once its previous pass is
+applied, released or given up, as in standalone.
+
+A chip that missed an update or a trip now differs from the others in
+``APPLIED`` or in ``FROZEN``, so its next contribution record disagrees at a
+merge and the beam trips on every chip. A trip clears ``APPLIED`` on every
+chip, so the counts agree again once the trip is applied everywhere. A beam
+that firmware freezes shows ``AD_STATUS.FROZEN`` only once every update of
+its earlier passes has been applied, released or given up, so a commit and
+its swap never meet a firmware write to the shadow.
+
+**Common thaw.** Firmware restarts a tripped beam with one engine-control
+thaw at the same instant on every chip (each chip's index of that instant
+follows from ``CAS_OFFSET``). It pushes the thaw once ``AD_STATUS`` shows the
+beam frozen on every chip. A thaw on only some chips makes the next records
+disagree on ``FROZEN``, and the beam trips again.
+
+**Reset of one chip.** ``rst_n`` or a soft reset of one chip during
+adaptation clears on that chip the held passes and update records, both
+record FIFOs, the key of the last pop and the sequence state, and clears
+``wa_c`` and ``APPLIED`` of every beam. It also marks every beam. A marked beam
+that is not frozen sends a trip request instead of each pass record, until a
+trip applied to the beam clears the mark. The reset chip therefore trips its
+adapting beams on every chip, even when the others' ``APPLIED`` happens to be
+a multiple of 256. A clear-wa event applied at one instant on every chip also
+clears the mark, which firmware uses at bring-up after a common ``rst_n``.
+
+The reset chip takes part in records again from its rejoin point, the first
+frame-marked beat at its ingest output after the reset ends. Before that
+clock it sends no record words and discards every word that it receives. From
+it on the hop rules above apply, and a first or middle chip also discards
+return-link words for 256 clocks more, so that update records that the next
+chip translated with the offset from before an ``rst_n`` have passed.
+Meanwhile the other chips keep running: their merges pop their own records as
+time-out voids, their held passes receive ``VOID`` updates and nothing changes
+on them.
+
+**Timing.** The three settings must cover fault-free operation, because a
+time-out or a late update there costs a void or a trip. Let ``N`` be the
+number of chips, ``d`` the largest hop latency, ``m`` the clocks from a
+complete pair at a middle chip to the first word of the merged record (at
+most 4) and ``f`` the forward delay of a middle chip on the return link (at
+most 4). The decision clock is the clock in which the last chip puts the
+update record into its queue for ``ret_out``, which holds ``NumBeam``
+records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Rule
+     - Four chips, four beams, ``d = 16``
+   * - ``CAS_APPLY_LEAD`` (last chip)
+     - Above ``5·NumBeam − 1 + (N − 1)·d + (N − 2)·f``, the clocks from a
+       decision to the last word of its update record at the first chip
+       with ``NumBeam − 1`` records queued before it
+     - Above 75, reset value 96
+   * - ``CAS_TIMEOUT.MERGE`` on chip ``c`` (``c = 1`` to ``N − 1``)
+     - Above ``c·(7 + d) + (c − 1)·m + 8·(NumBeam − 1)``, the longest wait of
+       an own record for its partner, and at most ``2·SNAP_INTERVAL``
+     - Above 101 on the last chip, reset value 112
+   * - ``CAS_TIMEOUT.HOLD`` (every chip)
+     - At least ``CAS_TIMEOUT.MERGE`` of the last chip plus
+       ``CAS_APPLY_LEAD``
+     - At least 208, reset value 224
+
+A ``CAS_TIMEOUT.MERGE`` shorter than the wait in fault-free operation is worse
+than a lost void. The model shows a hard reset after which one beam is frozen
+on one chip and adapting on the other, and every merge of that beam times out
+before the frozen record arrives, so the disagreement is never seen and no
+trip follows.
+
+**Registers.** These registers are added to the register map with the RTL.
+Their counters behave as every counter, and each count raises
+``IRQ_STATUS.CAS_LINK_ERR``, except ``CAS_FAULT_CNT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Fields
+     - Reset value
+   * - ``CAS_APPLY_LEAD``
+     - ``LEAD`` [15:0], clocks from a decision of the last chip to ``A``
+     - 96
+   * - ``CAS_TIMEOUT``
+     - ``MERGE`` [15:0], clocks a record waits at a merge for its partner.
+       ``HOLD`` [31:16], clocks a pass waits for its update record
+     - ``MERGE`` 112, ``HOLD`` 224
+   * - ``CAS_REC_DROP_CNT``
+     - Records and words discarded by a receiver or at a hop
+     - 0
+   * - ``CAS_STALE_CNT``
+     - Stale upstream records discarded at the merge
+     - 0
+   * - ``CAS_DISAGREE_CNT``
+     - Trip requests formed at this chip's merge
+     - 0
+   * - ``CAS_MERGE_TIMEOUT_CNT``
+     - Records popped alone by the merge time-out
+     - 0
+   * - ``CAS_LATE_UPDATE_CNT``
+     - Update records taken at or after their ``A``
+     - 0
+   * - ``CAS_HOLD_TIMEOUT_CNT``
+     - Passes given up for want of an update record
+     - 0
+   * - ``CAS_FAULT_CNT``
+     - Trips decided on a trip request (last chip)
+     - 0
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - ``CAS_FAULT`` [17], a cascade fault tripped a beam (last chip)
+     - 0
 
 Reset and soft reset
 ~~~~~~~~~~~~~~~~~~~~
