@@ -1802,6 +1802,86 @@ Open points of these tests
 * The records of the distributed adaptation are not built, so only the
   forwarding and the sequence numbers are tested.
 
+Record protocol tests
+~~~~~~~~~~~~~~~~~~~~~
+
+The record protocol of the distributed adaptation is not in the RTL yet. The
+Murphi model (see the formal page, Cascade record protocol) found the cases
+below, and each is planned as a test of ``dv/tb_cascade`` with its link
+models, which already drop record words on both links. Every one of them is
+waiting for the RTL. Expected outcomes come from the Record protocol
+subsection of the specification and from the C model of the chain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``cas_rec_joined_words``
+     - Two chips, two contribution records of the first chip sent back to
+       back (beams whose passes end in consecutive clocks). The link loses
+       the last word of the first record and the first 7 of the second. Both
+       records must be discarded and counted in ``CAS_REC_DROP_CNT`` on the
+       second chip, both beams must end in a ``VOID`` update or a trip on
+       both chips, and no update may be applied with the first record's key.
+       Then the same loss starting on a record's first word (one whole
+       record), which must end the same way with one record counted missing.
+       From the model's ``no_burst_rule`` run
+     - waiting for the RTL
+   * - ``cas_rec_reset_aliased_count``
+     - Two chips adapting one beam for exactly 256 updates after a common
+       thaw, so that ``APPLIED`` is 0 again, then a soft reset of the first
+       chip. Its first records after its rejoin point must be trip requests,
+       the beam must trip on both chips with ``CAS_FAULT_CNT`` and
+       ``IRQ_STATUS.CAS_FAULT`` on the last chip, and after a common thaw
+       both chips must hold ``wa = 0`` and apply the same updates. From the
+       model's ``no_rejoin_trip`` run
+     - waiting for the RTL
+   * - ``cas_rec_trip_clears_count``
+     - Three chips. A guard trip whose update record is lost on the return
+       hop to the first chip. The next records must disagree on ``FROZEN``,
+       the beam must trip again on every chip, and after one common thaw
+       ``APPLIED`` must be 0 on every chip and no further trip may follow.
+       From the model's ``trip_keeps_count`` run
+     - waiting for the RTL
+   * - ``cas_rec_merge_timeout_rule``
+     - Four reduced chips on 16-clock hops with ``CAS_TIMEOUT.MERGE`` of
+       every chip one above the rule of the specification. Fault-free, no
+       merge time-out may occur in 200 snapshots. Then an ``rst_n`` of the
+       first chip while the others adapt: after its role is set again and it
+       rejoins, the disagreement on ``FROZEN`` must trip every beam on every
+       chip within three snapshots. From the model's ``short_merge_timeout``
+       run, where a shorter setting hid that disagreement for ever
+     - waiting for the RTL
+   * - ``cas_rec_apply_lead_rule``
+     - Two full-size chips on a 16-clock hop, four beams at ``L = 1`` so
+       that their passes end a few clocks apart, and a soft reset of the
+       first chip so that the last chip's own records pop by time-out in
+       quick succession and their update records queue. With
+       ``CAS_APPLY_LEAD`` and
+       ``CAS_TIMEOUT.HOLD`` at their rules, ``CAS_LATE_UPDATE_CNT`` and
+       ``CAS_HOLD_TIMEOUT_CNT`` must stay 0, and fault-free every chip must
+       start each write-back in the clock of its ``A``. From the model's
+       ``short_apply_lead`` and ``short_hold_timeout`` runs
+     - waiting for the RTL
+   * - ``cas_rec_trip_request_timeout``
+     - Two chips, a soft reset of the last chip that ends while the first
+       chip's records cannot reach it. The last chip's own trip request pops
+       alone by the merge time-out and must still trip the beam on both
+       chips. From the model with a bound of two snapshots
+     - waiting for the RTL
+
+Open points of the record protocol tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* No test yet joins three update records on the return link with 8 lost
+  words. The model did not reach that case with one fault and two beams.
+* The rejoin rule that discards return-link words for 256 clocks after an
+  ``rst_n`` and the clear-wa that removes the reset mark are not in the model,
+  so they need tests of their own once the RTL is written.
+
 Coverage
 --------
 
