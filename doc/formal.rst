@@ -502,3 +502,369 @@ Gaps
   the issue and word registers, the queue head and the tail ports). A change
   to those names stops the proof and the simulation build, and the engine
   proof's file list must follow any new file that the adaptation RTL reads.
+
+Cascade record protocol
+-----------------------
+
+The record protocol of the distributed adaptation (interface specification,
+Multi-chip cascade, Record protocol) is model-checked in Murphi before its RTL
+exists. The model is ``formal/murphi/cascade_records.m``, checked by rumur, an
+explicit-state checker that visits every reachable state. One firing of its
+only rule is one clock of every chip, so the model keeps the clock-level order
+of words, pops, apply indices and time-outs that the specification fixes.
+
+``make model`` runs it. The target is not part of CI and ``.ci/run`` does not
+call it. It needs ``rumur`` on the path (Debian package ``rumur``) and stops
+with a message when it is missing. Each run is a copy of the model under
+``build/model`` with a few constants changed by ``formal/murphi/run_model.sh``,
+translated by rumur, compiled with ``-O2 -mcx16`` and run with four threads
+and a limit of 300 seconds. A run passes only when rumur reports no error,
+which includes every cover statement reached and the liveness property
+proved. A run that hits the limit fails.
+
+What the model holds
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Modelled as
+   * - Engine, per chip and beam
+     - Frozen state, ``APPLIED``, the reset mark, one held pass with its age,
+       and one update record waiting for its ``A``. A pass takes no time: its
+       record is ready in the clock of the snapshot
+   * - Links
+     - A delay line of words per hop on both links. Each word has its ``SEQ``,
+       ``START`` and, as a ghost, its place in its record and the whole record
+       it belongs to
+   * - Receivers
+     - The assembly rules of the specification, including the gap rule, the
+       sequence check and the hop rules
+   * - Merge
+     - Own and upstream FIFOs with the age of each record, the key of the
+       last pop, and the pop rules and merge table of the specification
+   * - Last chip
+     - The decision table, with a free choice of guard trip on every pass
+       decision, and a queue of update records
+   * - Environment
+     - A snapshot every 40 clocks on every chip. At a snapshot the
+       environment may drop it on every chip and may thaw every beam that is
+       frozen on every chip. Frame markers come every 20 clocks
+   * - Faults
+     - At most one per run, at any clock: a run of ``DROP_RUN`` lost words on
+       any one link starting at any word, a soft reset or ``rst_n`` of any
+       chip for 12 clocks, or one chip dropping a snapshot alone. After the
+       fault there are no guard trips and no common drops, and firmware thaws
+       at the first snapshot at which a beam is frozen on every chip
+
+Values are deliberately small. Records keep their lengths of 8 and 5 words
+and ``SEQ`` its 3 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constant
+     - Value
+     - Specification
+   * - Chips, beams
+     - 2 or 3, 2
+     - up to 4, 4
+   * - Hop latency ``d``, merge delay ``m``, forward delay ``f``
+     - 1, 0, 0
+     - up to 16, up to 4, up to 4
+   * - Snapshot interval
+     - 40 clocks
+     - at least 64
+   * - ``CAS_APPLY_LEAD``
+     - 12 (rule: above 11)
+     - 96
+   * - ``CAS_TIMEOUT.MERGE``
+     - 28 (rule: above 24 on the last of three chips)
+     - 112
+   * - ``CAS_TIMEOUT.HOLD``
+     - 40 (rule: at least 40)
+     - 224
+   * - Record FIFOs, update queue
+     - 2 records each (``NumBeam``)
+     - 16, 4
+   * - ``APPLIED``
+     - modulo 2
+     - modulo 256
+   * - Snapshot numbers, clocks
+     - modulo 4, modulo 160
+     - modulo ``2^28``
+
+``APPLIED`` modulo 2 makes the aliasing of a modulo-256 count reachable
+within two updates, so a rule that relies on the count never wrapping fails
+quickly in the model. The model asserts that every snapshot number and apply
+index it compares lies well within its ring, so the small rings cannot hide
+a case.
+
+To compare ``wa`` across chips without its numbers, the model keeps a ghost
+flag per beam and pair of chips that says whether the two hold the same
+history of updates. It stays set when both chips apply the same update in the
+same clock or both do nothing, is set again when both have been cleared and
+applied nothing since, and is cleared by anything else. An update whose ``g``
+words came from another record counts as a different update.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Property
+     - Model statement
+   * - Without a fault there is no time-out, late or unmatched update record,
+       sequence error, discarded word or record, stale record, trip request
+       or busy beam, and every chip holds the same frozen state, ``APPLIED``
+       and ``wa`` history of every beam in every clock. So every chip applies
+       the same updates
+     - assertions ending in ``without a fault``
+   * - After a fault, chips that disagree on a beam agree again within three
+       snapshots with passes, by a common trip or because nothing diverged.
+       A disagreement that outlives them is silent divergence
+     - ``silent divergence: chips disagree and no trip resolves it``
+   * - No update is applied that was formed from the numbers of two
+       contribution records
+     - ``update formed from the numbers of two contribution records``
+   * - Record FIFOs, send queues and the one waiting update per beam stay
+       within their depths
+     - ``merge FIFO overflow``, ``contribution send FIFO overflow``,
+       ``update send FIFO overflow``, ``second update of a beam before the
+       first was applied``
+   * - From every state the cascade can get back to every beam adapting on
+       every chip, no chip in reset and all chips agreeing, so no state is a
+       dead end. Every wait in the protocol also has its own bound (merge and
+       hold time-outs)
+     - liveness ``adaptation resumes``
+   * - Model guards: no record completes with a header word out of place,
+       an apply names a held pass, snapshot numbers and indices stay within
+       their rings
+     - assertions
+
+Three snapshots are the bound the protocol needs in the model. With two, the
+model finds a soft reset of the first chip that ends between two snapshots:
+the passes of the first snapshot cannot leave the chip before its rejoin
+point, their void updates come back after the next snapshot, which both chips
+then drop as busy, and only the third snapshot carries the trip requests.
+
+Covers make a vacuous run fail. Every run must reach an applied update, a
+guard trip, a common thaw, a common snapshot drop, a disagreement trip, a
+merge time-out and a held pass given up, and, where its faults can cause
+them, a record discarded at a gap, a sequence error, a word outside a record,
+a rejoin at a frame marker, a trip request after a reset, a stale record and
+a beam busy at a snapshot. A cover that does not apply to a run's faults is
+written so that the run reaches it trivially. In ``three_chips`` every cover
+was reached between 1,000 times (guard trip) and 42,831 times (word outside a
+record).
+
+Runs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 34 14 12 12
+
+   * - Run
+     - Copy
+     - Outcome
+     - States
+     - Wall time
+   * - ``two_chips``
+     - 2 chips, every fault, 8 words lost in a row
+     - pass
+     - 382,320
+     - 34 s
+   * - ``three_chips``
+     - 3 chips, every fault, 8 words lost in a row
+     - pass
+     - 752,820
+     - 128 s
+   * - ``two_chips_word_drop``
+     - 2 chips, one lost word, no resets
+     - pass
+     - 31,079
+     - 3 s
+   * - ``three_chips_word_drop``
+     - 3 chips, one lost word, no resets
+     - pass
+     - 55,376
+     - 13 s
+   * - ``no_burst_rule``
+     - 2 chips, gap rule off
+     - stops on the number check
+     - 5,712
+     - 0 s
+   * - ``no_burst_rule_divergence``
+     - 3 chips, gap rule and number check off, link faults only
+     - pass
+     - 186,750
+     - 42 s
+   * - ``no_rejoin_trip``
+     - 2 chips, no reset mark
+     - stops on silent divergence
+     - 335,795
+     - 18 s
+   * - ``trip_keeps_count``
+     - 2 chips, a trip counts as an update
+     - stops on silent divergence
+     - 355,718
+     - 26 s
+   * - ``short_apply_lead``
+     - 2 chips, ``CAS_APPLY_LEAD`` 4
+     - stops on a fault-free disagreement
+     - 901
+     - 0 s
+   * - ``short_merge_timeout``
+     - 2 chips, ``CAS_TIMEOUT.MERGE`` 14
+     - stops on a fault-free merge time-out
+     - 1,218
+     - 0 s
+   * - ``short_merge_timeout_divergence``
+     - The same, fault-free checks off
+     - stops on silent divergence
+     - 83,722
+     - 4 s
+   * - ``short_hold_timeout``
+     - 2 chips, ``CAS_TIMEOUT.HOLD`` 16
+     - stops on a fault-free hold time-out
+     - 1,766
+     - 0 s
+
+States are the distinct states visited, 925 bits each at three chips. Wall
+time is that of the verifier alone, and translating and compiling each copy
+takes about 35 seconds more. The times are those of one ``make model`` run
+while the machine was shared with synthesis, layout and simulation builds
+(load average between 27 and 40 on 8 cores), so they vary by a factor of two
+or more. An earlier run of ``three_chips`` at a load average of 40 took 187
+seconds, within the limit of 300. The whole target took 11 minutes 57 seconds
+of wall time and 9 minutes 39 seconds of user CPU time, most of it in
+compiling the verifiers.
+
+The weakened copies are deliberate protocol bugs, each one rule of the
+specification taken out of a copy of the model. They run with one thread so
+that the first error found is always the same, and each must stop on its
+message, or the target fails. A short ``CAS_TIMEOUT.MERGE`` first fails the
+fault-free checks, so its second copy turns those checks off
+(``FAULT_FREE_CHECKS``) to reach the silent divergence behind them.
+
+Counterexamples and what changed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some of these rules we wrote into the model from the start, because the
+case was plain on paper, and then took each out again to see the model find
+the case. The others the model found by itself. Each counterexample below
+changed the specification, and each has a weakened copy that finds it again
+and a test case waiting for the RTL in the verification plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Counterexample
+     - Change in the specification
+     - Weakened copy
+   * - 8 words lost on the partial-sum link across two records sent back to
+       back (the last word of one and the first 7 of the next). The sequence
+       numbers follow on, the receiver forms one record from the first's
+       header and the second's numbers, it merges, and both chips apply the
+       wrong update. The second record is missing and its beam times out.
+       No chip diverges, but nothing counts an error. Seen on paper first
+     - Words of a record come in consecutive clocks, and a record with a gap
+       is discarded
+     - ``no_burst_rule``
+   * - A soft reset of one chip when the others' ``APPLIED`` is a multiple of
+       the modulus. The reset chip's first records agree with the others', so
+       no trip follows, and its ``wa`` stays cleared while theirs does not.
+       Seen on paper first, then found with ``APPLIED`` modulo 4 after four
+       updates (1,006,443 states) and modulo 2
+     - A reset marks every beam, and a marked beam sends trip requests until
+       a trip clears the mark
+     - ``no_rejoin_trip``
+   * - A trip counted as an update, as a standalone trip does. A chip that
+       was reset or missed a trip keeps a different ``APPLIED`` through every
+       later trip, so the beam trips again after every thaw. Seen on paper
+       first
+     - A trip clears ``APPLIED``
+     - ``trip_keeps_count``
+   * - ``CAS_TIMEOUT.MERGE`` below the fault-free wait. After an ``rst_n`` of
+       one chip a beam is frozen there and adapting on the other, every merge
+       of that beam times out before the frozen record arrives, and the
+       disagreement is never seen. Found by the model
+     - The timing rule for ``CAS_TIMEOUT.MERGE``
+     - ``short_merge_timeout``, ``short_merge_timeout_divergence``
+   * - ``CAS_APPLY_LEAD`` or ``CAS_TIMEOUT.HOLD`` below the fault-free path.
+       Updates arrive after ``A`` or after the pass was given up with no fault.
+       The rules were worked out on paper, and the model fails below them
+     - The timing rules for both
+     - ``short_apply_lead``, ``short_hold_timeout``
+   * - A trip request popped alone by a merge time-out became a time-out
+       void and was lost, so a reset took a snapshot longer to trip. Found by
+       the model with a bound of two snapshots
+     - A trip request popped alone stays a trip request
+     - none
+
+The first error the model reported was one of the model, not of the
+protocol. A common snapshot drop at every snapshot after a lost update kept
+two chips apart for ever, because no pass ever compared them. The bound on a
+disagreement therefore counts snapshots with passes, not clocks.
+
+Exactly 8 lost words in a row were run on every link of two and three chips,
+starting at every word. On the partial-sum link a contribution record is
+exactly 8 words long, so a loss that starts on a record's first word takes
+that record and nothing else, and the sequence numbers see nothing. The merge
+then decides by its pop rules. When a later record of the same snapshot
+arrives before ``CAS_TIMEOUT.MERGE`` runs out, the heads differ and the beam
+trips on every chip. When the lost record was the last of its snapshot, the
+own record times out and the update is a common void. A loss that starts
+inside a record joined two records, as in the first row above, until the gap
+rule discarded them. On the return link 8 words take one update record of 5
+and the start of the next, and the remainder of the second is discarded as
+words outside a record. The chips after the loss miss both updates, give the
+passes up, and their next records disagree on ``APPLIED``, so the beam trips
+on every chip, or nothing changes when both updates were voids. A joined
+update record needs three update records back to back. With one fault and two
+beams the model never completes one before its ``A``
+(``no_burst_rule_divergence`` passes with the gap rule and the number check
+both off), because three back-to-back update records come only from
+decisions in consecutive clocks, and those are voids and trips. With more
+beams or a second fault a joined record could carry one record's key and ``A``
+with another's ``g``, applied only by the chips after the loss, which is
+silent divergence. The model does not show that case, and the gap rule
+covers the return link as well.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Two beams, up to three chips and a hop latency of 1 clock. The timing rules
+  of the specification are the model's rules written for any size, and only
+  their instances at these sizes are checked.
+* The snapshot interval is longer than a beam's whole cycle, so the engine
+  never waits for a snapshot buffer. A beam still holding a pass at the next
+  snapshot drops it instead, and the buffers, the drops they cause when
+  snapshots come every 64 clocks, and FIFO fills above one snapshot's records
+  are not checked. The FIFO depth of 16 in the specification rests on its own
+  argument, not on the model.
+* Passes take no time and end in the same clock on every chip.
+* At most one fault per run, and no repeated words. A lost trip record
+  after a guard trip is covered, because guard trips are free before the
+  fault.
+* Resets last 12 clocks. The rejoin point is the first frame marker after
+  the reset. The hop offsets are not modelled: a reset chip's hops carry no
+  records until its rejoin point, which stands for the hop rules, and the
+  256 clocks in which a chip discards return-link words after an ``rst_n``
+  are not modelled.
+* Firmware freeze and clear-wa events are not modelled, so neither the rule
+  that a frozen beam shows ``FROZEN`` only after its earlier updates nor the
+  clear-wa that removes the reset mark is checked.
+* The numbers of the records are not modelled, only whether they belong to
+  one record. The guard trip is a free choice.
+* The engine pipeline that holds a pass until ``A`` is not modelled clock by
+  clock, so neither a pass abandoned because a trip's ``A`` came while it ran
+  nor the order of passes behind a beam that waits for its update is checked.
+  No second model of that pipeline has been written yet.
