@@ -17,7 +17,7 @@ WEAK := MODEL_THREADS=1 ./run_model.sh $(BUILD)
 
 PROTOCOL_RUNS := two_chips three_chips two_chips_word_drop three_chips_word_drop
 WEAK_RUNS := no_burst_rule no_burst_rule_divergence no_rejoin_trip trip_keeps_count \
-             short_apply_lead short_merge_timeout short_hold_timeout
+             short_apply_lead short_merge_timeout short_merge_timeout_divergence short_hold_timeout
 
 .PHONY: all check-tool $(PROTOCOL_RUNS) $(WEAK_RUNS)
 
@@ -58,7 +58,11 @@ short_apply_lead: check-tool
 	$(WEAK) $@ "chips disagree without a fault" CHIPS=2 APPLY_LEAD=4
 
 short_merge_timeout: check-tool
-	$(WEAK) $@ "silent divergence: chips disagree and no trip resolves it" CHIPS=2 MERGE_TIMEOUT=14
+	$(WEAK) $@ "merge time-out without a fault" CHIPS=2 MERGE_TIMEOUT=14
+
+short_merge_timeout_divergence: check-tool
+	$(WEAK) $@ "silent divergence: chips disagree and no trip resolves it" CHIPS=2 MERGE_TIMEOUT=14 \
+	  FAULT_FREE_CHECKS=false
 
 short_hold_timeout: check-tool
 	$(WEAK) $@ "held pass timed out without a fault" CHIPS=2 HOLD_TIMEOUT=16

@@ -29,6 +29,10 @@ const
   -- snapshots with passes that a disagreement between chips may outlive
   DIVERGE_MAX : 3;
 
+  -- checks of fault-free operation, off only in a weakened copy that must
+  -- reach a fault first
+  FAULT_FREE_CHECKS : true;
+
   -- protocol rules that the first runs showed to be needed
   BURST_RULE : true;
   REJOIN_TRIP : true;
@@ -247,6 +251,11 @@ begin
   return d;
 end;
 
+function fault_free() : boolean;
+begin
+  return FAULT_FREE_CHECKS & !faulted;
+end;
+
 function in_reset(c : chip_t) : boolean;
 begin
   return reset[c] != RUNNING;
@@ -414,7 +423,7 @@ begin
       engine[c][b].pend_match := match;
     else
       -- a late trip still trips, at once
-      if !faulted then
+      if fault_free() then
         error "trip record after its apply index without a fault";
       endif;
       trip(c, b, act);
@@ -431,14 +440,14 @@ begin
       engine[c][b].pend_intact := intact;
       engine[c][b].pend_match := true;
     else
-      if !faulted then
+      if fault_free() then
         error "update record after its apply index without a fault";
       endif;
       release(c, b);
     endif;
   elsif u.decision = APPLY then
     -- the pass was given up or never made here
-    if !faulted then
+    if fault_free() then
       error "update record for no held pass without a fault";
     endif;
   endif;
@@ -475,7 +484,7 @@ begin
 
   if engine[c][b].held & !engine[c][b].pend then
     if engine[c][b].held_age = HOLD_TIMEOUT then
-      if !faulted then
+      if fault_free() then
         error "held pass timed out without a fault";
       endif;
       seen.hold_timeout := true;
@@ -501,7 +510,7 @@ begin
       r.kind := DROPPED;
     elsif engine[c][b].held then
       -- the model has no snapshot buffers, a busy beam drops the snapshot
-      if !faulted then
+      if fault_free() then
         error "beam still busy at the next snapshot without a fault";
       endif;
       seen.busy := true;
@@ -578,7 +587,7 @@ begin
       u.decision := APPLY;
     endif;
   case TRIPREQ:
-    if !faulted then
+    if fault_free() then
       error "disagreement trip without a fault";
     endif;
     seen.disagree_trip := true;
@@ -596,7 +605,7 @@ procedure merge(c : chip_t; guard : boolean; var act : acts_t);
 var m : contrib_t; merged : boolean;
 begin
   while upstream[c].fill > 0 & stale(c, upstream[c].item[0]) do
-    if !faulted then
+    if fault_free() then
       error "stale upstream record without a fault";
     endif;
     seen.stale := true;
@@ -624,7 +633,7 @@ begin
   elsif own[c].fill > 0 & own[c].age[0] = MERGE_TIMEOUT then
     m := own[c].item[0];
     cqueue_pop(own[c]);
-    if !faulted then
+    if fault_free() then
       error "merge time-out without a fault";
     endif;
     seen.merge_timeout := true;
@@ -634,7 +643,7 @@ begin
   elsif upstream[c].fill > 0 & upstream[c].age[0] = MERGE_TIMEOUT then
     m := upstream[c].item[0];
     cqueue_pop(upstream[c]);
-    if !faulted then
+    if fault_free() then
       error "merge time-out without a fault";
     endif;
     seen.merge_timeout := true;
@@ -694,7 +703,7 @@ begin
   endif;
   cbuild[h].expect := (w.seq + 1) % 8;
   if !seq_ok then
-    if !faulted then
+    if fault_free() then
       error "sequence error without a fault";
     endif;
     seen.seq_error := true;
@@ -702,7 +711,7 @@ begin
 
   if w.pos = 0 then
     if cbuild[h].open then
-      if !faulted then
+      if fault_free() then
         error "record cut short without a fault";
       endif;
     endif;
@@ -712,7 +721,7 @@ begin
     cbuild[h].origin := w.rec;
     cbuild[h].garbled := false;
   elsif !cbuild[h].open then
-    if !faulted then
+    if fault_free() then
       error "word outside a record without a fault";
     endif;
     seen.stray_word := true;
@@ -748,7 +757,7 @@ begin
   endif;
   ubuild[h].expect := (w.seq + 1) % 8;
   if !seq_ok then
-    if !faulted then
+    if fault_free() then
       error "sequence error without a fault";
     endif;
     seen.seq_error := true;
@@ -756,7 +765,7 @@ begin
 
   if w.pos = 0 then
     if ubuild[h].open then
-      if !faulted then
+      if fault_free() then
         error "record cut short without a fault";
       endif;
     endif;
@@ -767,7 +776,7 @@ begin
     ubuild[h].garbled := false;
     ubuild[h].intact := true;
   elsif !ubuild[h].open then
-    if !faulted then
+    if fault_free() then
       error "word outside a record without a fault";
     endif;
     seen.stray_word := true;
@@ -1016,7 +1025,7 @@ begin
       heard := true;
     endif;
     if BURST_RULE & cbuild[h].open & !heard then
-      if !faulted then
+      if fault_free() then
         error "record cut at a gap without a fault";
       endif;
       close_cbuild(h);
@@ -1037,7 +1046,7 @@ begin
       endif;
     endif;
     if BURST_RULE & ubuild[LAST - 1 - k].open & !heard then
-      if !faulted then
+      if fault_free() then
         error "record cut at a gap without a fault";
       endif;
       close_ubuild(LAST - 1 - k);
@@ -1139,7 +1148,7 @@ begin
   -- ghosts: history of wa and how long the chips have disagreed
   for b : beam_t do
     history(act[b], b);
-    if !faulted then
+    if fault_free() then
       assert all_agree(b) "chips disagree without a fault";
     endif;
     if any_reset() | all_agree(b) then
