@@ -1381,7 +1381,10 @@ of this section applies.
 
 **Record kinds.** Each chip in a cascade role sends exactly one contribution
 record per snapshot and beam, in snapshot order and within a snapshot in beam
-order. Its kind is given by word 0:
+order. Passes keep that order too, so a pass that waits for the previous
+update of its beam holds back the passes behind it, and the records of a
+dropped snapshot wait behind those of earlier snapshots. The kind of a record
+is given by word 0:
 
 .. list-table::
    :header-rows: 1
@@ -1545,7 +1548,10 @@ taken in a clock before the one in which the chip's ingest output has index
   for a standalone trip.
 
 A ``TRIP`` record acts on every chip that takes it, whether or not that chip
-holds a pass with its key. A ``TRIP`` record that is not on time acts at once,
+holds a pass with its key. A pass of the beam that is still running in the
+clock of ``A`` is abandoned, and its snapshot gets a frozen record, because
+the chips that held the tripped pass start no pass of the beam before ``A``
+and are frozen from ``A`` on. A ``TRIP`` record that is not on time acts at once,
 at the first free pass slot, and counts in ``CAS_LATE_UPDATE_CNT``. Any other
 update record that is not on time leaves the pass unapplied and counts in
 ``CAS_LATE_UPDATE_CNT``. A chip gives a held pass up in clock ``e +
