@@ -1,6 +1,4 @@
--- Cascade record protocol: contribution records up the chain, merges, the
--- last chip's decision, update records back, and apply at A on every chip.
--- One rule firing is one clock of every chip.
+-- Record protocol of the multi-chip cascade, one rule firing per clock of every chip
 
 const
   CHIPS : 3;
@@ -33,7 +31,7 @@ const
   -- reach a fault first
   FAULT_FREE_CHECKS : true;
 
-  -- protocol rules that the first runs showed to be needed
+  -- protocol rules, each taken out in one weakened copy
   BURST_RULE : true;
   REJOIN_TRIP : true;
   TRIP_CLEARS_COUNT : true;

@@ -1,11 +1,6 @@
 #!/usr/bin/env bash
-# One run of the record protocol model: a copy with some constants changed,
-# compiled by rumur and checked to the end.
-#
-# run_model.sh BUILD NAME EXPECT [CONSTANT=VALUE ...]
-#
-# EXPECT is "pass", or the error message on which a deliberately weakened
-# copy must stop.
+# One model run: run_model.sh BUILD NAME EXPECT [CONSTANT=VALUE ...]
+# EXPECT is "pass", or the error message on which a weakened copy must stop.
 set -euo pipefail
 
 build=$1
