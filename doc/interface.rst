@@ -1446,11 +1446,12 @@ lost words. Suppose the first chip sends two records back to back and the link
 loses the last 3 words of the first and the first 5 of the second. Without the
 rule, words 0 to 4 of the first record and words 5 to 7 of the second arrive
 with sequence numbers that follow on, and form one well-formed record with the
-first record's beam, snapshot and count and the second record's power and norm.
-It merges like any other record, and every chip applies the wrong update. On the
-return link the same loss across three update records can join the header and
-``A`` of one record to the ``g`` of another, and only the chips after the loss
-apply that ``g``, while their counts stay equal to the others'.
+first record's beam, snapshot and count and the second record's power and
+norm. It merges like any other record, and every chip applies the wrong
+update. On the return link the same loss across three update records can join
+the header and ``A`` of one record to the ``g`` of another, and only the chips
+after the loss apply that ``g``, while their counts stay equal to the
+others'.
 
 **Hops.** A middle or last chip takes contribution records only while its
 partial-sum link is aligned, and subtracts the low 28 bits of ``CAS_OFFSET``
@@ -1536,10 +1537,10 @@ the update record with that key. The record is on time when its last word is
 taken in a clock before the one in which the chip's ingest output has index
 ``A``. Then, in the clock of ``A``:
 
-* an update that is neither ``VOID`` nor ``TRIP`` starts the write-back of ``wa_c`` with
-  the chip's own ``u_c`` and the record's ``g``, ``H`` and ``LEAK``, and
-  writes the held commit if ``COMMIT`` is set, which swaps in the next clock.
-  ``APPLIED`` counts;
+* an update that is neither ``VOID`` nor ``TRIP`` starts the write-back of
+  ``wa_c`` with the chip's own ``u_c`` and the record's ``g``, ``H`` and
+  ``LEAK``, and writes the held commit if ``COMMIT`` is set, which swaps in
+  the next clock. ``APPLIED`` counts;
 * a ``VOID`` update releases the held pass and changes nothing;
 * a ``TRIP`` update clears ``wa_c`` and ``APPLIED``, discards any held pass of
   the beam, and runs the commit-only pass of ``w = wd_c`` at the first free
@@ -1551,23 +1552,27 @@ A ``TRIP`` record acts on every chip that takes it, whether or not that chip
 holds a pass with its key. A pass of the beam that is still running in the
 clock of ``A`` is abandoned, and its snapshot gets a frozen record, because
 the chips that held the tripped pass start no pass of the beam before ``A``
-and are frozen from ``A`` on. A ``TRIP`` record that is not on time acts at once,
-at the first free pass slot, and counts in ``CAS_LATE_UPDATE_CNT``. Any other
-update record that is not on time leaves the pass unapplied and counts in
-``CAS_LATE_UPDATE_CNT``. A chip gives a held pass up in clock ``e +
+and are frozen from ``A`` on.
+
+A ``TRIP`` record that is not on time acts at once, at the first free pass
+slot, and counts in ``CAS_LATE_UPDATE_CNT``. Any other update record that is
+not on time leaves the pass unapplied and counts in ``CAS_LATE_UPDATE_CNT``.
+A chip gives a held pass up in clock ``e +
 CAS_TIMEOUT.HOLD + 1``, where ``e`` is the clock in which the pass ended,
 unless it has taken an update record with its key by then, that clock
-included. ``CAS_HOLD_TIMEOUT_CNT`` counts. An update record whose key matches no held
-pass is ignored. The next pass of a beam starts only once its previous pass is
-applied, released or given up, as in standalone.
+included. ``CAS_HOLD_TIMEOUT_CNT`` counts. An update record whose key matches
+no held pass is ignored. The next pass of a beam starts only once the
+write-back of its previous pass is done, or that pass was released or given
+up, as in standalone. ``APPLIED`` counts in the clock of ``A``, so a record
+always reports the updates that the ``wa_c`` of its pass contains.
 
 A chip that missed an update or a trip now differs from the others in
 ``APPLIED`` or in ``FROZEN``, so its next contribution record disagrees at a
 merge and the beam trips on every chip. A trip clears ``APPLIED`` on every
 chip, so the counts agree again once the trip is applied everywhere. A beam
 that firmware freezes shows ``AD_STATUS.FROZEN`` only once every update of
-its earlier passes has been applied, released or given up, so a commit and
-its swap never meet a firmware write to the shadow.
+its earlier passes has been written back, released or given up, so a commit
+and its swap never meet a firmware write to the shadow.
 
 **Common thaw.** Firmware restarts a tripped beam with one engine-control
 thaw at the same instant on every chip (each chip's index of that instant
