@@ -647,6 +647,13 @@ Properties
        their rings
      - assertions
 
+A message that its receiver does not expect (a word outside a record, a
+stale record, an update record for no held pass or after its ``A``) is an
+error when no fault has happened. After a fault the specification gives each
+such message a rule, discard and count, and the model follows that rule and
+checks where it leads. An update record arriving while one of the same beam
+still waits for its ``A`` is an error in every case.
+
 Three snapshots are the bound the protocol needs in the model. With two, the
 model finds a soft reset of the first chip that ends between two snapshots:
 the passes of the first snapshot cannot leave the chip before its rejoin
