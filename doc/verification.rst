@@ -1821,14 +1821,17 @@ subsection of the specification and from the C model of the chain.
      - Status
    * - ``cas_rec_joined_words``
      - Two chips, two contribution records of the first chip sent back to
-       back (beams whose passes end in consecutive clocks). The link loses
-       the last word of the first record and the first 7 of the second. Both
-       records must be discarded and counted in ``CAS_REC_DROP_CNT`` on the
-       second chip, both beams must end in a ``VOID`` update or a trip on
-       both chips, and no update may be applied with the first record's key.
-       Then the same loss starting on a record's first word (one whole
-       record), which must end the same way with one record counted missing.
-       From the model's ``no_burst_rule`` run
+       back (beams at a small ``L``, so that their passes end less than 8
+       clocks apart). The link loses the last word of the first record and
+       the first 7 of the second. Both records must be discarded and counted
+       in ``CAS_REC_DROP_CNT`` on the second chip, and both keys must end in
+       a ``VOID`` or ``TRIP`` update on both chips, never in a pass update.
+       Then the same loss starting on a record's first word, which takes one
+       whole record and no receiver counter sees. It must end in a trip
+       (``CAS_DISAGREE_CNT``) when a later record of the same snapshot
+       follows within ``CAS_TIMEOUT.MERGE``, and otherwise in a ``VOID``
+       update (``CAS_MERGE_TIMEOUT_CNT``). From the model's
+       ``no_burst_rule`` run
      - waiting for the RTL
    * - ``cas_rec_reset_aliased_count``
      - Two chips adapting one beam for exactly 256 updates after a common
@@ -1860,8 +1863,8 @@ subsection of the specification and from the C model of the chain.
        that their passes end a few clocks apart, and a soft reset of the
        first chip so that the last chip's own records pop by time-out in
        quick succession and their update records queue. With
-       ``CAS_APPLY_LEAD`` and
-       ``CAS_TIMEOUT.HOLD`` at their rules, ``CAS_LATE_UPDATE_CNT`` and
+       ``CAS_APPLY_LEAD`` and ``CAS_TIMEOUT.HOLD`` at their rules,
+       ``CAS_LATE_UPDATE_CNT`` and
        ``CAS_HOLD_TIMEOUT_CNT`` must stay 0, and fault-free every chip must
        start each write-back in the clock of its ``A``. From the model's
        ``short_apply_lead`` and ``short_hold_timeout`` runs
