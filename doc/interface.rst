@@ -1360,14 +1360,6 @@ half of a link's word slots.
 Record protocol
 ~~~~~~~~~~~~~~~
 
-This is the protocol that the merge and the engine of the distributed
-adaptation must follow. It is not in the RTL yet. Its rules were model-checked
-in Murphi before the RTL (see the formal page, section Cascade record
-protocol), and several of them exist because a first version of the model
-found a case that ended with two chips holding different weights and no error.
-The numbers that the records carry are defined in Distributed adaptation
-arithmetic.
-
 In a cascade role a pass no longer updates ``wa`` at its end. It sends a
 contribution record and holds its ``u_c`` and the commit it formed. The first
 chip sends its records on ``cas_out_rec``. A middle chip merges each of its own
@@ -1378,6 +1370,13 @@ record. Each chip applies the update at the apply index ``A`` that the record
 carries, in the same clock on every chip, and the last chip applies its own
 update at ``A`` as well. In standalone ``A`` is the current index and nothing
 of this section applies.
+
+The merge and the engine that follow these rules are not in the RTL yet. The
+rules were model-checked in Murphi first (see the formal page, section
+Cascade record protocol), and several of them are there because the model,
+run without them, ends with two chips holding different weights and no
+error. The numbers that the records carry are defined in Distributed
+adaptation arithmetic.
 
 **Record kinds.** Each chip in a cascade role sends exactly one contribution
 record per snapshot and beam, in snapshot order and within a snapshot in beam
