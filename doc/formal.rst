@@ -686,12 +686,12 @@ Runs
      - 2 chips, every fault, 8 words lost in a row
      - pass
      - 382,320
-     - 34 s
+     - 37 s
    * - ``three_chips``
      - 3 chips, every fault, 8 words lost in a row
      - pass
      - 752,820
-     - 128 s
+     - 115 s
    * - ``two_chips_word_drop``
      - 2 chips, one lost word, no resets
      - pass
@@ -701,32 +701,32 @@ Runs
      - 3 chips, one lost word, no resets
      - pass
      - 55,376
-     - 13 s
+     - 8 s
    * - ``no_burst_rule``
      - 2 chips, gap rule off
      - stops on the number check
      - 5,712
-     - 0 s
+     - 1 s
    * - ``no_burst_rule_divergence``
      - 3 chips, gap rule and number check off, link faults only
      - pass
      - 186,750
-     - 42 s
+     - 43 s
    * - ``no_rejoin_trip``
      - 2 chips, no reset mark
      - stops on silent divergence
      - 335,795
-     - 18 s
+     - 23 s
    * - ``trip_keeps_count``
      - 2 chips, a trip counts as an update
      - stops on silent divergence
      - 355,718
-     - 26 s
+     - 27 s
    * - ``short_apply_lead``
      - 2 chips, ``CAS_APPLY_LEAD`` 4
      - stops on a fault-free disagreement
      - 901
-     - 0 s
+     - 1 s
    * - ``short_merge_timeout``
      - 2 chips, ``CAS_TIMEOUT.MERGE`` 14
      - stops on a fault-free merge time-out
@@ -736,7 +736,7 @@ Runs
      - The same, fault-free checks off
      - stops on silent divergence
      - 83,722
-     - 4 s
+     - 6 s
    * - ``short_hold_timeout``
      - 2 chips, ``CAS_TIMEOUT.HOLD`` 16
      - stops on a fault-free hold time-out
@@ -747,10 +747,10 @@ States are the distinct states visited, 925 bits each at three chips. Wall
 time is that of the verifier alone, and translating and compiling each copy
 takes about 35 seconds more. The times are those of one ``make model`` run
 while the machine was shared with synthesis, layout and simulation builds
-(load average between 27 and 40 on 8 cores), so they vary by a factor of two
+(load average between 15 and 27 on 8 cores), so they vary by a factor of two
 or more. An earlier run of ``three_chips`` at a load average of 40 took 187
-seconds, within the limit of 300. The whole target took 11 minutes 57 seconds
-of wall time and 9 minutes 39 seconds of user CPU time, most of it in
+seconds, within the limit of 300. The whole target took 12 minutes 53 seconds
+of wall time and 9 minutes 43 seconds of user CPU time, most of it in
 compiling the verifiers.
 
 The weakened copies are deliberate protocol bugs, each one rule of the
