@@ -1353,10 +1353,11 @@ into the full index nearest its own current index.
      - Payload bits
      - Field
    * - 0
-     - ``[1:0]``, ``[2]``, ``[3]``, ``[4]``, ``[15:8]``, ``[27:16]``
+     - ``[1:0]``, ``[2]``, ``[3]``, ``[4]``, ``[5]``, ``[15:8]``,
+       ``[7:6]`` and ``[27:16]``
      - ``BEAM``, ``VOID``, ``FROZEN``, ``TIMEOUT`` (made void by a merge
-       time-out), ``APPLIED`` (the chip's count of applied updates of the
-       beam, modulo 256), zero
+       time-out), ``FAULT`` (trip request), ``APPLIED`` (the chip's count of
+       applied updates of the beam, modulo 256), zero
    * - 1
      - ``[27:0]``
      - ``SNAP_INDEX``, snapshot index
@@ -1432,6 +1433,7 @@ is given by word 0:
    :header-rows: 1
 
    * - Kind
+     - ``FAULT``
      - ``VOID``
      - ``FROZEN``
      - ``TIMEOUT``
@@ -1440,30 +1442,38 @@ is given by word 0:
      - 0
      - 0
      - 0
+     - 0
      - A pass of the beam, with ``APPLIED`` and the numbers
    * - Frozen
+     - 0
      - 1
      - 1
      - 0
      - A snapshot that the beam skips because it is frozen
    * - Dropped
+     - 0
      - 1
      - 0
      - 0
      - A dropped snapshot
    * - Time-out void
-     - 1
      - 0
+     - 1
+     - any
      - 1
      - Formed only by a merge, see below
    * - Trip request
-     - 0
      - 1
-     - 0
+     - 1
+     - any
+     - any
      - A disagreement found at a merge, or a pass of a beam marked by a
        reset (see Reset of one chip)
 
-Every field that the kind does not use is sent as zero. A record's key is its
+``FAULT`` decides first, so a record with ``FAULT`` set is a trip request
+whatever its other bits. ``FROZEN`` and ``APPLIED`` are always the sender's
+own, and the sums of every kind but a pass are zero. Every other field that
+the kind does not use is sent as zero. A record's key is its
 beam and snapshot index. Key ``(s1, b1)`` comes before ``(s2, b2)`` when
 ``s1 − s2`` modulo ``2^28``, read as a signed 28-bit number, is negative, or
 when it is zero and ``b1 < b2``.
@@ -1843,18 +1853,18 @@ Sums are formed in chain order, the arriving sum plus the chip's own:
      - The merging chip's own
    * - ``TIMEOUT``
      - Set when either record has it
-   * - ``FAULT`` (word 0, bit 5)
-     - Set when the arriving record has it or the two disagree
+   * - ``FAULT``
+     - Set when either record has it, or when the merge table of Record
+       protocol makes the pair a trip request
    * - ``VOID``
      - Set when either record is void or ``FAULT`` is set. ``E``, ``Q`` and
        ``NORM`` are then zero
 
-The two records disagree when the arriving ``SNAP_INDEX``, translated into
-the chip's own index, differs from its own, when ``FROZEN`` or ``APPLIED``
-differ, or when ``VOID`` differs and neither record has ``TIMEOUT``. A
-merge that times out sends the waiting record alone with ``VOID`` and
-``TIMEOUT`` set, ``FAULT`` clear and the sums zero. ``FAULT`` carries a
-disagreement found at a middle chip on to the last chip, where it decides.
+Which pairs disagree is given once, by the merge table of Record protocol.
+A merge that times out sends the waiting record alone with ``VOID`` and
+``TIMEOUT`` set and the sums zero, and a waiting trip request keeps
+``FAULT``. ``FAULT`` carries a disagreement found at a middle chip on to the
+last chip, where it decides.
 
 Because each merge saturates, a partial sum beyond ``2^27`` is not restored
 by later chips. With ``E_RE`` of 100,000,000 on each of the first two chips
@@ -1906,9 +1916,10 @@ The thaw that follows reloads it in either case.
        Divergence guard, with the swap, freeze, ``TRIPPED`` and counts given
        there. The last chip's countdown is then zero, as after a standalone
        guard commit, so the first pass after the common thaw commits
-   * - Any, arriving after ``A``
+   * - Real or void, arriving after ``A``
      - Not applied and counted. The chip's applied count falls behind, so
-       its next record disagrees and trips the beam
+       its next record disagrees and trips the beam. A late trip acts at
+       once (Record protocol, Apply)
 
 A chain of one chip in the last role gives bit for bit the ``wa``, ``e``,
 ``p``, ``g``, ``h`` and commits of a standalone engine on the same snapshots,

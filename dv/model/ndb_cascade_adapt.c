@@ -228,7 +228,7 @@ void ndb_cascade_timeout(const ndb_contribution *alone, ndb_contribution *merged
   *merged = *alone;
   merged->is_void = 1;
   merged->timeout = 1;
-  merged->fault = 0;
+  merged->fault = alone->fault;
   empty_sums(merged);
 }
 
@@ -236,10 +236,14 @@ void ndb_cascade_merge(const ndb_contribution *upstream, const ndb_contribution 
                        uint32_t hop_offset, ndb_contribution *merged) {
   uint32_t snapshot = (upstream->snapshot - hop_offset) & INDEX_MASK;
   int either_timeout = upstream->timeout || own->timeout;
-  int disagree = upstream->fault || snapshot != own->snapshot ||
-                 upstream->frozen != own->frozen ||
-                 ((upstream->applied ^ own->applied) & APPLIED_MASK) != 0 ||
-                 (!either_timeout && upstream->is_void != own->is_void);
+  int both_pass = !upstream->is_void && !own->is_void;
+
+  /* A trip request wins, then a time-out void, then any disagreement */
+  int disagree = upstream->fault || own->fault || snapshot != own->snapshot ||
+                 (!either_timeout && (upstream->frozen != own->frozen ||
+                                      upstream->is_void != own->is_void ||
+                                      (both_pass && ((upstream->applied ^ own->applied) &
+                                                     APPLIED_MASK) != 0)));
 
   *merged = *own;
   merged->timeout = either_timeout;
