@@ -1204,6 +1204,14 @@ clock of arrival, valid or not. The index check sorts the beat:
      - Index error. Discarded, ``CAS_INDEX_ERR_CNT`` counts, the link is
        unaligned
 
+Every beat is sorted in its clock of arrival, whatever its lag, and a beat
+that costs the alignment leaves the link unaligned for the next beat that
+arrives. With ``CAS_LAG`` below 7 the on-time window reaches below zero, so a
+beat can be on time with ``λ < 0``, before its local beat has passed the
+reference point. Its marker is then compared with the marker that the local
+beat carries when it passes. Such a beat can never align the link, because the
+pairing looks only at local beats that have already passed.
+
 A beat that costs the alignment (marker lost or index error) and carries the
 frame marker is then paired as above in the same clock, so an upstream chip
 that restarted with a new index base is taken back at its first marker beat.
@@ -1258,8 +1266,13 @@ incomplete beat per beam there, and, because the middle chip does not send
 that beat, the same again on the last chip. A lost marker on that hop leaves
 the middle chip unaligned for one frame, so the last chip counts one frame of
 missing beats while the middle chip counts one marker lost and one frame of
-incomplete beats. Nothing in the link errors is counted in a standalone or
-first chip.
+incomplete beats.
+
+Because each arriving beat is sorted once, ``CAS_MARKER_LOST_CNT`` counts one
+for every beat sorted as marker lost, and two marker losses never fall in one
+clock. A standalone chip counts none of the link errors. A first chip counts
+only ``CAS_RET_SEQ_ERR_CNT``, because it is the only receiver of the return
+hop from the second chip.
 
 Record words
 ~~~~~~~~~~~~
