@@ -1300,6 +1300,8 @@ word to carry the previous word's ``SEQ`` plus one, modulo 8. A word that
 does not counts one error and sets the expectation from its own ``SEQ``, so a
 lost or repeated word counts exactly once on that hop. A sender that restarts
 its numbering counts once too, unless its new numbers happen to follow on.
+Because ``SEQ`` has 3 bits, a run of exactly 8 lost words, or of any multiple
+of 8, leaves the next word in sequence, and the check does not see it.
 
 No chip forms records yet. A middle or last chip forwards every
 return-link word to ``ret_out``, and a middle chip forwards every partial-sum
