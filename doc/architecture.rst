@@ -265,8 +265,11 @@ With frames at least 128 clocks apart, the local beat of an instant carried
 the frame marker exactly when the lag equals the clocks since the last local
 frame, so the marker check needs no index compare either. This holds for a
 lag of zero or more. A beat that arrives ahead of its reference point (only
-possible with ``CAS_LAG`` below 7) is stored with a flag, and the adder
-compares its marker with the delayed local beat's.
+possible with ``CAS_LAG`` below 7) is sorted in the same clock all the same.
+The receiver takes the frame flag at the combiner input, which leads the
+combiner output by the combiner's eight clocks, and keeps the markers of the
+next eight reference points in a shift register. A soft reset clears it, as
+it clears the combiner's beats in flight.
 
 **Elastic buffer.** Eight slots of 384 bits in flops, picked by bits [3:1] of
 the beat's local index, with bits [7:4] as a tag. A beat is written two

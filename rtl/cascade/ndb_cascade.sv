@@ -2,8 +2,10 @@
 // CAS_LAG beats, adds the upstream partial of the same sample index from the
 // link, rounds the sum to its beam outputs and, on a middle chip, sends it on.
 // A first chip sends its own partial, and a first or standalone chip rounds
-// its own partial to the beam outputs. Record words are checked and forwarded
-// on both links. Every link output is zero in reset and soft reset.
+// its own partial to the beam outputs. The frame flag at the combiner input
+// lets the receiver check the marker of a beat that arrives before its local
+// beat. Record words are checked and forwarded on both links. Every link
+// output is zero in reset and soft reset.
 module ndb_cascade
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -16,6 +18,7 @@ module ndb_cascade
     input  logic                                  soft_rst,
     input  cas_cfg_t                              cfg,
     output cas_stat_t                             stat,
+    input  logic                                  early_frame,
            ndb_part_if.sink                       part,
            ndb_beam_if.source                     out,
     input  logic                                  cas_in_valid,
@@ -82,47 +85,40 @@ module ndb_cascade
   // Link receive and elastic buffer
   logic                      write;
   logic       [KeyWidth-1:0] write_key;
-  logic                      write_marker;
-  logic                      write_check;
   link_beat_t                write_data;
   logic       [KeyWidth-1:0] read_key;
   logic                      read_hit;
-  logic                      read_marker;
-  logic                      read_check;
   link_beat_t                read_data;
   logic                      armed;
-  logic                      marker_err;
 
   ndb_cascade_rx #(
       .NumBeam (NumBeam),
       .KeyWidth(KeyWidth)
   ) u_rx (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .soft_rst       (soft_rst),
-      .enable         (receives),
-      .cas_lag        (cfg.lag),
-      .link_valid     (cas_in_valid),
-      .link_marker    (cas_in_marker),
-      .link_index     (cas_in_index),
-      .link_data      (cas_in_data),
-      .local_index    (part.index),
-      .local_frame    (part.valid && part.frame),
-      .late_marker_err(marker_err),
-      .write          (write),
-      .write_key      (write_key),
-      .write_marker   (write_marker),
-      .write_check    (write_check),
-      .write_data     (write_data),
-      .aligned        (stat.aligned),
-      .armed          (armed),
-      .offset         (stat.offset),
-      .lag            (stat.lag),
-      .lag_valid      (stat.lag_valid),
-      .align_done     (stat.align_done),
-      .late           (stat.late),
-      .index_err      (stat.index_err),
-      .marker_lost    (stat.marker_lost)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .soft_rst   (soft_rst),
+      .enable     (receives),
+      .cas_lag    (cfg.lag),
+      .link_valid (cas_in_valid),
+      .link_marker(cas_in_marker),
+      .link_index (cas_in_index),
+      .link_data  (cas_in_data),
+      .local_index(part.index),
+      .local_frame(part.valid && part.frame),
+      .early_frame(early_frame),
+      .write      (write),
+      .write_key  (write_key),
+      .write_data (write_data),
+      .aligned    (stat.aligned),
+      .armed      (armed),
+      .offset     (stat.offset),
+      .lag        (stat.lag),
+      .lag_valid  (stat.lag_valid),
+      .align_done (stat.align_done),
+      .late       (stat.late),
+      .index_err  (stat.index_err),
+      .marker_lost(stat.marker_lost)
   );
 
   ndb_cascade_elastic #(
@@ -130,19 +126,15 @@ module ndb_cascade
       .Depth   (ElasticDepth),
       .KeyWidth(KeyWidth)
   ) u_elastic (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .soft_rst    (soft_rst),
-      .write       (write),
-      .write_key   (write_key),
-      .write_marker(write_marker),
-      .write_check (write_check),
-      .write_data  (write_data),
-      .read_key    (read_key),
-      .read_hit    (read_hit),
-      .read_marker (read_marker),
-      .read_check  (read_check),
-      .read_data   (read_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .soft_rst  (soft_rst),
+      .write     (write),
+      .write_key (write_key),
+      .write_data(write_data),
+      .read_key  (read_key),
+      .read_hit  (read_hit),
+      .read_data (read_data)
   );
 
   // Adder, link transmit and final rounding
@@ -170,8 +162,6 @@ module ndb_cascade
       .flushed_new_bank(flushed_new_bank),
       .read_key        (read_key),
       .read_hit        (read_hit),
-      .read_marker     (read_marker),
-      .read_check      (read_check),
       .armed           (armed),
       .read_data       (read_data),
       .tx_valid        (tx_valid),
@@ -179,7 +169,6 @@ module ndb_cascade
       .tx_index        (tx_index),
       .tx_data         (tx_data),
       .out             (out),
-      .marker_err      (marker_err),
       .missing         (stat.missing),
       .incomplete      (stat.incomplete)
   );

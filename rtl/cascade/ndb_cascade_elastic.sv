@@ -1,8 +1,6 @@
 // Elastic buffer of upstream partials. A beat is stored in the slot picked by
 // the low bits of its local beat number, with the bits above as a tag, and
 // waits there until the delayed local beat of the same number reads the slot.
-// A beat whose marker could not be checked on arrival carries a flag, and the
-// adder compares its marker with the local one.
 // The slot is read and cleared on every clock, so an entry lives for at most
 // Depth clocks and a beat that came too early or too late fails the tag.
 module ndb_cascade_elastic
@@ -19,13 +17,9 @@ module ndb_cascade_elastic
     input  logic                                                       soft_rst,
     input  logic                                                       write,
     input  logic [KeyWidth-1:0]                                        write_key,
-    input  logic                                                       write_marker,
-    input  logic                                                       write_check,
     input  logic [ NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] write_data,
     input  logic [KeyWidth-1:0]                                        read_key,
     output logic                                                       read_hit,
-    output logic                                                       read_marker,
-    output logic                                                       read_check,
     output logic [ NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] read_data
 );
 
@@ -40,24 +34,18 @@ module ndb_cascade_elastic
 
   // Slot state
   logic [Depth-1:0]                full_q;
-  logic [Depth-1:0]                marker_q;
-  logic [Depth-1:0]                check_q;
   logic [Depth-1:0][ TagWidth-1:0] tag_q;
   logic [Depth-1:0][DataWidth-1:0] data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
-      full_q   <= '0;
-      marker_q <= '0;
-      check_q  <= '0;
-      tag_q    <= '0;
+      full_q <= '0;
+      tag_q  <= '0;
     end else begin
       full_q[read_slot] <= 1'b0;
       if (write) begin
-        full_q[write_slot]   <= 1'b1;
-        marker_q[write_slot] <= write_marker;
-        check_q[write_slot]  <= write_check;
-        tag_q[write_slot]    <= write_key[KeyWidth-1:SlotWidth];
+        full_q[write_slot] <= 1'b1;
+        tag_q[write_slot]  <= write_key[KeyWidth-1:SlotWidth];
       end
     end
   end
@@ -69,9 +57,7 @@ module ndb_cascade_elastic
   end
 
   // Read
-  assign read_hit    = full_q[read_slot] && tag_q[read_slot] == read_key[KeyWidth-1:SlotWidth];
-  assign read_marker = marker_q[read_slot];
-  assign read_check  = check_q[read_slot];
-  assign read_data   = data_q[read_slot];
+  assign read_hit  = full_q[read_slot] && tag_q[read_slot] == read_key[KeyWidth-1:SlotWidth];
+  assign read_data = data_q[read_slot];
 
 endmodule

@@ -13,6 +13,7 @@ package ndb_cascade_pkg;
   localparam int unsigned RecSeqWidth = 3;
 
   localparam int unsigned LagWidth = 7;
+  localparam int unsigned EarlyLead = 8;  // combiner latency, early frame to partial
   localparam int unsigned LagMeasWidth = 8;
 
   // tuser bit of a beam beat that lacks an upstream partial

@@ -9,10 +9,10 @@
 // instant, or an index error, unaligns the link, and a marked beat then pairs
 // again in the same clock.
 //
-// Index arithmetic is split into 32-bit halves over the two stages. The local
-// marker of an instant is known here only for a lag of zero or more, so a
-// beat that arrives ahead of its reference point (CAS_LAG below 7) carries
-// its marker to the adder, which checks it there.
+// Index arithmetic is split into 32-bit halves over the two stages. A beat
+// with a negative lag (CAS_LAG below 7) arrives before its local beat passes
+// the reference point, so we take the local markers of the next eight
+// reference points from the combiner input, eight clocks ahead.
 module ndb_cascade_rx
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -31,11 +31,9 @@ module ndb_cascade_rx
     input  logic   [     NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] link_data,
     input  index_t                                                           local_index,
     input  logic                                                             local_frame,
-    input  logic                                                             late_marker_err,
+    input  logic                                                             early_frame,
     output logic                                                             write,
     output logic   [    KeyWidth-1:0]                                        write_key,
-    output logic                                                             write_marker,
-    output logic                                                             write_check,
     output logic   [     NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] write_data,
     output logic                                                             aligned,
     output logic                                                             armed,
@@ -79,6 +77,19 @@ module ndb_cascade_rx
     end
   end
 
+  // Local markers of the next reference points, bit k - 1 for the one k
+  // clocks on. The combiner clears its beats in flight in a soft reset, so we
+  // clear these alike.
+  logic [EarlyLead-1:0] next_frames_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      next_frames_q <= '0;
+    end else begin
+      next_frames_q <= {early_frame, next_frames_q[EarlyLead-1:1]};
+    end
+  end
+
   // Input flops, with the local view in the clock of arrival
   logic                      in_valid_q;
   logic                      in_marker_q;
@@ -87,6 +98,7 @@ module ndb_cascade_rx
   logic   [LagMeasWidth-1:0] in_since_q;
   logic                      in_recent_q;
   index_t                    in_frame_index_q;
+  logic   [   EarlyLead-1:0] in_next_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,6 +116,7 @@ module ndb_cascade_rx
     in_data_q        <= link_data;
     in_since_q       <= since_frame_q;
     in_frame_index_q <= frame_index_q;
+    in_next_q        <= next_frames_q;
   end
 
   // Expected upstream index of a beat arriving with the aligning lag, a
@@ -160,6 +173,7 @@ module ndb_cascade_rx
   logic      [LagMeasWidth-1:0] check_since_q;
   logic                         check_recent_q;
   index_t                       check_frame_index_q;
+  logic      [   EarlyLead-1:0] check_next_q;
   distance_t                    to_counter_q;
   distance_t                    to_previous_q;
   logic      [        Half-1:0] next_lo;
@@ -188,6 +202,7 @@ module ndb_cascade_rx
     check_since_q       <= in_since_q;
     check_recent_q      <= in_recent_q;
     check_frame_index_q <= in_frame_index_q;
+    check_next_q        <= in_next_q;
     to_counter_q        <= distance(expect_lo_q, expect_hi_q, in_index_q);
     to_previous_q       <= distance(next_lo, next_hi, in_index_q);
   end
@@ -204,7 +219,7 @@ module ndb_cascade_rx
   logic                         on_time;
   logic                         is_late;
   logic                         bad_index;
-  logic                         marker_known;
+  logic                         ahead;
   logic                         local_marker;
   logic                         marker_bad;
 
@@ -230,11 +245,13 @@ module ndb_cascade_rx
   assign is_late = gap_small && !gap.low[0] && beat_lag > window_high && beat_lag <= late_high;
   assign bad_index = !on_time && !is_late;
 
-  // The last local frame is the instant's own frame when the lag is not
-  // negative, because frames are at least 128 clocks apart
-  assign marker_known = !beat_lag[StepWidth-1];
-  assign local_marker = check_recent_q && step_t'(check_since_q) == beat_lag;
-  assign marker_bad = marker_known && check_marker_q != local_marker;
+  // With a lag of zero or more the last local frame is the instant's own
+  // frame, because frames are at least 128 clocks apart. A lag of -k takes
+  // the marker of the reference point k clocks on.
+  assign ahead = beat_lag[LagStepWidth-1];
+  assign local_marker = ahead ? check_next_q[~beat_lag[2:0]] :
+      check_recent_q && step_t'(check_since_q) == beat_lag;
+  assign marker_bad = check_marker_q != local_marker;
 
   logic aligned_beat;
   logic store_aligned;
@@ -272,7 +289,7 @@ module ndb_cascade_rx
       learn_q <= learn;
       if (learn) begin
         aligned_q <= 1'b1;
-      end else if (lose || late_marker_err) begin
+      end else if (lose) begin
         aligned_q <= 1'b0;
       end
     end
@@ -351,7 +368,7 @@ module ndb_cascade_rx
       align_done  <= learn;
       late        <= aligned_beat && is_late && !soft_rst;
       index_err   <= aligned_beat && bad_index && !soft_rst;
-      marker_lost <= ((aligned_beat && on_time && marker_bad) || late_marker_err) && !soft_rst;
+      marker_lost <= aligned_beat && on_time && marker_bad && !soft_rst;
     end
   end
 
@@ -362,8 +379,6 @@ module ndb_cascade_rx
       offset_key_q;
   assign write = (learn || store_aligned) && !soft_rst;
   assign write_key = check_index_lo_q[KeyWidth:1] - key_offset[KeyWidth:1];
-  assign write_marker = check_marker_q;
-  assign write_check = !learn && !marker_known;
   assign write_data = check_data_q;
 
   assign aligned = aligned_q;

@@ -27,8 +27,6 @@ module ndb_cascade_sum
     input logic [NumBeam-1:0] flushed_new_bank,
     output logic [KeyWidth-1:0] read_key,
     input logic read_hit,
-    input logic read_marker,
-    input logic read_check,
     input logic armed,
     input logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] read_data,
     output logic tx_valid,
@@ -36,7 +34,6 @@ module ndb_cascade_sum
     output index_t tx_index,
     output logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] tx_data,
     ndb_beam_if.source out,
-    output logic marker_err,
     output logic missing,
     output logic incomplete
 );
@@ -61,14 +58,11 @@ module ndb_cascade_sum
     logic incomplete;
   } side_t;
 
-  // Upstream partial of the delayed local beat, its marker checked here only
-  // when the receiver could not
+  // Upstream partial of the delayed local beat
   logic match;
-  logic marker_bad;
 
-  assign read_key   = local_index[KeyWidth:1];
-  assign marker_bad = read_check && read_marker != local_frame;
-  assign match      = local_valid && read_hit && !marker_bad;
+  assign read_key = local_index[KeyWidth:1];
+  assign match    = local_valid && read_hit;
 
   // Adder
   link_beat_t upstream;
@@ -159,11 +153,9 @@ module ndb_cascade_sum
   // Link status pulses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      marker_err <= 1'b0;
       missing    <= 1'b0;
       incomplete <= 1'b0;
     end else begin
-      marker_err <= local_valid && read_hit && marker_bad && !soft_rst;
       missing    <= local_valid && !read_hit && armed && !soft_rst;
       incomplete <= local_valid && !match && !soft_rst;
     end

@@ -379,6 +379,7 @@ module ndb_top
       .soft_rst         (cascade_soft_rst),
       .cfg              (cas_cfg),
       .stat             (cas_stat),
+      .early_frame      (cal_stream.valid && cal_stream.frame),
       .part             (partials),
       .out              (beams),
       .cas_in_valid     (cas_in_valid),
