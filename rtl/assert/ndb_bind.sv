@@ -467,7 +467,37 @@ bind ndb_cascade ndb_cascade_link_chk #(
     .ret_out_valid    (ret_out_valid),
     .ret_out_rec      (ret_out_rec),
     .out_valid        (out.valid),
-    .out_incomplete   (out.incomplete)
+    .out_incomplete   (out.incomplete),
+    .stat             (stat)
+);
+
+bind ndb_cascade ndb_cascade_rx_chk #(
+    .KeyWidth(KeyWidth),
+    .Depth   (ElasticDepth)
+) u_cascade_rx_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .soft_rst    (soft_rst),
+    .cas_lag     (cfg.lag),
+    .early_frame (early_frame),
+    .part_frame  (part.valid && part.frame),
+    .aligned     (u_rx.aligned_q),
+    .check_valid (u_rx.check_valid_q),
+    .check_marker(u_rx.check_marker_q),
+    .check_recent(u_rx.check_recent_q),
+    .check_since (u_rx.check_since_q),
+    .ahead       (u_rx.ahead),
+    .learn       (u_rx.learn),
+    .write       (write),
+    .write_key   (write_key),
+    .read_key    (read_key),
+    .read_hit    (read_hit),
+    .local_valid (local_valid),
+    .local_frame (local_frame),
+    .late        (stat.late),
+    .index_err   (stat.index_err),
+    .marker_lost (stat.marker_lost),
+    .align_done  (stat.align_done)
 );
 
 bind ndb_cascade_delay ndb_cascade_delay_chk #(

@@ -1,6 +1,6 @@
 // Checks on the link ports of ndb_cascade: quiet outputs outside the roles
-// that drive them, beats that follow the role, and record words forwarded
-// unchanged
+// that drive them, beats that follow the role, record words forwarded
+// unchanged and link errors counted only in the roles that receive
 module ndb_cascade_link_chk
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -28,7 +28,8 @@ module ndb_cascade_link_chk
     input logic                          ret_out_valid,
     input logic      [     RecWidth-1:0] ret_out_rec,
     input logic                          out_valid,
-    input logic                          out_incomplete
+    input logic                          out_incomplete,
+    input cas_stat_t                     stat
 );
 
   logic link_quiet;
@@ -117,6 +118,36 @@ module ndb_cascade_link_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       out_incomplete |-> out_valid && (role == RoleMiddle || role == RoleLast))
   else $error("ndb_cascade_link_chk: incomplete beat outside a receiving role");
+
+  // A first chip counts only the return hop, a standalone chip nothing. The
+  // pulses trail the role by up to three clocks.
+  cas_role_e [2:0] role_q;
+  logic            role_steady;
+  logic            beat_errors;
+
+  always_ff @(posedge clk) begin
+    role_q <= {role_q[1:0], role};
+  end
+
+  assign role_steady = role == role_q[0] && role == role_q[1] && role == role_q[2];
+  assign beat_errors = stat.missing || stat.late || stat.index_err || stat.marker_lost ||
+      stat.incomplete || stat.rec_err || stat.align_done;
+
+  a_first_counts_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      role == RoleFirst && role_steady |-> !beat_errors)
+  else $error("ndb_cascade_link_chk: first chip counted a partial-sum link event");
+
+  a_standalone_counts_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      role == RoleStandalone && role_steady |-> !beat_errors && !stat.ret_err)
+  else $error("ndb_cascade_link_chk: standalone chip counted a link event");
+
+  c_first_ret_err :
+  cover property (@(posedge clk) disable iff (!rst_n) role == RoleFirst && stat.ret_err);
+
+  logic unused_stat;
+  assign unused_stat = ^{stat.aligned, stat.lag_valid, stat.lag, stat.offset};
 
   c_first_beat :
   cover property (@(posedge clk) disable iff (!rst_n) role == RoleFirst && cas_out_marker);
