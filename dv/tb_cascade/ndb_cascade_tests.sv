@@ -18,6 +18,7 @@ class ndb_cas_tests;
       "cas_reset": reset_midstream();
       "cas_bank_swap": bank_swap();
       "cas_null": null_depth();
+      "cas_early_beats": early_beats();
       default: ndb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -322,6 +323,92 @@ class ndb_cas_tests;
     if (env.num_chips == 4)
       env.check(env.last().latency <= CasLatencyLimit, $sformatf(
                 "cascade latency %0d clocks over the limit of %0d", env.last().latency, CasLatencyLimit));
+  endtask
+
+  // Beats ahead of their local beat on a hop with CAS_LAG 0, sorted in their
+  // clock of arrival
+  task automatic early_beats();
+    int k;
+    longint u;
+    longint frame_index;
+    longint offset;
+    longint moved;
+    longint late;
+    bit aligned;
+    bit lag_valid;
+    int measured;
+    ndb_cas_link link;
+    start(0, 1);
+    check_links();
+    u = 0;
+    env.load_weights(u);
+    k = 1;
+    link = env.links[k];
+    env.check(env.chips[k].lag == 0, $sformatf("chip %0d: CAS_LAG %0d, expected 0", k, env.chips[k].lag));
+    for (int c = 0; c < env.num_chips; c++)
+      env.chips[c].apb.wr(AddrIrqEnable, 32'(1) << IrqStatusCasLinkErrLsb);
+
+    // A beat with the index of the beat 2 clocks behind it is on time at a lag
+    // of -2 and stored. That beat overwrites it, and the beat's own instant
+    // counts as missing.
+    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
+    u = env.next_frame(now_u() + 100) + 100;
+    link.corrupt[env.chips[k-1].index_of(u)] = env.chips[k-1].index_of(u) ^
+        env.chips[k-1].index_of(u + 2);
+    env.wait_u(u + 200);
+    expect_error("early beat", k, 1, 0, 0, 0, u, 1, 1);
+    link.clear_faults();
+
+    // The beat 3 clocks before the marked one carries the marked beat's index,
+    // so it is on time at a lag of -3 without the marker. The link unaligns at
+    // that beat and aligns again at the marked beat.
+    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
+    u = env.next_frame(now_u() + 100);
+    frame_index = env.chips[k-1].index_of(u);
+    link.corrupt[env.chips[k-1].index_of(u-3)] = env.chips[k-1].index_of(u - 3) ^ frame_index;
+    env.wait_u(u + 200);
+    expect_error("early beat without its marker", k, 0, 0, 0, 1, u - 3, 3, 3);
+    link.clear_faults();
+    check_links();
+
+    // The same early beat, and the marked beat 2 clocks late with the index of
+    // the beat 2 clocks after it. The link is unaligned when the marked beat
+    // arrives, so it is paired at a lag of 2 and counts no second loss, and the
+    // link stays unaligned until the next frame.
+    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
+    u = env.next_frame(now_u() + 100);
+    frame_index = env.chips[k-1].index_of(u);
+    link.corrupt[env.chips[k-1].index_of(u-3)] = env.chips[k-1].index_of(u - 3) ^ frame_index;
+    link.corrupt[frame_index] = frame_index ^ env.chips[k-1].index_of(u + 2);
+    link.delay[frame_index] = 2;
+    env.wait_u(u + FramePeriod + 200);
+    expect_error("early beat and a marked beat", k, 0, 0, 0, 1, u - 3, FramePeriod + 3,
+                 FramePeriod + 3);
+    link.clear_faults();
+    check_links();
+
+    // The marked beat 2 clocks ahead: marker lost, then paired in the same
+    // clock with the local frame, which moves the offset by 4
+    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
+    env.chips[k].read_offset(offset);
+    u = env.next_frame(now_u() + 100);
+    frame_index = env.chips[k-1].index_of(u);
+    link.corrupt[frame_index] = frame_index ^ (frame_index + 4);
+    env.wait_u(u + 200);
+    env.expect_counter(k, AddrCasMarkerLostCnt, 1, "marked beat ahead: CAS_MARKER_LOST_CNT");
+    env.expect_counter(k, AddrCasIndexErrCnt, 0, "marked beat ahead: CAS_INDEX_ERR_CNT");
+    env.expect_counter(k, AddrCasAlignCnt, 1, "marked beat ahead: CAS_ALIGN_CNT");
+    env.chips[k].read_offset(moved);
+    env.check(moved == offset + 4, $sformatf("marked beat ahead: CAS_OFFSET %0d, expected %0d", moved,
+                                             offset + 4));
+    env.chips[k].read_status(aligned, lag_valid, measured);
+    env.check(aligned && lag_valid && measured == 0, $sformatf(
+              "marked beat ahead: aligned %0b, lag valid %0b, lag %0d", aligned, lag_valid, measured));
+
+    // Every later beat now belongs to the instant before its own and is late
+    env.chips[k].read_counter(AddrCasLateCnt, late);
+    env.check(late >= 150, $sformatf("marked beat ahead: %0d late beats after the realignment", late));
+    link.clear_faults();
   endtask
 
   // Record words forwarded in order, and sequence errors counted on every later hop
