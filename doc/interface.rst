@@ -1209,8 +1209,8 @@ that costs the alignment leaves the link unaligned for the next beat that
 arrives. With ``CAS_LAG`` below 7 the on-time window reaches below zero, so a
 beat can be on time with ``λ < 0``, before its local beat has passed the
 reference point. Its marker is then compared with the marker that the local
-beat carries when it passes. Such a beat can never align the link, because the
-pairing looks only at local beats that have already passed.
+beat carries when it passes. A link never aligns at a negative lag, because
+the pairing looks only at local beats that have already passed.
 
 A beat that costs the alignment (marker lost or index error) and carries the
 frame marker is then paired as above in the same clock, so an upstream chip
