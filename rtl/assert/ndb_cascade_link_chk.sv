@@ -123,24 +123,24 @@ module ndb_cascade_link_chk
   // pulses trail the role by up to three clocks.
   cas_role_e [2:0] role_q;
   logic            role_steady;
-  logic            beat_errors;
+  logic            receive_counts;
 
   always_ff @(posedge clk) begin
     role_q <= {role_q[1:0], role};
   end
 
   assign role_steady = role == role_q[0] && role == role_q[1] && role == role_q[2];
-  assign beat_errors = stat.missing || stat.late || stat.index_err || stat.marker_lost ||
+  assign receive_counts = stat.missing || stat.late || stat.index_err || stat.marker_lost ||
       stat.incomplete || stat.rec_err || stat.align_done;
 
   a_first_counts_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      role == RoleFirst && role_steady |-> !beat_errors)
+      role == RoleFirst && role_steady |-> !receive_counts)
   else $error("ndb_cascade_link_chk: first chip counted a partial-sum link event");
 
   a_standalone_counts_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      role == RoleStandalone && role_steady |-> !beat_errors && !stat.ret_err)
+      role == RoleStandalone && role_steady |-> !receive_counts && !stat.ret_err)
   else $error("ndb_cascade_link_chk: standalone chip counted a link event");
 
   c_first_ret_err :
