@@ -1247,6 +1247,14 @@ clock of arrival, valid or not. The index check sorts the beat:
      - Index error. Discarded, ``CAS_INDEX_ERR_CNT`` counts, the link is
        unaligned
 
+Every beat is sorted in its clock of arrival, whatever its lag, and a beat
+that costs the alignment leaves the link unaligned for the next beat that
+arrives. With ``CAS_LAG`` below 7 the on-time window reaches below zero, so a
+beat can be on time with ``λ < 0``, before its local beat has passed the
+reference point. Its marker is then compared with the marker that the local
+beat carries when it passes. A link never aligns at a negative lag, because
+the pairing looks only at local beats that have already passed.
+
 A beat that costs the alignment (marker lost or index error) and carries the
 frame marker is then paired as above in the same clock, so an upstream chip
 that restarted with a new index base is taken back at its first marker beat.
@@ -1301,8 +1309,13 @@ incomplete beat per beam there, and, because the middle chip does not send
 that beat, the same again on the last chip. A lost marker on that hop leaves
 the middle chip unaligned for one frame, so the last chip counts one frame of
 missing beats while the middle chip counts one marker lost and one frame of
-incomplete beats. Nothing in the link errors is counted in a standalone or
-first chip.
+incomplete beats.
+
+Because each arriving beat is sorted once, ``CAS_MARKER_LOST_CNT`` counts one
+for every beat sorted as marker lost, and two marker losses never fall in one
+clock. A standalone chip counts none of the link errors. A first chip counts
+only ``CAS_RET_SEQ_ERR_CNT``, because it is the only receiver of the return
+hop from the second chip.
 
 Record words
 ~~~~~~~~~~~~
@@ -1330,6 +1343,8 @@ word to carry the previous word's ``SEQ`` plus one, modulo 8. A word that
 does not counts one error and sets the expectation from its own ``SEQ``, so a
 lost or repeated word counts exactly once on that hop. A sender that restarts
 its numbering counts once too, unless its new numbers happen to follow on.
+Because ``SEQ`` has 3 bits, a run of exactly 8 lost words, or of any multiple
+of 8, leaves the next word in sequence, and the check does not see it.
 
 No chip forms records yet. A middle or last chip forwards every
 return-link word to ``ret_out``, and a middle chip forwards every partial-sum
