@@ -131,7 +131,8 @@ measured at full size unless the row says otherwise.
 | Whole capture buffer: capture, drain and fill | all 256 rows (1 Mbit) | 256 rows bit-exact through a 512-burst drain, 256 filled rows read back exactly through `WIN_CAPTURE` | `make test` (`capture_full_buffer`) |
 | Soft resets of 3 to 48 clocks in a running stream | no beat or covariance term from before the soft reset (specification) | 30 of 30 cases, beam beats and `WIN_COV` bit-exact against the model | `make test` (`reset_soft_short`) |
 | Covariance result across a soft reset, S from 4 clocks before to 28 after the last snapshot of a block, and latches 3 to 12 clocks before S | no result from before S after it (specification) | 19 of 19 cases; the design before the fix updated the readout up to 22 clocks after S | `make test` (`reset_soft_short`) |
-| Capture and fill stopped inside a row (stop command, SLVERR, DECERR, soft reset) | every completed 256-bit column written, the rest kept (specification) | fails, known: 72 of 85 cases, because the completed columns of the row in progress stay old (whole-row RTL) | `make test` (`capture_partial_row`) |
+| Capture and fill stopped inside a row (stop command, SLVERR, DECERR, soft reset) | every completed 256-bit column written, the rest kept (specification) | 85 of 85 cases, every column of every row as the rule gives | `make test` (`capture_partial_row`) |
+| Window write beside neighbouring columns | only the written word changes (specification) | 896 words of 7 rows as expected after every group of writes, column edges, first and last row | `make test` (`capture_window_column`) |
 | Guard trip met by a soft reset, read at the top level | a counted trip completes (specification) | 17 offsets from 40 clocks before to 64 after the trip count, 7 trips aborted and 10 completed, banks, `AD_STATUS`, counters and `AD_SWAP_INDEX` as the model gives | `make test` (`guard_trip_soft_reset`) |
 | Cascade latency, last of four reduced chips, 16-clock hops | at most 128 clocks | 81 clocks (41 clocks on the last of two full-size chips; 20 clocks standalone, unchanged) | `make test` (`cas_link_errors`) |
 | Cascade output bit-exact against the chained model, two full-size and four reduced chips, random weights | every sample | every beat of every chip, none lost or duplicated while the links are up | `make test` (`cas_bitexact`) |
