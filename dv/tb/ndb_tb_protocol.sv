@@ -1,6 +1,8 @@
 // Port protocol assertions for ndb_top, seen from the testbench
 module ndb_tb_protocol #(
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumBeam = 4,
+    // tuser[6] flags an incomplete beat of a cascade chip, so only bit 7 is spare there
+    parameter bit Cascade = 1'b0
 ) (
     input logic                  clk,
     input logic                  enable,
@@ -22,29 +24,40 @@ module ndb_tb_protocol #(
     input logic                  arvalid,
     input logic                  arready,
     input logic [          92:0] ar_payload,
-    input logic                  rready
+    input logic                  rready,
+    output int unsigned          failures
 );
 
-  // rst_n as sampled at the last three edges, newest in bit 0
-  logic [2:0] rst_seen;
+  localparam int unsigned SpareLsb = Cascade ? 7 : 6;
+
+  // rst_n as sampled at the last four edges, newest in bit 0
+  logic [3:0] rst_seen;
   logic       reset_window;
 
-  always @(posedge clk) rst_seen <= {rst_seen[1:0], rst_n};
+  initial failures = 0;
 
-  // Outputs after an edge that saw rst_n low, or one of the synchronizer's
-  // two clocks after it, must be quiet
-  assign reset_window = rst_seen != 3'b111;
+  always @(posedge clk) rst_seen <= {rst_seen[2:0], rst_n};
+
+  // Outputs after an edge that saw rst_n low, and in the three clocks after
+  // the release (two in the synchronizer, one in the reset stages), must be quiet
+  assign reset_window = rst_seen != 4'b1111;
 
   quiet_in_reset :
   assert property (@(posedge clk) disable iff (!enable)
     reset_window |-> (tvalid == '0 && !pready && !awvalid && !wvalid && !arvalid && !bready && !rready))
-  else ndb_tb_pkg::ndb_log::error("output active in reset");
+  else begin
+    failures++;
+    ndb_tb_pkg::ndb_log::error("output active in reset");
+  end
 
   // APB
   first_access_waits :
   assert property (@(posedge clk) disable iff (!enable || reset_window || !rst_n)
     (psel && !penable) |=> !pready)
-  else ndb_tb_pkg::ndb_log::error("PREADY high in the first access clock");
+  else begin
+    failures++;
+    ndb_tb_pkg::ndb_log::error("PREADY high in the first access clock");
+  end
 
   // AXI4-Stream
   for (genvar b = 0; b < NumBeam; b++) begin : g_beam
@@ -55,13 +68,18 @@ module ndb_tb_protocol #(
     ) && $stable(
         tuser[8*b+:8]
     )))
-    else
-      ndb_tb_pkg::ndb_log::error($sformatf(
-                                 "beam %0d changed or dropped a beat before it was accepted", b));
+    else begin
+      failures++;
+      ndb_tb_pkg::ndb_log::error($sformatf("beam %0d changed or dropped a beat before it was accepted",
+                                           b));
+    end
 
     tuser_spare :
-    assert property (@(posedge clk) disable iff (!enable) tvalid[b] |-> tuser[8*b+6+:2] == 2'b00)
-    else ndb_tb_pkg::ndb_log::error($sformatf("beam %0d tuser[7:6] not zero", b));
+    assert property (@(posedge clk) disable iff (!enable) tvalid[b] |-> tuser[8*b+7:8*b+SpareLsb] == '0)
+    else begin
+      failures++;
+      ndb_tb_pkg::ndb_log::error($sformatf("beam %0d tuser[7:%0d] not zero", b, SpareLsb));
+    end
   end
 
   // AXI4 master: valid holds with its payload until the handshake
@@ -70,20 +88,29 @@ module ndb_tb_protocol #(
     (awvalid && !awready) |=> (awvalid && $stable(
       aw_payload
   )))
-  else ndb_tb_pkg::ndb_log::error("AXI AW valid or payload changed before the handshake");
+  else begin
+    failures++;
+    ndb_tb_pkg::ndb_log::error("AXI AW valid or payload changed before the handshake");
+  end
 
   w_held :
   assert property (@(posedge clk) disable iff (!enable || reset_window || !rst_n)
     (wvalid && !wready) |=> (wvalid && $stable(
       w_payload
   )))
-  else ndb_tb_pkg::ndb_log::error("AXI W valid or payload changed before the handshake");
+  else begin
+    failures++;
+    ndb_tb_pkg::ndb_log::error("AXI W valid or payload changed before the handshake");
+  end
 
   ar_held :
   assert property (@(posedge clk) disable iff (!enable || reset_window || !rst_n)
     (arvalid && !arready) |=> (arvalid && $stable(
       ar_payload
   )))
-  else ndb_tb_pkg::ndb_log::error("AXI AR valid or payload changed before the handshake");
+  else begin
+    failures++;
+    ndb_tb_pkg::ndb_log::error("AXI AR valid or payload changed before the handshake");
+  end
 
 endmodule
