@@ -21,9 +21,19 @@ class ndb_cas_chip;
   longint last_u;
   longint checked;
   longint nonzero;
+  longint saturated;
   longint incomplete_u[$];
   longint new_bank_u[$];
   ndb_cas_beat_t outs[MaxBeam][$];
+
+  // holding register of each beam, modelled once random tready starts
+  bit holding;
+  int ready_percent;
+  ndb_rng ready_rng;
+  bit held[MaxBeam];
+  longint held_u[MaxBeam];
+  longint drops[MaxBeam];
+  ndb_cas_beat_t accepted[MaxBeam][$];
 
   function new(int id, int num_elem, int num_beam);
     this.id = id;
@@ -45,6 +55,11 @@ class ndb_cas_chip;
     last_u = -1;
     checked = 0;
     nonzero = 0;
+    saturated = 0;
+    holding = 0;
+    ready_percent = 100;
+    ready_rng = new(64'(id) * 64'd104729 + 64'd3);
+    foreach (drops[b]) drops[b] = 0;
     axis_vif.tready = '1;
     link_vif.ret_in_valid = 1'b0;
     link_vif.ret_in_rec = '0;
@@ -87,16 +102,69 @@ class ndb_cas_chip;
     lane_vif.lane_valid = valid;
     lane_vif.lane_marker = frame ? valid : '0;
     lane_vif.frame_pulse = frame;
+    for (int b = 0; b < MaxBeam; b++)
+      axis_vif.tready[b] = ready_percent >= 100 || ready_rng.chance(ready_percent);
+  endfunction
+
+  // From here on each beam's holding register is modelled. Called between
+  // clocks, once the latency is known and while tready is still high, so
+  // the beat offered in this clock is the one held next.
+  function void start_holding(int percent, longint seed, longint cycle);
+    ready_rng = new(seed);
+    ready_percent = percent;
+    for (int b = 0; b < num_beam; b++) begin
+      held[b] = valid_at(cycle - latency + 1);
+      held_u[b] = cycle - latency + 1;
+      drops[b] = 0;
+    end
+    holding = 1;
   endfunction
 
   function void monitor(longint cycle);
+    if (holding) begin
+      monitor_held(cycle);
+      return;
+    end
     for (int b = 0; b < num_beam; b++) begin
       if (axis_vif.tvalid[b] && axis_vif.tready[b]) begin
         ndb_cas_beat_t beat;
         beat.cycle = cycle;
+        beat.u = -1;
         beat.data = axis_vif.tdata[64*b+:64];
         beat.user = axis_vif.tuser[8*b+:8];
         outs[b].push_back(beat);
+      end
+    end
+  endfunction
+
+  // The beat offered in clock t is loaded when the register is empty or its
+  // beat is accepted in t, and dropped otherwise
+  function void monitor_held(longint cycle);
+    for (int b = 0; b < num_beam; b++) begin
+      bit taken;
+      longint offered;
+      taken = axis_vif.tvalid[b] && axis_vif.tready[b];
+      if (axis_vif.tvalid[b] !== held[b])
+        ndb_log::error($sformatf("chip %0d beam %0d: tvalid %b, the holding register model %0b", id, b,
+                                 axis_vif.tvalid[b], held[b]));
+      if (taken && held[b]) begin
+        ndb_cas_beat_t beat;
+        beat.cycle = cycle;
+        beat.u = held_u[b];
+        beat.data = axis_vif.tdata[64*b+:64];
+        beat.user = axis_vif.tuser[8*b+:8];
+        accepted[b].push_back(beat);
+      end
+      offered = cycle - latency + 1;
+      if (valid_at(offered)) begin
+        if (!held[b] || taken) begin
+          held[b] = 1;
+          held_u[b] = offered;
+        end else begin
+          drops[b]++;
+        end
+      end else if (taken) begin
+        held[b] = 0;
       end
     end
   endfunction

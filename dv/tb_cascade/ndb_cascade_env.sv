@@ -13,8 +13,14 @@ class ndb_cas_env;
   bit scoring;
   bit model_failed;
   int hop_latency[MaxChips];
+
+  // CAS_LAG above the measured lag, inside the on-time window
+  int lag_extra[MaxChips];
   int shift[MaxBeam];
   logic [31:0] ret_inject[longint];
+
+  // record words on the first chip's cas_in_rec, which nothing else drives
+  logic [31:0] first_rec_at[longint];
 
   // measurement window of the last chip's beam output
   longint measure_u0;
@@ -31,8 +37,15 @@ class ndb_cas_env;
       chips[c] = new(c, num_elem, num_beam);
       chips[c].lane_vif.rst_n = 1'b1;
       hop_latency[c] = 0;
+      lag_extra[c] = 0;
     end
     for (int k = 1; k < num_chips; k++) links[k] = new(k, 0);
+    chips[0].link_vif.in_valid = 1'b0;
+    chips[0].link_vif.in_marker = 1'b0;
+    chips[0].link_vif.in_index = '0;
+    chips[0].link_vif.in_data = '0;
+    chips[0].link_vif.in_rec_valid = 1'b0;
+    chips[0].link_vif.in_rec = '0;
     for (int b = 0; b < MaxBeam; b++) shift[b] = 15;
     cycle = 0;
     max_cycles = 200000;
@@ -60,9 +73,12 @@ class ndb_cas_env;
     for (int k = 1; k < num_chips; k++) links[k].tick(cycle);
     last().link_vif.ret_in_valid = ret_inject.exists(cycle);
     last().link_vif.ret_in_rec = ret_inject.exists(cycle) ? ret_inject[cycle] : '0;
+    chips[0].link_vif.in_rec_valid = first_rec_at.exists(cycle);
+    chips[0].link_vif.in_rec = first_rec_at.exists(cycle) ? first_rec_at[cycle] : '0;
     for (int c = 0; c < num_chips; c++) begin
       chips[c].monitor(cycle);
       score(c);
+      score_held(c);
     end
     if (!model_failed && ndb_cas_error() != "") begin
       ndb_log::error($sformatf("model: %s", ndb_cas_error()));
@@ -129,6 +145,7 @@ class ndb_cas_env;
       end
       chip.checked++;
       if (beat[0].data != '0) chip.nonzero++;
+      if (beat[0].user[1:0] != 2'b00) chip.saturated++;
       for (int b = 0; b < num_beam; b++) begin
         logic [63:0] data;
         logic [7:0] user;
@@ -140,6 +157,41 @@ class ndb_cas_env;
                          c, b, u, beat[b].data, beat[b].user, data, user));
         if (c == num_chips - 1 && u >= measure_u0 && u < measure_u1)
           ndb_cas_measure(b, u, longint'(beat[b].data));
+      end
+    end
+  endfunction
+
+  // Beats accepted under random tready, each beam on its own, at the stream
+  // position that the holding register model gives
+  function void score_held(int c);
+    ndb_cas_chip chip;
+    chip = chips[c];
+    for (int k = 0; k <= c; k++) if (!chips[k].index_known) return;
+    for (int b = 0; b < num_beam; b++) begin
+      while (chip.accepted[b].size() > 0) begin
+        ndb_cas_beat_t beat;
+        logic [63:0] data;
+        logic [7:0] user;
+        bit complete;
+        beat = chip.accepted[b].pop_front();
+        complete = !beat.user[TuserIncomplete];
+        if (b == 0 && !complete) chip.incomplete_u.push_back(beat.u);
+        for (int k = 0; k <= c; k++) chips[k].feed_to(beat.u);
+        if (ndb_cas_expect(c, beat.u, int'(complete)) == 0) begin
+          ndb_log::error($sformatf("chip %0d beam %0d: beat at %0d has no model beat", c, b, beat.u));
+          continue;
+        end
+        data = 64'(ndb_cas_expect_data(b));
+        user = 8'(ndb_cas_expect_user(b));
+        if (beat.data != data || beat.user != user)
+          ndb_log::error($sformatf("chip %0d beam %0d at %0d: data %h user %h, model %h user %h", c, b,
+                                   beat.u, beat.data, beat.user, data, user));
+        if (b == 0) begin
+          chip.checked++;
+          if (beat.data != '0) chip.nonzero++;
+          if (beat.user[1:0] != 2'b00) chip.saturated++;
+          chip.last_u = beat.u;
+        end
       end
     end
   endfunction
@@ -282,7 +334,7 @@ class ndb_cas_env;
         ndb_log::error($sformatf("hop %0d: lag %0d beyond CAS_LAG", k, measured));
         measured = 127;
       end
-      configure(k, measured);
+      configure(k, measured + lag_extra[k]);
       release_all(1 << k, 0);
     end
 

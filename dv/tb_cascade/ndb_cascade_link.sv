@@ -26,8 +26,13 @@ class ndb_cas_link;
   bit drop[longint];
   bit unmark[longint];
   logic [63:0] corrupt[longint];
+  longint advance[longint];
   int delay[longint];
   int displaced;
+
+  // every index from jump_from on moved by jump, as a sender with a new index base
+  longint jump_from;
+  longint jump;
 
   // record words put on the hop by the testbench, keyed by clock, and drops by position
   logic [31:0] inject[longint];
@@ -35,6 +40,10 @@ class ndb_cas_link;
   bit rec_drop[int];
   int ret_passed;
   bit ret_drop[int];
+
+  // record words put straight on the receiving ports, keyed by the clock they are there
+  logic [31:0] rec_at[longint];
+  logic [31:0] ret_at[longint];
   logic [31:0] rec_seen[$];
   logic [31:0] ret_seen[$];
   longint beats_seen;
@@ -48,6 +57,8 @@ class ndb_cas_link;
     rec_passed = 0;
     ret_passed = 0;
     beats_seen = 0;
+    jump_from = -1;
+    jump = 0;
     down.in_valid = 1'b0;
     down.in_marker = 1'b0;
     down.in_index = '0;
@@ -62,7 +73,10 @@ class ndb_cas_link;
     drop.delete();
     unmark.delete();
     corrupt.delete();
+    advance.delete();
     delay.delete();
+    jump_from = -1;
+    jump = 0;
   endfunction
 
   function void tick(longint cycle);
@@ -98,6 +112,8 @@ class ndb_cas_link;
       if (drop.exists(index)) sent.valid = 1'b0;
       if (unmark.exists(index)) sent.marker = 1'b0;
       if (corrupt.exists(index)) sent.index = index ^ corrupt[index];
+      if (advance.exists(index)) sent.index = index + 64'(advance[index]);
+      if (jump_from >= 0 && longint'(index) >= jump_from) sent.index = index + 64'(jump);
       if (sent.valid && delay.exists(index)) begin
         beat = sent;
         beat.rec_valid = 1'b0;
@@ -135,6 +151,11 @@ class ndb_cas_link;
     down.in_marker = got.marker;
     down.in_index = got.index;
     down.in_data = got.data;
+    if (rec_at.exists(cycle)) begin
+      if (got.rec_valid) ndb_log::error($sformatf("hop %0d: word put on cas_in_rec meets a sent word", hop));
+      got.rec_valid = 1'b1;
+      got.rec = rec_at[cycle];
+    end
     down.in_rec_valid = got.rec_valid;
     down.in_rec = got.rec;
     if (got.valid) beats_seen++;
@@ -153,6 +174,11 @@ class ndb_cas_link;
     if (ret_slots.exists(cycle)) begin
       ret_got = ret_slots[cycle];
       ret_slots.delete(cycle);
+    end
+    if (ret_at.exists(cycle)) begin
+      if (ret_got.valid) ndb_log::error($sformatf("hop %0d: word put on ret_in meets a forwarded word", hop));
+      ret_got.valid = 1'b1;
+      ret_got.rec = ret_at[cycle];
     end
     up.ret_in_valid = ret_got.valid;
     up.ret_in_rec = ret_got.rec;

@@ -20,3 +20,18 @@ interface ndb_link_tb_if (
   logic         ret_out_valid;
   logic [ 31:0] ret_out_rec;
 endinterface
+
+// Inputs of a protocol checker driven by the testbench alone, to check its reset window
+interface ndb_probe_tb_if (
+    input logic clk
+);
+  logic        enable;
+  logic        rst_n;
+  logic        psel;
+  logic        penable;
+  logic        pready;
+  logic [ 3:0] tvalid;
+  logic        awvalid;
+  logic        rready;
+  int unsigned failures;
+endinterface

@@ -14,6 +14,10 @@ package ndb_cascade_tb_pkg;
   localparam int MaxMiddleDelay = 4;
   localparam int TuserIncomplete = 6;
 
+  // A first chip counts a return-link word out of sequence in
+  // CAS_RET_SEQ_ERR_CNT and no other link error. Cleared, it counts none.
+  localparam bit FirstCountsRetSeqErr = 1'b1;
+
   localparam int RoleStandalone = 0;
   localparam int RoleFirst = 1;
   localparam int RoleMiddle = 2;
@@ -91,10 +95,12 @@ package ndb_cascade_tb_pkg;
     static virtual ndb_axis_tb_if axis[MaxChips];
     static virtual ndb_apb_tb_if apb[MaxChips];
     static virtual ndb_link_tb_if link[MaxChips];
+    static virtual ndb_probe_tb_if probe;
   endclass
 
   typedef struct {
     longint cycle;
+    longint u;
     logic [63:0] data;
     logic [7:0] user;
   } ndb_cas_beat_t;

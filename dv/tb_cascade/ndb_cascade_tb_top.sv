@@ -13,6 +13,13 @@ module ndb_cascade_tb_top #(
   localparam int HalfPeriod = 1356;
 
   logic clk = 1'b0;
+  logic checks_on;
+
+  // Every test asserts rst_n of each chip at its start, well before this
+  initial begin
+    checks_on = 1'b0;
+    #(20 * HalfPeriod) checks_on = 1'b1;
+  end
 
   always #HalfPeriod clk = ~clk;
 
@@ -26,6 +33,18 @@ module ndb_cascade_tb_top #(
     logic [   NumBeam-1:0] m_axis_tvalid;
     logic [ NumBeam*8-1:0] m_axis_tuser;
     logic [NumBeam*96-1:0] cas_out_data;
+
+    // AXI4 master outputs, watched by the protocol checker only
+    logic [3:0] awid, arid;
+    logic [63:0] awaddr, araddr;
+    logic [7:0] awlen, arlen;
+    logic [2:0] awsize, arsize, awprot, arprot;
+    logic [1:0] awburst, arburst;
+    logic awlock, arlock;
+    logic [3:0] awcache, arcache, awqos, arqos;
+    logic awvalid, arvalid, wvalid, wlast, bready, rready;
+    logic [127:0] wdata;
+    logic [15:0] wstrb;
 
     assign axis_if.tdata = 256'(m_axis_tdata);
     assign axis_if.tvalid = 4'(m_axis_tvalid);
@@ -56,43 +75,43 @@ module ndb_cascade_tb_top #(
         .prdata           (apb_if.prdata),
         .pready           (apb_if.pready),
         .pslverr          (apb_if.pslverr),
-        .m_axi_awid       (),
-        .m_axi_awaddr     (),
-        .m_axi_awlen      (),
-        .m_axi_awsize     (),
-        .m_axi_awburst    (),
-        .m_axi_awlock     (),
-        .m_axi_awcache    (),
-        .m_axi_awprot     (),
-        .m_axi_awqos      (),
-        .m_axi_awvalid    (),
+        .m_axi_awid       (awid),
+        .m_axi_awaddr     (awaddr),
+        .m_axi_awlen      (awlen),
+        .m_axi_awsize     (awsize),
+        .m_axi_awburst    (awburst),
+        .m_axi_awlock     (awlock),
+        .m_axi_awcache    (awcache),
+        .m_axi_awprot     (awprot),
+        .m_axi_awqos      (awqos),
+        .m_axi_awvalid    (awvalid),
         .m_axi_awready    (1'b0),
-        .m_axi_wdata      (),
-        .m_axi_wstrb      (),
-        .m_axi_wlast      (),
-        .m_axi_wvalid     (),
+        .m_axi_wdata      (wdata),
+        .m_axi_wstrb      (wstrb),
+        .m_axi_wlast      (wlast),
+        .m_axi_wvalid     (wvalid),
         .m_axi_wready     (1'b0),
         .m_axi_bid        (4'h0),
         .m_axi_bresp      (2'b00),
         .m_axi_bvalid     (1'b0),
-        .m_axi_bready     (),
-        .m_axi_arid       (),
-        .m_axi_araddr     (),
-        .m_axi_arlen      (),
-        .m_axi_arsize     (),
-        .m_axi_arburst    (),
-        .m_axi_arlock     (),
-        .m_axi_arcache    (),
-        .m_axi_arprot     (),
-        .m_axi_arqos      (),
-        .m_axi_arvalid    (),
+        .m_axi_bready     (bready),
+        .m_axi_arid       (arid),
+        .m_axi_araddr     (araddr),
+        .m_axi_arlen      (arlen),
+        .m_axi_arsize     (arsize),
+        .m_axi_arburst    (arburst),
+        .m_axi_arlock     (arlock),
+        .m_axi_arcache    (arcache),
+        .m_axi_arprot     (arprot),
+        .m_axi_arqos      (arqos),
+        .m_axi_arvalid    (arvalid),
         .m_axi_arready    (1'b0),
         .m_axi_rid        (4'h0),
         .m_axi_rdata      (128'h0),
         .m_axi_rresp      (2'b00),
         .m_axi_rlast      (1'b0),
         .m_axi_rvalid     (1'b0),
-        .m_axi_rready     (),
+        .m_axi_rready     (rready),
         .irq              (apb_if.irq),
         .cas_in_valid     (link_if.in_valid),
         .cas_in_marker    (link_if.in_marker),
@@ -112,12 +131,83 @@ module ndb_cascade_tb_top #(
         .ret_out_rec      (link_if.ret_out_rec)
     );
 
+    ndb_tb_protocol #(
+        .NumBeam(NumBeam),
+        .Cascade(1'b1)
+    ) u_protocol (
+        .clk(clk),
+        .enable(checks_on),
+        .rst_n(lane_if.rst_n),
+        .psel(apb_if.psel),
+        .penable(apb_if.penable),
+        .pready(apb_if.pready),
+        .tvalid(m_axis_tvalid),
+        .tready(axis_if.tready[NumBeam-1:0]),
+        .tdata(m_axis_tdata),
+        .tuser(m_axis_tuser),
+        .awvalid(awvalid),
+        .awready(1'b0),
+        .aw_payload({awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}),
+        .wvalid(wvalid),
+        .wready(1'b0),
+        .w_payload({wdata, wstrb, wlast}),
+        .bready(bready),
+        .arvalid(arvalid),
+        .arready(1'b0),
+        .ar_payload({arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}),
+        .rready(rready),
+        .failures()
+    );
+
     initial begin
       ndb_cas_vifs::lane[c] = lane_if;
       ndb_cas_vifs::axis[c] = axis_if;
       ndb_cas_vifs::apb[c]  = apb_if;
       ndb_cas_vifs::link[c] = link_if;
     end
+  end
+
+  // A checker on testbench signals, for the test of its own reset window
+  ndb_probe_tb_if probe_if (.clk(clk));
+
+  ndb_tb_protocol #(
+      .NumBeam(4),
+      .Cascade(1'b1)
+  ) u_probe (
+      .clk(clk),
+      .enable(probe_if.enable),
+      .rst_n(probe_if.rst_n),
+      .psel(probe_if.psel),
+      .penable(probe_if.penable),
+      .pready(probe_if.pready),
+      .tvalid(probe_if.tvalid),
+      .tready(4'hF),
+      .tdata(256'h0),
+      .tuser(32'h0),
+      .awvalid(probe_if.awvalid),
+      .awready(1'b1),
+      .aw_payload(93'h0),
+      .wvalid(1'b0),
+      .wready(1'b1),
+      .w_payload(145'h0),
+      .bready(1'b0),
+      .arvalid(1'b0),
+      .arready(1'b1),
+      .ar_payload(93'h0),
+      .rready(probe_if.rready),
+      .failures(probe_if.failures)
+  );
+
+  initial begin
+    probe_if.enable = 1'b0;
+    probe_if.rst_n = 1'b0;
+    probe_if.psel = 1'b0;
+    probe_if.penable = 1'b0;
+    probe_if.pready = 1'b0;
+    probe_if.tvalid = '0;
+    probe_if.awvalid = 1'b0;
+    probe_if.rready = 1'b0;
+    ndb_cas_vifs::probe = probe_if;
   end
 
   ndb_cas_env   env;

@@ -18,6 +18,13 @@ class ndb_cas_tests;
       "cas_reset": reset_midstream();
       "cas_bank_swap": bank_swap();
       "cas_null": null_depth();
+      "cas_early": early(10, 16);
+      "cas_early_short": early(0, 6);
+      "cas_backpressure": backpressure();
+      "cas_soft_reset_inputs": soft_reset_inputs();
+      "cas_first_ret_seq": first_ret_seq();
+      "cas_protocol_window": protocol_window();
+      "cas_saturation": saturation();
       default: ndb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -34,13 +41,13 @@ class ndb_cas_tests;
   endfunction
 
   task automatic start(int latency, bit spread_release = 1, int late_chip = -1,
-                       int late_clocks = 0);
+                       int late_clocks = 0, int shift_low = 14, int shift_high = 19);
     int delay[MaxChips];
     for (int c = 0; c < MaxChips; c++) delay[c] = 0;
     for (int c = 1; c < env.num_chips; c++) if (spread_release) delay[c] = env.rng.range(0, 300);
     if (late_chip >= 0) delay[late_chip] = late_clocks;
     hops(latency);
-    for (int b = 0; b < env.num_beam; b++) env.shift[b] = env.rng.range(14, 19);
+    for (int b = 0; b < env.num_beam; b++) env.shift[b] = env.rng.range(shift_low, shift_high);
     env.power_on(delay);
     env.bring_up();
   endtask
@@ -62,9 +69,10 @@ class ndb_cas_tests;
       env.chips[k].read_status(aligned, lag_valid, measured);
       env.check(aligned && lag_valid, $sformatf("chip %0d: CAS_STATUS aligned %0b lag valid %0b", k,
                                                 aligned, lag_valid));
-      env.check(measured == env.chips[k].lag, $sformatf("chip %0d: lag %0d, CAS_LAG %0d", k, measured,
-                                                        env.chips[k].lag));
-      lags[k] = measured;
+      env.check(measured == env.chips[k].lag - env.lag_extra[k], $sformatf(
+                "chip %0d: lag %0d, CAS_LAG %0d with %0d above the lag", k, measured, env.chips[k].lag,
+                env.lag_extra[k]));
+      lags[k] = env.chips[k].lag;
       if (k == 1) begin
         env.check(measured == env.hop_latency[1], $sformatf(
                   "hop 1: lag %0d after a first chip, link latency %0d", measured, env.hop_latency[1]));
@@ -377,7 +385,8 @@ class ndb_cas_tests;
     env.clocks(int'(at - env.cycle) + 200);
     for (int c = 0; c < env.num_chips; c++) begin
       env.expect_counter(c, AddrCasSeqErrCnt, c >= 1 ? 1 : 0, "CAS_SEQ_ERR_CNT after a lost word");
-      env.expect_counter(c, AddrCasRetSeqErrCnt, c < env.num_chips - 1 ? 1 : 0,
+      env.expect_counter(c, AddrCasRetSeqErrCnt,
+                         c == env.num_chips - 1 ? 0 : c == 0 ? longint'(FirstCountsRetSeqErr) : 1,
                          "CAS_RET_SEQ_ERR_CNT after a lost word");
     end
 
@@ -610,5 +619,363 @@ class ndb_cas_tests;
     ndb_log::info($sformatf("worst null %0.1f dB", worst));
     env.check(worst >= 50.0, $sformatf("null %0.1f dB, requirement 50 dB", worst));
     for (int c = 0; c < env.num_chips; c++) expect_clean(c);
+  endtask
+
+  // Record words put straight on chip c's ret_in or cas_in_rec in clock at
+  function void put_ret(int c, longint at, logic [31:0] word);
+    if (c == env.num_chips - 1) env.ret_inject[at] = word;
+    else env.links[c+1].ret_at[at] = word;
+  endfunction
+
+  function void put_rec(int c, longint at, logic [31:0] word);
+    if (c == 0) env.first_rec_at[at] = word;
+    else env.links[c].rec_at[at] = word;
+  endfunction
+
+  task automatic expect_irq(int c, bit expected, string name);
+    logic [31:0] status;
+    env.chips[c].apb.rd(AddrIrqStatus, status);
+    env.check(status[IrqStatusCasLinkErrLsb] == expected, $sformatf(
+              "chip %0d %s: IRQ_STATUS.CAS_LINK_ERR %0b, expected %0b", c, name,
+              status[IrqStatusCasLinkErrLsb], expected));
+    env.check(env.chips[c].apb_vif.irq == expected, $sformatf("chip %0d %s: irq %0b, expected %0b", c,
+                                                             name, env.chips[c].apb_vif.irq, expected));
+  endtask
+
+  // Beats too early for the elastic buffer on the hop after the first chip.
+  // Its beats arrive at lag hop, and its CAS_LAG is cas_lag, up to 7 above,
+  // so an arriving beat waits cas_lag - hop clocks for the adder. An index
+  // moved on by ahead beats puts a beat at lag cas_lag - 8, one below the
+  // on-time window.
+  task automatic early(int hop, int cas_lag);
+    int ahead;
+    longint u;
+    longint frame;
+    longint offset;
+    longint offset_before;
+    ndb_cas_link link;
+    env.lag_extra[1] = cas_lag - hop;
+    start(hop, 1);
+    check_links();
+    u = 0;
+    env.load_weights(u);
+    link = env.links[1];
+    ahead = hop - cas_lag + ElasticDepth;
+    for (int c = 0; c < env.num_chips; c++)
+      env.chips[c].apb.wr(AddrIrqEnable, 32'(1) << IrqStatusCasLinkErrLsb);
+    ndb_log::info($sformatf("hop 1: latency %0d, CAS_LAG %0d, early beats %0d ahead at lag %0d", hop,
+                            env.chips[1].lag, ahead, hop - ahead));
+
+    // One early beat without the marker, at the edge of the window and 12
+    // beats further on. Each is an index error, and the link stays
+    // unaligned from it to the next marker.
+    for (int far = 0; far < 2; far++) begin
+      string name;
+      name = far ? "early beat, 12 beats further" : "early beat";
+      for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
+      u = env.next_frame(now_u()) + 100;
+      frame = env.next_frame(u);
+      link.advance[env.chips[0].index_of(u)] = 2 * (ahead + 12 * far);
+      env.wait_u(frame + 200);
+      expect_error(name, 1, 0, 0, 1, 0, u, frame - u, frame - u);
+      link.clear_faults();
+      check_links();
+    end
+
+    // The sender's index base moves on at a marker beat. That beat is early,
+    // so the link unaligns and pairs it again in the same clock at the old
+    // lag. Its offset is the new one, and no beat is lost.
+    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
+    env.chips[1].read_offset(offset_before);
+    frame = env.next_frame(now_u() + 100);
+    link.jump_from = env.chips[0].index_of(frame);
+    link.jump = 2 * ahead;
+    env.wait_u(frame + 1000);
+    env.expect_counter(1, AddrCasIndexErrCnt, 1, "early marker beat: CAS_INDEX_ERR_CNT");
+    env.expect_counter(1, AddrCasAlignCnt, 1, "early marker beat: CAS_ALIGN_CNT");
+    env.expect_counter(1, AddrCasMissingCnt, 0, "early marker beat: CAS_MISSING_CNT");
+    env.expect_counter(1, AddrCasLateCnt, 0, "early marker beat: CAS_LATE_CNT");
+    env.expect_counter(1, AddrCasMarkerLostCnt, 0, "early marker beat: CAS_MARKER_LOST_CNT");
+    for (int b = 0; b < env.num_beam; b++)
+      env.expect_counter(1, AddrCasIncompleteCnt + 18'(4 * b), 0,
+                         $sformatf("early marker beat: CAS_INCOMPLETE_CNT[%0d]", b));
+    env.check(env.chips[1].incomplete_u.size() == 0, $sformatf(
+              "chip 1 early marker beat: %0d beats flagged incomplete, the first at %0d",
+              env.chips[1].incomplete_u.size(),
+              env.chips[1].incomplete_u.size() ? env.chips[1].incomplete_u[0] : -1));
+    expect_irq(1, 1, "early marker beat");
+    env.chips[1].read_offset(offset);
+    env.check(offset == offset_before + 2 * ahead, $sformatf(
+              "chip 1: CAS_OFFSET %0d after the index jump, expected %0d", offset,
+              offset_before + 2 * ahead));
+    begin
+      bit aligned;
+      bit lag_valid;
+      int measured;
+      env.chips[1].read_status(aligned, lag_valid, measured);
+      env.check(aligned && lag_valid && measured == hop, $sformatf(
+                "chip 1 after the index jump: aligned %0b lag valid %0b lag %0d, hop latency %0d", aligned,
+                lag_valid, measured, hop));
+    end
+    for (int c = 0; c < env.num_chips; c++) begin
+      if (c == 1) continue;
+      expect_clean(c);
+      expect_irq(c, 0, "early marker beat on hop 1");
+    end
+  endtask
+
+  // Random tready low on every chip's beam outputs. Each beam's holding
+  // register is modelled, so every accepted beat has its stream position and
+  // is compared with the chain model, and the drops are counted exactly.
+  task automatic backpressure();
+    longint swap;
+    logic [31:0] drop_bits;
+    start(-1);
+    swap = 0;
+    env.load_weights(swap);
+    env.wait_u(swap + 100);
+    drop_bits = 32'((1 << env.num_beam) - 1) << IrqStatusBeamDropLsb;
+    for (int c = 0; c < env.num_chips; c++) begin
+      env.clear_cascade(c);
+      for (int b = 0; b < env.num_beam; b++) env.chips[c].apb.wr(AddrBeamDropCnt + 18'(4 * b), 0);
+      env.chips[c].apb.wr(AddrIrqStatus, drop_bits);
+      env.chips[c].apb.wr(AddrIrqEnable, drop_bits | (32'(1) << IrqStatusCasLinkErrLsb));
+    end
+    for (int c = 0; c < env.num_chips; c++) begin
+      int percent;
+      percent = env.rng.range(40, 90);
+      ndb_log::info($sformatf("chip %0d: tready high in %0d%% of the clocks", c, percent));
+      env.chips[c].start_holding(percent, longint'(env.rng.next()), env.cycle);
+    end
+    env.clocks(3000);
+    for (int c = 0; c < env.num_chips; c++) env.chips[c].ready_percent = 100;
+    env.clocks(100);
+
+    for (int c = 0; c < env.num_chips; c++) begin
+      logic [31:0] status;
+      logic [31:0] dropped;
+      dropped = '0;
+      for (int b = 0; b < env.num_beam; b++) begin
+        env.expect_counter(c, AddrBeamDropCnt + 18'(4 * b), env.chips[c].drops[b],
+                           $sformatf("BEAM_DROP_CNT[%0d]", b));
+        env.check(env.chips[c].drops[b] > 100, $sformatf("chip %0d beam %0d: only %0d beats dropped", c, b,
+                                                         env.chips[c].drops[b]));
+        if (env.chips[c].drops[b] > 0) dropped[IrqStatusBeamDropLsb+b] = 1'b1;
+      end
+      env.chips[c].apb.rd(AddrIrqStatus, status);
+      env.check((status & drop_bits) == dropped, $sformatf(
+                "chip %0d: IRQ_STATUS.BEAM_DROP 0x%0h, expected 0x%0h", c, status & drop_bits, dropped));
+      env.check(!status[IrqStatusCasLinkErrLsb], $sformatf("chip %0d: IRQ_STATUS.CAS_LINK_ERR set", c));
+      env.check(env.chips[c].apb_vif.irq == (dropped != 0), $sformatf("chip %0d: irq %0b", c,
+                                                                      env.chips[c].apb_vif.irq));
+      env.check(env.chips[c].checked > 1500, $sformatf("chip %0d: only %0d beats checked", c,
+                                                       env.chips[c].checked));
+      ndb_log::info($sformatf("chip %0d: %0d beats dropped on beam 0", c, env.chips[c].drops[0]));
+      expect_clean(c);
+    end
+  endtask
+
+  // Every link output of chip c zero
+  function void expect_quiet_links(int c, string name);
+    virtual ndb_link_tb_if link;
+    link = env.chips[c].link_vif;
+    if (link.out_valid !== 1'b0 || link.out_marker !== 1'b0 || link.out_index !== '0 ||
+        link.out_data !== '0 || link.out_rec_valid !== 1'b0 || link.out_rec !== '0 ||
+        link.ret_out_valid !== 1'b0 || link.ret_out_rec !== '0)
+      ndb_log::error($sformatf("chip %0d: a link output not zero %s", c, name));
+  endfunction
+
+  // Record words on chip 1's ret_in and cas_in_rec in the last clock of its
+  // soft reset, which takes nothing, and in the first clock after it, which
+  // takes link inputs. The soft reset ends with the CTRL write that
+  // completes in clock E, so its last clock is E - 1.
+  task automatic soft_reset_inputs();
+    int k;
+    bit middle;
+    ndb_cas_chip chip;
+    start(-1);
+    k = 1;
+    chip = env.chips[k];
+    middle = chip.role == RoleMiddle;
+    for (int c = 0; c < env.num_chips; c++)
+      env.chips[c].apb.wr(AddrIrqEnable, 32'(1) << IrqStatusCasLinkErrLsb);
+
+    for (int round = 0; round < 2; round++) begin
+      string name;
+      longint stop;
+      longint first_at;
+      longint start_u;
+      logic [31:0] first_word;
+      logic [31:0] second_word;
+      logic [31:0] expected[$];
+      name = round == 0 ? "word in the last clock of the soft reset" :
+          "word in the first clock after the soft reset";
+      env.clear_cascade(k);
+      env.links[k].ret_seen.delete();
+      if (middle) env.links[k+1].rec_seen.delete();
+
+      env.soft_reset_all(1 << k);
+      repeat (60) begin
+        expect_quiet_links(k, "in soft reset");
+        env.clocks(1);
+      end
+      while (env.cycle % FramePeriod < 64 || env.cycle % FramePeriod > FramePeriod - 128) begin
+        expect_quiet_links(k, "in soft reset");
+        env.clocks(1);
+      end
+
+      // the CTRL write is set up in the next clock, waits one and completes
+      stop = env.cycle + 3;
+      first_at = stop - 1 + round;
+      first_word = {3'd2, 1'b1, 28'(16 * round + 1)};
+      second_word = {3'd6, 1'b1, 28'(16 * round + 2)};
+      put_ret(k, first_at, first_word);
+      put_rec(k, first_at, first_word);
+      put_ret(k, stop + 6, second_word);
+      put_rec(k, stop + 6, second_word);
+      expect_quiet_links(k, "in soft reset");
+      env.clocks(1);
+      expect_quiet_links(k, "in the last clock of the soft reset");
+      start_u = env.next_frame(env.cycle + 64);
+      chip.soft_reset(0);
+      env.check(chip.apb.last_done == stop, $sformatf("CTRL write completed in clock %0d, planned %0d",
+                                                      chip.apb.last_done, stop));
+      chip.start_range(start_u);
+      chip.last_u = -1;
+      env.clocks(40);
+
+      if (round == 1) expected.push_back(first_word);
+      expected.push_back(second_word);
+      env.check(env.links[k].ret_seen == expected, $sformatf(
+                "%s: chip %0d forwarded %p on ret_out, expected %p", name, k, env.links[k].ret_seen,
+                expected));
+      if (middle)
+        env.check(env.links[k+1].rec_seen == expected, $sformatf(
+                  "%s: chip %0d forwarded %p on cas_out_rec, expected %p", name, k,
+                  env.links[k+1].rec_seen, expected));
+      env.expect_counter(k, AddrCasSeqErrCnt, round, {name, ": CAS_SEQ_ERR_CNT"});
+      env.expect_counter(k, AddrCasRetSeqErrCnt, round, {name, ": CAS_RET_SEQ_ERR_CNT"});
+      expect_irq(k, round == 1, name);
+      env.wait_u(start_u + 200);
+    end
+  endtask
+
+  // A return-link word out of sequence at the first chip, and words on its
+  // cas_in_rec, which a first chip ignores
+  task automatic first_ret_seq();
+    longint at;
+    int seqs[4];
+    start(-1);
+    for (int c = 0; c < env.num_chips; c++) begin
+      env.clear_cascade(c);
+      env.chips[c].apb.wr(AddrIrqEnable, 32'(1) << IrqStatusCasLinkErrLsb);
+    end
+    seqs = '{1, 2, 5, 6};
+    at = env.cycle + 10;
+    foreach (seqs[i]) begin
+      put_ret(0, at + 3 * i, {3'(seqs[i]), 1'b1, 28'(i)});
+      put_rec(0, at + 3 * i, {3'(seqs[i]), 1'b1, 28'(i)});
+    end
+    repeat (60) begin
+      env.clocks(1);
+      if (env.chips[0].link_vif.ret_out_valid !== 1'b0 || env.chips[0].link_vif.ret_out_rec !== '0)
+        ndb_log::error("chip 0: ret_out not zero in the first role");
+    end
+    ndb_log::info($sformatf("first chip rule: %0s", FirstCountsRetSeqErr ?
+                            "counts a return-link word out of sequence" : "counts no link error"));
+    env.expect_counter(0, AddrCasRetSeqErrCnt, longint'(FirstCountsRetSeqErr),
+                       "first chip, return-link word out of sequence: CAS_RET_SEQ_ERR_CNT");
+    env.expect_counter(0, AddrCasSeqErrCnt, 0, "first chip, words on cas_in_rec: CAS_SEQ_ERR_CNT");
+    expect_irq(0, FirstCountsRetSeqErr, "first chip, return-link word out of sequence");
+    for (int c = 0; c < env.num_chips; c++) begin
+      expect_clean(c);
+      if (c == 0) continue;
+      env.expect_counter(c, AddrCasRetSeqErrCnt, 0, "CAS_RET_SEQ_ERR_CNT");
+      env.expect_counter(c, AddrCasSeqErrCnt, 0, "CAS_SEQ_ERR_CNT");
+      expect_irq(c, 0, "words at the first chip only");
+    end
+  endtask
+
+  // The protocol checker's reset window, on a checker instance whose inputs
+  // only the test drives: an output active in clock 1, 2 or 3 after the
+  // release of rst_n fails, one active in clock 4 does not
+  task automatic protocol_window();
+    virtual ndb_probe_tb_if probe;
+    int delay[MaxChips];
+    int errors_before;
+    int failures_before;
+    int expected;
+    foreach (delay[c]) delay[c] = 0;
+    env.power_on(delay);
+    probe = ndb_cas_vifs::probe;
+    errors_before = ndb_log::errors;
+    failures_before = int'(probe.failures);
+    expected = 0;
+    probe.enable = 1'b1;
+    for (int signal = 0; signal < 4; signal++) begin
+      for (int k = 1; k <= 4; k++) begin
+        int seen;
+        seen = int'(probe.failures);
+        probe.rst_n = 1'b0;
+        env.clocks(5);
+        probe.rst_n = 1'b1;
+
+        // clock 1 begins at the next rising edge, and clock k ends k edges on
+        env.clocks(k);
+        case (signal)
+          0: probe.tvalid = 4'b0100;
+          1: probe.pready = 1'b1;
+          2: probe.awvalid = 1'b1;
+          default: probe.rready = 1'b1;
+        endcase
+        env.clocks(1);
+        probe.tvalid = '0;
+        probe.pready = 1'b0;
+        probe.awvalid = 1'b0;
+        probe.rready = 1'b0;
+        env.clocks(3);
+        if (int'(probe.failures) - seen != (k <= 3 ? 1 : 0))
+          ndb_log::error($sformatf("protocol checker: output %0d active in clock %0d after rst_n, %0d failures",
+                                   signal, k, int'(probe.failures) - seen));
+        if (k <= 3) expected++;
+      end
+    end
+    probe.enable = 1'b0;
+
+    // the failures the probe was meant to raise are taken back, and nothing else
+    env.check(int'(probe.failures) - failures_before == expected, $sformatf(
+              "protocol checker: %0d failures, expected %0d", int'(probe.failures) - failures_before,
+              expected));
+    if (ndb_log::errors - errors_before == int'(probe.failures) - failures_before) begin
+      ndb_log::errors -= int'(probe.failures) - failures_before;
+      ndb_log::info($sformatf("protocol checker: %0d expected failures of the probe taken back",
+                              int'(probe.failures) - failures_before));
+    end else
+      ndb_log::error("protocol checker: errors other than the probe's");
+  endtask
+
+  // Shifts of 0 to 4 with full-scale weights, so that link samples, the
+  // middle chips' sums and the beam outputs saturate in most beats
+  task automatic saturation();
+    longint swap;
+    start(-1, 1, -1, 0, 0, 4);
+    check_links();
+    swap = 0;
+    env.load_weights(swap);
+    env.wait_u(swap + 50);
+    for (int c = 0; c < env.num_chips; c++) begin
+      env.clear_cascade(c);
+      env.chips[c].checked = 0;
+      env.chips[c].saturated = 0;
+    end
+    env.wait_u(now_u() + 2000);
+    for (int c = 0; c < env.num_chips; c++) begin
+      expect_clean(c);
+      ndb_log::info($sformatf("chip %0d: %0d of %0d beats saturated", c, env.chips[c].saturated,
+                              env.chips[c].checked));
+      env.check(env.chips[c].checked > 1500 && env.chips[c].saturated > 500, $sformatf(
+                "chip %0d: %0d beats checked, %0d of them saturated", c, env.chips[c].checked,
+                env.chips[c].saturated));
+    end
   endtask
 endclass
