@@ -122,11 +122,13 @@ xinit:
 	  --jobs $(JOBS)
 
 # Line, branch and cover-point coverage of the shipped RTL, merged from the
-# data files that the test runs leave beside their logs
+# data files that the test runs leave beside their logs. Of the multi-chip
+# tests only the small build carries counters.
 .PHONY: coverage
-coverage: test-tb test-engine_tb
+coverage: test-tb test-engine_tb test-tb_cascade
 	$(PYTHON) dv/coverage/coverage.py --root . --suite dv/tb=build/tb/logs \
-	  --suite dv/engine_tb=build/engine_tb/logs --out $(BUILD)/coverage
+	  --suite dv/engine_tb=build/engine_tb/logs \
+	  --suite dv/tb_cascade:small=build/tb_cascade_small/logs --out $(BUILD)/coverage
 
 # Full-size synthesis and slow-corner timing, writes syn/results.rst
 synth:

@@ -24,17 +24,25 @@ def strip_comment(text):
     return text.split("#", 1)[0].strip()
 
 
-def read_tests(path):
-    """Test names of a tests.txt, first word of every line."""
+def read_tests(path, build=None):
+    """Test names of a tests.txt, first word of every line, or of the lines
+    'name seed build' of one build."""
     if not path.is_file():
         raise CoverageError(f"{path}: test list not found")
     names = []
-    for line in path.read_text().splitlines():
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         text = strip_comment(line)
-        if text:
-            names.append(text.split()[0])
+        if not text:
+            continue
+        words = text.split()
+        if build is None:
+            names.append(words[0])
+        elif len(words) != 3:
+            raise CoverageError(f"{path}:{number}: expected 'name seed build'")
+        elif words[2] == build:
+            names.append(words[0])
     if not names:
-        raise CoverageError(f"{path}: no tests listed")
+        raise CoverageError(f"{path}: no tests listed" + (f" for build {build}" if build else ""))
     return names
 
 
@@ -284,7 +292,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", type=Path, default=Path("."))
     parser.add_argument("--suite", action="append", required=True,
-                        help="testbench directory and its log directory, dir=logs")
+                        help="testbench directory and its log directory, dir=logs, or "
+                             "dir:build=logs for the tests of one build")
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     args = parser.parse_args()
@@ -305,13 +314,17 @@ def main():
             if "=" not in suite:
                 raise CoverageError(f"--suite {suite}: expected dir=logs")
             bench, logs = suite.split("=", 1)
+
+            # dir:build takes the tests of one build, known failures then being name.build
+            bench, _, build = bench.partition(":")
             known = read_reasons(root / bench / "known_fail.txt", "known failure")
-            for test in read_tests(root / bench / "tests.txt"):
+            for test in read_tests(root / bench / "tests.txt", build or None):
                 data = Path(logs) / f"{test}.dat"
+                key = f"{test}.{build}" if build else test
                 if data.is_file():
                     data_files.append(data)
-                elif test in known:
-                    say(f"NO DATA {bench} {test} (known failure: {known[test]})")
+                elif key in known:
+                    say(f"NO DATA {bench} {key} (known failure: {known[key]})")
                 else:
                     raise CoverageError(f"{data}: data file not found, run make test first "
                                         f"with a testbench built with coverage")

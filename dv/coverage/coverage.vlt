@@ -2,4 +2,5 @@
 // Only the RTL is measured, so the testbench classes carry no line counters
 coverage_off -file "*/dv/tb/*"
 coverage_off -file "*/dv/engine_tb/*"
+coverage_off -file "*/dv/tb_cascade/*"
 coverage_off -file "*/dv/models/*"
