@@ -25,6 +25,7 @@ class ndb_cas_tests;
       "cas_first_ret_seq": first_ret_seq();
       "cas_protocol_window": protocol_window();
       "cas_saturation": saturation();
+      "cas_pairing_range": pairing_range();
       default: ndb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -976,6 +977,48 @@ class ndb_cas_tests;
       env.check(env.chips[c].checked > 1500 && env.chips[c].saturated > 500, $sformatf(
                 "chip %0d: %0d beats checked, %0d of them saturated", c, env.chips[c].checked,
                 env.chips[c].saturated));
+    end
+  endtask
+
+  // The pairing looks back 127 clocks, so on the hop after the first chip a
+  // marker beat at lag 128 is ignored and one at lag 127 pairs
+  task automatic pairing_range();
+    int delay[MaxChips];
+    int mask;
+    foreach (delay[c]) delay[c] = 0;
+    for (int k = 1; k < env.num_chips; k++) env.hop_latency[k] = 0;
+    env.power_on(delay);
+    for (int round = 0; round < 2; round++) begin
+      int lag;
+      bit aligned;
+      bit lag_valid;
+      int measured;
+      lag = 128 - round;
+      env.links[1].latency = lag;
+      mask = round == 0 ? (1 << env.num_chips) - 1 : 3;
+      for (int c = 0; c < env.num_chips; c++) if (mask[c]) env.configure(c, c == 0 ? 0 : 127);
+      env.release_all(mask, 0);
+      env.clocks(3 * FramePeriod);
+      env.chips[1].read_status(aligned, lag_valid, measured);
+      if (lag == 128) begin
+        env.check(!aligned && !lag_valid && measured == 0, $sformatf(
+                  "lag 128: CAS_STATUS aligned %0b lag valid %0b lag %0d, the marker must be ignored",
+                  aligned, lag_valid, measured));
+        env.expect_counter(1, AddrCasAlignCnt, 0, "lag 128: CAS_ALIGN_CNT");
+      end else begin
+        env.check(aligned && lag_valid && measured == 127, $sformatf(
+                  "lag 127: CAS_STATUS aligned %0b lag valid %0b lag %0d, expected aligned at 127",
+                  aligned, lag_valid, measured));
+        env.expect_counter(1, AddrCasAlignCnt, 1, "lag 127: CAS_ALIGN_CNT");
+      end
+      env.expect_counter(1, AddrCasIndexErrCnt, 0, $sformatf("lag %0d: CAS_INDEX_ERR_CNT", lag));
+      env.expect_counter(1, AddrCasMarkerLostCnt, 0, $sformatf("lag %0d: CAS_MARKER_LOST_CNT", lag));
+
+      // the first chip goes quiet in soft reset before the link latency changes
+      if (round == 0) begin
+        env.soft_reset_all(3);
+        env.clocks(300);
+      end
     end
   endtask
 endclass
