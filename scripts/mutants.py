@@ -284,7 +284,15 @@ def run_copy(copy, directory, build, tests, jobs, reduced, timeout, row=None):
     # time-out and never as a FAIL line. A mutant's test runs for seconds, so its C++
     # is compiled without optimization and without coverage counters.
     variables = [f"JOBS={jobs}", f"TIMEOUT={TIMEOUT + 60}", "OPT_FAST=-O0", "COVERAGE="]
-    if re.search(r"^PARAMS\s*\?=", (ROOT / directory / "Makefile").read_text(), re.MULTILINE):
+    names = {test: test for test in tests}
+    build_variables = []
+    if directory == "dv/tb_cascade":
+        # Its tests.txt gives each test's build, small being the chips of the reduced build
+        size = "small" if build == "reduced" else "full"
+        names = {test: f"{test}.{size}" for test in tests}
+        build_variables = ["TESTS=" + " ".join(names.values())]
+        variables.append("PARAMS=--output-groups 0")
+    elif re.search(r"^PARAMS\s*\?=", (ROOT / directory / "Makefile").read_text(), re.MULTILINE):
         # One object per generated file, so a mutant recompiles only what it changed
         params = ["--output-groups", "0"]
         if build == "reduced":
@@ -300,11 +308,12 @@ def run_copy(copy, directory, build, tests, jobs, reduced, timeout, row=None):
         variables += [f"TB_DIR={ROOT}/dv/tb", f"MODEL_DIR={ROOT}/dv/model"]
 
     log = copy / "mutant.log"
-    step = run_step(["make", "-C", directory, "build"] + variables, copy, log, timeout)
+    step = run_step(["make", "-C", directory, "build"] + variables + build_variables, copy, log,
+                    timeout)
     if step != "ok":
         return {test: "timeout" if step == "timeout" else "build error" for test in tests}
     offset = log.stat().st_size
-    step = run_step(["make", "-C", directory, "test", "TESTS=" + " ".join(tests)] + variables,
+    step = run_step(["make", "-C", directory, "test", "TESTS=" + " ".join(names.values())] + variables,
                     copy, log, timeout)
     if step == "timeout":
         return {test: "timeout" for test in tests}
@@ -316,9 +325,9 @@ def run_copy(copy, directory, build, tests, jobs, reduced, timeout, row=None):
     outcomes = {test: "no result" for test in tests}
     if re.search(r"^\d+ passed, \d+ failed$", output, re.MULTILINE):
         for test in tests:
-            if re.search(rf"^FAIL {re.escape(test)}\b", output, re.MULTILINE):
+            if re.search(rf"^FAIL {re.escape(names[test])}\b", output, re.MULTILINE):
                 outcomes[test] = "failed"
-            elif re.search(rf"^PASS {re.escape(test)}$", output, re.MULTILINE):
+            elif re.search(rf"^PASS {re.escape(names[test])}$", output, re.MULTILINE):
                 outcomes[test] = "passed"
     return outcomes
 
