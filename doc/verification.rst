@@ -46,8 +46,8 @@ The testbench lives in ``dv/tb`` and the model in ``dv/model``.
    * - ``ndb_scoreboard.sv``
      - Replays every clock of the beam ports against the model
    * - ``ndb_tb_protocol.sv``
-     - Port assertions: quiet outputs in reset and for the synchronizer's
-       two clocks, a wait state in the first APB access clock, the
+     - Port assertions: quiet outputs in reset and for the three clocks
+       after its release, a wait state in the first APB access clock, the
        AXI4-Stream hold rule, AXI4 valid and payload hold, an idle AXI4
        master, zero spare ``tuser`` bits
    * - ``ndb_env.sv``, ``ndb_tests.sv``
@@ -141,7 +141,7 @@ Tests
      - Use case 2 (outputs are real-time, drops counted)
    * - ``reset_rst``
      - ``rst_n`` in mid traffic. Outputs and PREADY stay low through reset
-       and the synchronizer's two clocks. An APB read of ``CTRL`` starting in
+       and the three clocks after its release. An APB read of ``CTRL`` starting in
        the first clock after release completes with the reset value, and a
        frame pulse and markers in that clock do not align the lanes. Then
        registers, banks and ``INDEX`` are at reset and a new alignment is
@@ -1641,21 +1641,27 @@ cascade section of the specification without reading the RTL.
        weights of the whole array
    * - ``ndb_cascade_link.sv``
      - One hop: a fixed latency of 0 to 16 clocks, dropped beats, late beats
-       (which take the slot of a later beat), corrupted indices, cleared
-       frame markers, injected record words and dropped record words on
-       both links
+       (which take the slot of a later beat), corrupted indices, indices
+       moved on by a fixed amount (one beat, or every beat from a given one
+       on), cleared frame markers, injected record words and dropped record
+       words on both links, and record words put on a chip's link inputs in
+       an exact clock
    * - ``ndb_cascade_env.sv``
      - Power-on with each chip's ``rst_n`` released at its own clock, the
        firmware bring-up (roles, a measured lag per hop in chain order, then
-       one common start) and the scoreboard
+       one common start), the scoreboard, and a model of each beam's holding
+       register for tests with random ``tready``
    * - ``ndb_cascade_tests.sv``
      - The tests below
 
 ``make -C dv/tb_cascade test`` (part of ``make test``) builds both sizes and
 runs the tests of ``dv/tb_cascade/tests.txt``, each on the size named there.
 One test runs with ``make -C dv/tb_cascade run TEST=cas_bitexact SIZE=small
-SEED=1``. The full-size build takes about 17 minutes on two cores and the
-reduced one about 6.
+SEED=1``, and ``TESTS="cas_roles.small"`` on the ``test`` line runs a subset
+and builds only the sizes it needs. The full-size build takes about 17
+minutes on two cores and the reduced one about 6. Every chip carries the
+protocol checker of the top-level testbench, with ``tuser[6]`` allowed, as
+it flags an incomplete beat.
 
 Each chip gets its own lanes. The frame pulse and the lane markers come at
 every 512th clock on all chips, as a shared SYSREF gives them. The
@@ -1713,8 +1719,9 @@ reading.
      - 40 record words down the chain and 40 back up must arrive in order at
        the far end, with no sequence error. Then one word lost on the first
        hop must count once on every later chip, one word lost on the last
-       return hop once on every earlier chip, and two repeated words twice on
-       every later chip
+       return hop once on every earlier chip (the first chip by the rule of
+       ``cas_first_ret_seq``), and two repeated words twice on every later
+       chip
    * - ``cas_soft_reset``
      - A soft reset of the first chip (two chips) or the first middle chip
        (four) for 200 clocks mid-stream. Chips before it stay clean, the
@@ -1736,6 +1743,62 @@ reading.
      - Two weight loads, each swapped in at one stream position on every
        chip. The new-bank flags of every chip must sit at exactly those two
        positions, and the beats around them must match the model
+   * - ``cas_early``, ``cas_early_short``
+     - The hop after the first chip has a latency of 10 clocks and
+       ``CAS_LAG`` 16, or of 0 clocks and ``CAS_LAG`` 6, where the on-time
+       window reaches below zero. Either way a beat waits 6 clocks for the
+       adder. One beat's index is moved 2 beats on, which puts it at lag
+       ``CAS_LAG − 8``, one below the window, and in a second case 14 beats
+       on. Each must count one index error and unalign the link at once, so
+       that every local beat from that one to the next marker is incomplete,
+       with the counts and ``irq`` of the index error of
+       ``cas_link_errors``. A check at the adder would come 6 clocks late
+       and keep the beats that arrive meanwhile. Then
+       the sender's index base moves 2 beats on from a marker beat. That beat
+       is early, so the link unaligns and pairs it again in the same clock at
+       the old lag: one index error and one alignment, no beat missing or
+       incomplete, ``CAS_OFFSET`` 4 higher and ``CAS_STATUS.LAG`` unchanged,
+       and the other chips clean
+   * - ``cas_backpressure``
+     - Random ``tready`` on every chip, high in 40% to 90% of the clocks.
+       Each beam's holding register is modelled as the Beam outputs section
+       gives it for a standalone chip, so ``tvalid`` must match the model in
+       every clock, every accepted beat must match the chain model at the
+       stream position the model gives, and ``BEAM_DROP_CNT``,
+       ``IRQ_STATUS.BEAM_DROP`` and ``irq`` must be exact. The links must
+       stay clean, as backpressure does not reach them
+   * - ``cas_soft_reset_inputs``
+     - Chip 1 in soft reset twice. Every link output bit must be zero from
+       the clock after ``S`` to the last clock of the soft reset. A soft
+       reset ends with the ``CTRL`` write that completes in clock ``E``, so
+       its last clock is ``E − 1``, as ``S`` is its first. Record words on
+       ``ret_in`` and ``cas_in_rec`` in clock ``E − 1`` must not be taken
+       (not forwarded, and a later word out of sequence with them counts
+       nothing), and words in clock ``E`` must be taken (forwarded, and the
+       later word counts one error on each link)
+   * - ``cas_first_ret_seq``
+     - Return-link words with one out of sequence and the same words on
+       ``cas_in_rec`` at the first chip. It must count one
+       ``CAS_RET_SEQ_ERR_CNT`` with ``IRQ_STATUS.CAS_LINK_ERR`` and ``irq``,
+       nothing for ``cas_in_rec``, which a first chip ignores, and keep
+       ``ret_out`` zero. The rule is one constant in
+       ``ndb_cascade_tb_pkg.sv`` (``FirstCountsRetSeqErr``)
+   * - ``cas_saturation``
+     - Full-scale weights at shifts of 0 to 4, so that link samples, the
+       middle chips' ``sat24`` and the beam outputs saturate in most beats.
+       Every beat of every chip must match the chain model
+   * - ``cas_pairing_range``
+     - The hop after the first chip at a latency of 128 clocks, then 127,
+       with ``CAS_LAG`` 127. At 128 the marker beat finds no local marker
+       beat in the 127 clocks before, so ``CAS_STATUS`` must stay zero and
+       nothing must count. At 127 the link must align with ``LAG`` 127 and
+       one ``CAS_ALIGN_CNT``
+   * - ``cas_protocol_window``
+     - A protocol checker whose inputs only the test drives: ``tvalid``,
+       ``pready``, ``awvalid`` or ``rready`` high in clock 1, 2 or 3 after
+       the release of ``rst_n`` must each fail it once, and in clock 4 not
+       at all. The expected failures are then taken back from the error
+       count, and any other error fails the test
    * - ``cas_null``
      - Two full-size chips with the quantized LCMV weights of the
        32-element array (dv/model/ndb_cascade_optimum.c) at shift 20. Tones
@@ -1780,6 +1843,16 @@ the same figures. Figures from the logs:
      - 1,300 to 4,950
      - 
 
+With this revision's tests, the 17 tests of the small build passed in one
+run of ``make -C dv/tb_cascade test`` with the small tests selected. The
+full-size build did not finish in the time available on the loaded machine,
+so the five full-size tests were not run again, and the new tests were not
+run at full size. In ``cas_backpressure`` the four chips dropped 447 to 750
+beats each, all matching the holding register model and ``BEAM_DROP_CNT``.
+In ``cas_saturation`` 94% to 100% of the beats of every chip were saturated.
+``cas_early_short`` put its early beat at lag −2 with ``CAS_LAG`` 6, and
+``cas_early`` at lag 8 with ``CAS_LAG`` 16.
+
 The nulls were measured at 3 frequencies only, against 33 in the study, so
 they lie above the study's worst figures for 32 elements. Every test runs one
 seed, and the reduced tests share the hop latencies that seed draws (2, 7 and
@@ -1792,29 +1865,41 @@ Open points of these tests
 * The exact beat at which a soft reset or ``rst_n`` of one chip starts the
   incomplete run on the next is not given by the specification, so the tests
   accept any start within 64 beats before the reset.
-* A link beat that arrives too early for the elastic buffer, a sender whose
-  index jumps while the link stays aligned, and a ``CAS_LAG`` outside the
-  window at the common start are not tested.
-* The link outputs of a chip in soft reset are checked only for their valid
-  bits, and a link input in the first clock after a soft reset is not
-  checked.
-* No test runs backpressure on the beam outputs of a cascade.
+* A sender whose index jumps while the link stays aligned, a beat on time
+  at a lag below zero (which needs an index moved on by fewer than 8 beats
+  with ``CAS_LAG`` below 7), and a ``CAS_LAG`` outside the window at the
+  common start are not tested.
+* The clock in which a soft reset ends is read from the specification as
+  the clock ``E`` in which the ``CTRL`` write that clears ``SOFT_RESET``
+  completes, in the same way as ``S`` for its start, so its last clock is
+  ``E − 1``. The specification does not name ``E`` in so many words.
+* A link input in the third clock after the release of ``rst_n`` (the
+  synchronizer's two clocks take nothing from the links, the reset stage's
+  clock is not named) is not tested.
+* The backpressure test runs random ``tready`` only, without the long runs
+  and held-low beams of the top-level ``backpressure`` test.
 * The records of the distributed adaptation are not built, so only the
   forwarding and the sequence numbers are tested.
 
 Coverage
 --------
 
-Both testbenches are built with Verilator line and cover-property counters
+The top-level and engine testbenches and the small build of the multi-chip
+testbench are built with Verilator line and cover-property counters
 (``--coverage-line --coverage-user``, with ``dv/coverage/coverage.vlt``
 turning the counters off in the testbench files). In Verilator 5 the line
 counters include the branch points, an ``if`` and its ``else`` and both arms
 of a ``?:`` in procedural code, while every ``case`` item is a line point.
 Each test writes its own data file beside its log (``logs/<test>.dat``), so
-parallel runs never share one. ``make coverage`` runs both suites (each
+parallel runs never share one. ``make coverage`` runs the three suites (each
 exactly once when called as ``make test coverage``), merges the data files of
 every listed test with ``verilator_coverage`` into ``build/coverage/merged.dat``
-and computes the figures with ``dv/coverage/coverage.py``.
+and computes the figures with ``dv/coverage/coverage.py``. Of the multi-chip
+tests it takes those of the small build (``--suite
+dv/tb_cascade:small=build/tb_cascade_small/logs``), so the cascade unit is
+counted in its first, middle and last roles, and not only as a standalone
+chip. The full-size multi-chip build has no counters, because they would
+roughly double its compile time, which is the longest of the suite.
 
 Only the shipped RTL counts. Checkers (``rtl/assert``), interfaces
 (``rtl/if``), packages (``rtl/pkg`` and every ``*_pkg.sv``), the RAM model and
@@ -1903,16 +1988,40 @@ whether the tests reach them is not known.
      - Make target
    * - Lines of the shipped RTL reached
      - at least 90%
-     - 99.6% (1,511 of 1,517)
+     - 99.6% (1,721 of 1,728)
      - ``make coverage``
    * - Branch points of the shipped RTL reached
      - at least 90%
-     - 98.2% (717 of 730)
+     - 98.3% (821 of 835)
      - ``make coverage``
    * - Cover points of the test plan hit
      - all
      - 24 of 24
      - ``make coverage``
+
+These figures come from the steps of ``make coverage`` run one by one on a
+machine loaded several times over: ``make test-tb`` (eight long tests ran
+out of the 300 s limit and were run again with ``TIMEOUT=5400``, all 43
+pass), ``make -C dv/engine_tb test`` (15 pass, and ``uc1_multiuser`` fails
+as its known issue, so it leaves no data file), the 17 small-build tests of
+``dv/tb_cascade`` and then ``dv/coverage/coverage.py`` with the arguments of
+the make target. With the top-level and engine suites alone the same RTL
+gives 97.6% of the lines (1,686 of 1,728) and 95.8% of the branch points (798
+of 833). The small multi-chip build reaches every line and branch point of
+``rtl/cascade`` and all but one line and one branch point of
+``ndb_regs_cascade``.
+
+The small build runs the schedule's loop over beam mask bits past
+``NumBeam``, which the full size lacks, so that loop is no longer excluded.
+Its ``if`` arm, a bank swap naming a beam that the build lacks, counts as
+missed, because no test pushes one on a reduced build.
+
+The counters cost the small multi-chip build 508 s of CPU time against
+397 s without them (measured before the new tests were added, which change
+little), and its tests about twice their CPU time: the nine tests that
+existed before took 100 s without counters and 210 s with them, most of it
+``cas_late_release``. All 17 small tests took 197 s of CPU time with
+counters.
 
 The counters are not free. At full size the top-level testbench took 664 s of
 CPU time to build with them and 367 s without, and five tests (``uc2_bitexact``,
@@ -1954,7 +2063,10 @@ size (M015 survives ``saturate_lane`` on the reduced build). The column is
 set by hand. To try a row on the reduced build, we set its build to
 ``reduced``, run it with ``--id``, and set it back to ``full`` if the mutant
 survives there. The engine testbench has only its own size, so its rows are
-full.
+full. In the multi-chip testbench the column picks the line of its
+``tests.txt``: ``reduced`` runs the test on the small build (four chips of
+``NumElem=4 NumBeam=1``) and ``full`` on the two full-size chips, and the
+copy builds only that size.
 Every figure in this document is measured at full size, and mutant runs give
 no figures.
 
@@ -1962,7 +2074,10 @@ Every copy builds with ccache. The runner gives Verilator ``--output-groups
 0``, so that each generated file is compiled on its own, and takes the
 testbench sources from the repository rather than from the copy, because
 Verilator writes their absolute paths into the generated code. A mutant then
-recompiles only the generated files that its change touched.
+recompiles only the generated files that its change touched. The multi-chip
+copies still take their testbench sources from the copy, so ccache shares
+less between them, and each of their builds took about 7 minutes here on two
+cores of a machine loaded several times over.
 
 A row whose text is no longer at its line is looked for in the same file. If
 it is found exactly once, the row runs there and the table printed at the end
@@ -1991,6 +2106,46 @@ The runner prints one line per row (id, unit, test, build, result, time and a
 note) and the count of rows with each result. It exits non-zero on a survivor
 that is not waived, a build error, a time-out, a line not found, a failing
 baseline, a missing proof, or a row of a CI unit without a test.
+
+The four rows of the cascade unit were run with ``python3 scripts/mutants.py
+run --id M031 --id M032 --id M033 --id M034 --jobs 2`` on the small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 18 42
+
+   * - Row
+     - Fault
+     - Result
+     - Test
+   * - M031
+     - Middle chip's ``sat24`` compares the wrong part
+     - killed
+     - ``cas_saturation``
+   * - M032
+     - Record sequence check held in reset while running
+     - killed
+     - ``cas_records``
+   * - M033
+     - ``arm_wait_q`` in the receive unit counts up
+     - survived
+     - ``cas_bitexact``, then ``cas_pairing_range``
+   * - M034
+     - Overrange flags of the cascade sum set in soft reset
+     - survived
+     - ``cas_soft_reset``
+
+M033 and M034 were also run by hand on copies with the other small tests.
+Both survived every test that finished. ``cas_late_release`` ran out of its
+1,200 s limit on the unoptimized build under load, which is no kill, and
+was stopped by hand for M033. M034 changes the
+overrange flags only while the chip is in soft reset, when the specification
+lets no new beat into a beam output, so we expect it to be invisible at the
+ports unless ``tuser`` is read with ``tvalid`` low, which the specification
+does not define. No proof of that exists. What ``arm_wait_q`` waits for is
+not given by the specification, and neither a marker at lag 128 nor link
+inputs around the end of a soft reset showed it. Both rows are open, so the
+cascade unit is not in ``dv/mutants_ci.txt``.
 
 X-initialization check
 ----------------------
