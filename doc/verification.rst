@@ -1899,7 +1899,8 @@ tests it takes those of the small build (``--suite
 dv/tb_cascade:small=build/tb_cascade_small/logs``), so the cascade unit is
 counted in its first, middle and last roles, and not only as a standalone
 chip. The full-size multi-chip build has no counters, because they would
-roughly double its compile time, which is the longest of the suite.
+lengthen its compile, already the longest of the suite, and add little that
+the small build does not reach.
 
 Only the shipped RTL counts. Checkers (``rtl/assert``), interfaces
 (``rtl/if``), packages (``rtl/pkg`` and every ``*_pkg.sv``), the RAM model and
@@ -2003,7 +2004,7 @@ These figures come from the steps of ``make coverage`` run one by one on a
 machine loaded several times over: ``make test-tb`` (eight long tests ran
 out of the 300 s limit and were run again with ``TIMEOUT=5400``, all 43
 pass), ``make -C dv/engine_tb test`` (15 pass, and ``uc1_multiuser`` fails
-as its known issue, so it leaves no data file), the 17 small-build tests of
+as its known issue but leaves its data file), the 17 small-build tests of
 ``dv/tb_cascade`` and then ``dv/coverage/coverage.py`` with the arguments of
 the make target. With the top-level and engine suites alone the same RTL
 gives 97.6% of the lines (1,686 of 1,728) and 95.8% of the branch points (798
