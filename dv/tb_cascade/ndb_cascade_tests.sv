@@ -26,6 +26,7 @@ class ndb_cas_tests;
       "cas_protocol_window": protocol_window();
       "cas_saturation": saturation();
       "cas_pairing_range": pairing_range();
+      "cas_missing_after_align": missing_after_align();
       default: ndb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1019,6 +1020,60 @@ class ndb_cas_tests;
         env.soft_reset_all(3);
         env.clocks(300);
       end
+    end
+  endtask
+
+  // Missing beats are counted from the instant of the marker beat that
+  // aligned the link, so beats dropped 1 and 40 beats after a realignment
+  // count as missing
+  task automatic missing_after_align();
+    int k;
+    longint u;
+    longint frame;
+    ndb_cas_link link;
+    start(-1, 1);
+    check_links();
+    u = 0;
+    env.load_weights(u);
+    k = env.num_chips == 2 ? 1 : 2;
+    link = env.links[k];
+    for (int c = 0; c < env.num_chips; c++) begin
+      env.chips[c].apb.wr(AddrIrqEnable, 32'(1) << IrqStatusCasLinkErrLsb);
+      env.clear_cascade(c);
+    end
+
+    // a lost marker leaves the link unaligned for one frame, the next marker aligns it
+    u = env.next_frame(now_u() + 100);
+    frame = u + FramePeriod;
+    link.unmark[env.chips[k-1].index_of(u)] = 1;
+    link.drop[env.chips[k-1].index_of(frame + 1)] = 1;
+    link.drop[env.chips[k-1].index_of(frame + 40)] = 1;
+    env.wait_u(frame + 200);
+    for (int c = 0; c < env.num_chips; c++) begin
+      longint missing;
+      if (c < k) begin
+        expect_clean(c);
+        continue;
+      end
+      missing = c == k ? 2 : FramePeriod + 2;
+      env.expect_counter(c, AddrCasMissingCnt, missing, "CAS_MISSING_CNT after the realignment");
+      env.expect_counter(c, AddrCasMarkerLostCnt, c == k ? 1 : 0, "CAS_MARKER_LOST_CNT");
+      env.expect_counter(c, AddrCasAlignCnt, c == k ? 1 : 0, "CAS_ALIGN_CNT");
+      env.expect_counter(c, AddrCasLateCnt, 0, "CAS_LATE_CNT");
+      env.expect_counter(c, AddrCasIndexErrCnt, 0, "CAS_INDEX_ERR_CNT");
+      for (int b = 0; b < env.num_beam; b++)
+        env.expect_counter(c, AddrCasIncompleteCnt + 18'(4 * b), FramePeriod + 2,
+                           $sformatf("CAS_INCOMPLETE_CNT[%0d]", b));
+      env.check(env.chips[c].incomplete_u.size() == FramePeriod + 2, $sformatf(
+                "chip %0d: %0d beats flagged incomplete, expected %0d", c, env.chips[c].incomplete_u.size(),
+                FramePeriod + 2));
+      if (env.chips[c].incomplete_u.size() == FramePeriod + 2)
+        env.check(env.chips[c].incomplete_u[0] == u && env.chips[c].incomplete_u[FramePeriod] == frame + 1 &&
+                  env.chips[c].incomplete_u[FramePeriod+1] == frame + 40, $sformatf(
+                  "chip %0d: incomplete beats from %0d, then %0d and %0d, expected %0d, %0d and %0d", c,
+                  env.chips[c].incomplete_u[0], env.chips[c].incomplete_u[FramePeriod],
+                  env.chips[c].incomplete_u[FramePeriod+1], u, frame + 1, frame + 40));
+      expect_irq(c, 1, "missing beats after a realignment");
     end
   endtask
 endclass
