@@ -1793,6 +1793,14 @@ reading.
        beat in the 127 clocks before, so ``CAS_STATUS`` must stay zero and
        nothing must count. At 127 the link must align with ``LAG`` 127 and
        one ``CAS_ALIGN_CNT``
+   * - ``cas_missing_after_align``
+     - A cleared frame marker on the middle hop of four chips (the hop of
+       two) leaves the link unaligned for one frame, and beats dropped 1 and
+       40 beats after the marker beat that aligns it again must each count
+       as missing, because the instant of that marker beat starts the count.
+       Every chip from that hop on must show the exact missing, marker and
+       alignment counts, the frame of incomplete beats and the two dropped
+       ones, and ``irq``
    * - ``cas_protocol_window``
      - A protocol checker whose inputs only the test drives: ``tvalid``,
        ``pready``, ``awvalid`` or ``rready`` high in clock 1, 2 or 3 after
@@ -1844,11 +1852,16 @@ the same figures. Figures from the logs:
      - 
 
 With this revision's tests, the 17 tests of the small build passed in one
-run of ``make -C dv/tb_cascade test`` with the small tests selected. The
-full-size build did not finish in the time available on the loaded machine,
-so the five full-size tests were not run again, and the new tests were not
-run at full size. In ``cas_backpressure`` the four chips dropped 447 to 750
-beats each, all matching the holding register model and ``BEAM_DROP_CNT``.
+run of ``make -C dv/tb_cascade test`` with the small tests selected, and
+``cas_missing_after_align``, added after it, passed on its own. The nine
+full-size tests passed in one run too, on a build made before
+``cas_pairing_range`` and ``cas_missing_after_align`` were added, which run
+on the small build only. The full-size build took 74 minutes on two cores of
+the loaded machine (1,765 s of CPU time), and the nine tests 29 s.
+
+In ``cas_backpressure`` the four small chips dropped 447 to 750 beats each
+and the two full-size chips 1,333 and 1,830 on beam 0, all matching the
+holding register model and ``BEAM_DROP_CNT``.
 In ``cas_saturation`` 94% to 100% of the beats of every chip were saturated.
 ``cas_early_short`` put its early beat at lag −2 with ``CAS_LAG`` 6, and
 ``cas_early`` at lag 8 with ``CAS_LAG`` 16.
@@ -2004,9 +2017,10 @@ These figures come from the steps of ``make coverage`` run one by one on a
 machine loaded several times over: ``make test-tb`` (eight long tests ran
 out of the 300 s limit and were run again with ``TIMEOUT=5400``, all 43
 pass), ``make -C dv/engine_tb test`` (15 pass, and ``uc1_multiuser`` fails
-as its known issue but leaves its data file), the 17 small-build tests of
-``dv/tb_cascade`` and then ``dv/coverage/coverage.py`` with the arguments of
-the make target. With the top-level and engine suites alone the same RTL
+as its known issue but leaves its data file), the 18 small-build tests of
+``dv/tb_cascade`` (``cas_missing_after_align`` run on its own after the
+other 17) and then ``dv/coverage/coverage.py`` with the arguments of the
+make target. With the top-level and engine suites alone the same RTL
 gives 97.6% of the lines (1,686 of 1,728) and 95.8% of the branch points (798
 of 833). The small multi-chip build reaches every line and branch point of
 ``rtl/cascade`` and all but one line and one branch point of
@@ -2021,8 +2035,8 @@ The counters cost the small multi-chip build 508 s of CPU time against
 397 s without them (measured before the new tests were added, which change
 little), and its tests about twice their CPU time: the nine tests that
 existed before took 100 s without counters and 210 s with them, most of it
-``cas_late_release``. All 17 small tests took 197 s of CPU time with
-counters.
+``cas_late_release``. The 17 small tests of the first run took 197 s of CPU
+time with counters.
 
 The counters are not free. At full size the top-level testbench took 664 s of
 CPU time to build with them and 367 s without, and five tests (``uc2_bitexact``,
@@ -2129,24 +2143,25 @@ run --id M031 --id M032 --id M033 --id M034 --jobs 2`` on the small build.
      - ``cas_records``
    * - M033
      - ``arm_wait_q`` in the receive unit counts up
-     - survived
-     - ``cas_bitexact``, then ``cas_pairing_range``
+     - killed
+     - ``cas_missing_after_align``
    * - M034
      - Overrange flags of the cascade sum set in soft reset
      - survived
      - ``cas_soft_reset``
 
-M033 and M034 were also run by hand on copies with the other small tests.
-Both survived every test that finished. ``cas_late_release`` ran out of its
-1,200 s limit on the unoptimized build under load, which is no kill, and
-was stopped by hand for M033. M034 changes the
-overrange flags only while the chip is in soft reset, when the specification
-lets no new beat into a beam output, so we expect it to be invisible at the
-ports unless ``tuser`` is read with ``tvalid`` low, which the specification
-does not define. No proof of that exists. What ``arm_wait_q`` waits for is
-not given by the specification, and neither a marker at lag 128 nor link
-inputs around the end of a soft reset showed it. Both rows are open, so the
-cascade unit is not in ``dv/mutants_ci.txt``.
+M033 survived ``cas_bitexact`` and then ``cas_pairing_range``, and on a
+copy run by hand every other small test that finished. It is killed by
+``cas_missing_after_align``, whose beat dropped one beat after the
+realignment is not counted as missing on the mutant. M034 survived
+``cas_soft_reset`` and, on a copy run by hand, every other small test that
+finished (``cas_late_release`` ran out of its 1,200 s limit on the
+unoptimized build under load, which is no kill). It changes the overrange
+flags only while the chip is in soft reset, when the specification lets no
+new beat into a beam output, so we expect it to be invisible at the ports
+unless ``tuser`` is read with ``tvalid`` low, which the specification does
+not define. No proof of that exists, so the row is open and the cascade
+unit is not in ``dv/mutants_ci.txt``.
 
 X-initialization check
 ----------------------
