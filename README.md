@@ -75,8 +75,18 @@ it, and every measured figure with the make target that measured it.
   output is bit-identical to a single chip (`make test`: every `dv/tb` test,
   and in `dv/tb_cascade` `cas_bitexact`, `cas_link_errors`, `cas_soft_reset`,
   `cas_late_release`, `cas_reset`, `cas_bank_swap`, `cas_null`, `cas_roles`,
-  `cas_first_access`, `cas_records`). The distributed adaptation of the
-  cascade is not built.
+  `cas_first_access`, `cas_records`, `cas_early`, `cas_early_short`,
+  `cas_early_beats`, `cas_backpressure`, `cas_soft_reset_inputs`,
+  `cas_first_ret_seq`, `cas_saturation`, `cas_pairing_range`,
+  `cas_missing_after_align`). Every arriving link beat is sorted at arrival
+  for every `CAS_LAG` from 0 to 127.
+- Multi-chip cascade, distributed adaptation: specified (record protocol and
+  arithmetic in `doc/interface.rst`), its record protocol model-checked in
+  Murphi at two and three chips (`make model`), and its arithmetic in the C
+  model, chained over one to four chips (`make -C dv/model test`:
+  `standalone_equivalence`, `guard_summed_norm`, `void_updates`,
+  `disagreement_trip`, `uc1_converge_2_chips`, `uc1_converge_4_chips`). The
+  RTL (merge, update records, lockstep apply) is not built.
 
 The specification is `doc/interface.rst`, with the design in
 `doc/architecture.rst`, the growth and rounding plan and the finite-precision
@@ -95,13 +105,14 @@ for the tools, installs what is missing, and runs the make targets below.
 | Command | What it does |
 |---|---|
 | `make test` | SciPy cross-check of the double-precision model, model tests of the cascade chain, top-level tests, engine tests, multi-chip tests (`dv/tb_cascade`, four reduced chips and two full-size chips) |
-| `make coverage` | line, branch and cover-point coverage of the RTL over the top-level and engine testbenches, from the data files that `make test` leaves |
+| `make coverage` | line, branch and cover-point coverage of the RTL over the top-level, engine and small multi-chip testbenches, from the data files that `make test` leaves |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build and on every layout wrapper at its size in `syn/pnr/units.txt`, and the register header compiled as C and C++ |
 | `make xinit` | tests of `dv/tb/xinit_tests.txt` with three X-initialization seeds each, output and stimulus digests compared (CI runs it at full size on the test build) |
 | `make elab` | Yosys reads the same builds as `make lint` and fails on a latch, a loop, an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at small sizes, and a Verilator run of every property's SVA copy |
 | `make mutants-ci` | the mutant table (deliberate test bugs, each applied to a copy) of the units in `dv/mutants_ci.txt`, which now lists every unit with rows |
 | `make synth`, `make synth-reduced` | synthesis and slow-corner timing, outside CI |
+| `make model` | the Murphi models of the cascade record protocol (Debian package rumur), outside CI |
 | `make pnr` | layout of each unit at a reduced size, outside CI |
 | `make gates` | gate-level checks on a netlist of `NumElem=1 NumBeam=1`, outside CI |
 | `make -C dv/model precision` | the null-depth study tables |
