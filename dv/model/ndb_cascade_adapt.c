@@ -48,11 +48,7 @@ typedef struct {
   int16_t page_re[NDB_ENGINE_MAX_BEAMS][NDB_ENGINE_PAGES][NDB_ENGINE_PAGE_WORDS][ENTRIES];
   int16_t page_im[NDB_ENGINE_MAX_BEAMS][NDB_ENGINE_PAGES][NDB_ENGINE_PAGE_WORDS][ENTRIES];
   uint64_t offset;
-  ndb_engine_record *queue;
-  size_t head;
-  size_t tail;
-  size_t size;
-  uint64_t sequence;
+  ndb_engine_queue queue;
 } chip_state;
 
 struct ndb_cascade_adapt {
@@ -72,39 +68,12 @@ static int aux_count(const beam_state *state) {
 
 /* Record queue per chip */
 static ndb_engine_record *push_record(ndb_cascade_adapt *model, int c) {
-  chip_state *chip = &model->chip[c];
-  if (chip->tail == chip->size) {
-    if (chip->head > 0) {
-      size_t used = chip->tail - chip->head;
-      memmove(chip->queue, chip->queue + chip->head, used * sizeof *chip->queue);
-      chip->head = 0;
-      chip->tail = used;
-    }
-    if (chip->tail == chip->size) {
-      size_t size = chip->size ? 2 * chip->size : 64;
-      ndb_engine_record *grown = realloc(chip->queue, size * sizeof *grown);
-      if (!grown) {
-        fprintf(stderr, "ndb_cascade_adapt: out of memory\n");
-        abort();
-      }
-      chip->queue = grown;
-      chip->size = size;
-    }
-  }
-  ndb_engine_record *record = &chip->queue[chip->tail++];
-  memset(record, 0, sizeof *record);
-  record->sequence = chip->sequence++;
-  record->snapshot = model->snapshots;
-  return record;
+  return ndb_engine_queue_push(&model->chip[c].queue, model->snapshots);
 }
 
 int ndb_cascade_adapt_pop(ndb_cascade_adapt *model, int c, ndb_engine_record *record) {
   if (c < 0 || c >= model->chips) return 0;
-  chip_state *chip = &model->chip[c];
-  if (chip->head == chip->tail) return 0;
-  *record = chip->queue[chip->head++];
-  if (chip->head == chip->tail) chip->head = chip->tail = 0;
-  return 1;
+  return ndb_engine_queue_pop(&model->chip[c].queue, record);
 }
 
 /* Life cycle */
@@ -123,17 +92,7 @@ ndb_cascade_adapt *ndb_cascade_adapt_new(int chips, int num_beam) {
   model->chips = chips;
   model->num_beam = num_beam;
   for (int c = 0; c < chips; c++) {
-    for (int b = 0; b < num_beam; b++) {
-      ndb_engine_cfg *cfg = &model->chip[c].beam[b].cfg;
-      cfg->num_aux = 63;
-      cfg->acq_mu = 3;
-      cfg->acq_leak = 6;
-      cfg->trk_mu = 7;
-      cfg->smooth = 4;
-      cfg->acq_len = 128;
-      cfg->delta = 0x100000u;
-      cfg->guard = 0x100000u;
-    }
+    for (int b = 0; b < num_beam; b++) ndb_engine_cfg_reset(&model->chip[c].beam[b].cfg);
   }
   ndb_cascade_adapt_reset(model);
   return model;
@@ -141,7 +100,7 @@ ndb_cascade_adapt *ndb_cascade_adapt_new(int chips, int num_beam) {
 
 void ndb_cascade_adapt_free(ndb_cascade_adapt *model) {
   if (!model) return;
-  for (int c = 0; c < model->chips; c++) free(model->chip[c].queue);
+  for (int c = 0; c < model->chips; c++) ndb_engine_queue_free(&model->chip[c].queue);
   free(model);
 }
 
@@ -156,7 +115,7 @@ void ndb_cascade_adapt_reset(ndb_cascade_adapt *model) {
       state->frozen = 1;
       state->reload = 1;
     }
-    chip->head = chip->tail = 0;
+    ndb_engine_queue_clear(&chip->queue);
   }
   memset(model->trace, 0, sizeof model->trace);
   model->snapshots = 0;

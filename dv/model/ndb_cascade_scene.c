@@ -43,76 +43,9 @@ struct ndb_cascade_scene {
   source_t source[NDB_CASCADE_SCENE_SOURCES];
   double noise_power;
   double backoff_db;
-  uint64_t rng[4];
+  ndb_rng rng;
   long clipped;
 };
-
-/* Random numbers */
-static uint64_t rotl(uint64_t x, int k) { return (x << k) | (x >> (64 - k)); }
-
-static uint64_t rng_next(uint64_t *s) {
-  uint64_t result = rotl(s[1] * 5, 7) * 9;
-  uint64_t t = s[1] << 17;
-  s[2] ^= s[0];
-  s[3] ^= s[1];
-  s[1] ^= s[2];
-  s[0] ^= s[3];
-  s[2] ^= t;
-  s[3] = rotl(s[3], 45);
-  return result;
-}
-
-static double rng_uniform(uint64_t *s) { return (double)(rng_next(s) >> 11) * 0x1.0p-53; }
-
-/* unit complex power */
-static cplx rng_gauss(uint64_t *s) {
-  double u1 = ((double)(rng_next(s) >> 11) + 1.0) * 0x1.0p-53;
-  double radius = sqrt(-log(u1));
-  double angle = 2.0 * PI * rng_uniform(s);
-  return radius * cos(angle) + I * radius * sin(angle);
-}
-
-static cplx rng_qam16(uint64_t *s) {
-  static const double level[4] = {-3.0, -1.0, 1.0, 3.0};
-  uint64_t bits = rng_next(s) >> 60;
-  return (level[bits & 3] + I * level[(bits >> 2) & 3]) / sqrt(10.0);
-}
-
-/* Pulse shapes */
-static double sincn(double x) {
-  double arg = PI * x;
-  if (fabs(arg) < 1e-8) return 1.0 - arg * arg / 6.0;
-  return sin(arg) / arg;
-}
-
-static double bessel_i0(double x) {
-  double sum = 1.0;
-  double term = 1.0;
-  for (int k = 1; k < 200; k++) {
-    term *= 0.25 * x * x / ((double)k * (double)k);
-    sum += term;
-    if (term < 1e-17 * sum) break;
-  }
-  return sum;
-}
-
-static double rrc(double t, double alpha) {
-  if (fabs(t) < 1e-9) return 1.0 - alpha + 4.0 * alpha / PI;
-  double edge = 1.0 / (4.0 * alpha);
-  if (fabs(fabs(t) - edge) < 1e-9) {
-    return alpha / sqrt(2.0) *
-           ((1.0 + 2.0 / PI) * sin(PI / (4.0 * alpha)) + (1.0 - 2.0 / PI) * cos(PI / (4.0 * alpha)));
-  }
-  double num = sin(PI * t * (1.0 - alpha)) + 4.0 * alpha * t * cos(PI * t * (1.0 + alpha));
-  double den = PI * t * (1.0 - 16.0 * alpha * alpha * t * t);
-  return num / den;
-}
-
-/* autocorrelation of the RRC-shaped source, x in symbols */
-static double raised_cosine(double x, double alpha) {
-  double y = fabs(2.0 * alpha * x);
-  return sincn(x) * 0.5 * PI * sincn(0.5 * (1.0 - y)) / (1.0 + y);
-}
 
 static double element_delay(int elem, double angle_deg) {
   return (double)elem * sin(angle_deg * PI / 180.0) / (2.0 * CARRIER_HZ);
@@ -128,13 +61,7 @@ ndb_cascade_scene *ndb_cascade_scene_new(int chips, uint64_t seed) {
   scene->dim = TAPS * scene->elems;
   scene->noise_power = 0.01;
   scene->backoff_db = 12.0;
-  uint64_t x = seed;
-  for (int i = 0; i < 4; i++) {
-    uint64_t z = (x += 0x9e3779b97f4a7c15ULL);
-    z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
-    z = (z ^ (z >> 27)) * 0x94d049bb133111ebULL;
-    scene->rng[i] = z ^ (z >> 31);
-  }
+  ndb_rng_seed(&scene->rng, seed, 0);
   return scene;
 }
 
@@ -160,9 +87,9 @@ int ndb_cascade_scene_add_source(ndb_cascade_scene *scene, int kind, double angl
   double energy = 0.0;
   for (int i = 0; i < POINTS; i++) {
     double t = (double)(i - SPAN * STEPS) / STEPS;
-    double window = bessel_i0(WINDOW_BETA * sqrt(fmax(0.0, 1.0 - pow(t / SPAN, 2)))) /
-                    bessel_i0(WINDOW_BETA);
-    src->pulse[i] = rrc(t, rolloff) * window;
+    double window = ndb_bessel_i0(WINDOW_BETA * sqrt(fmax(0.0, 1.0 - pow(t / SPAN, 2)))) /
+                    ndb_bessel_i0(WINDOW_BETA);
+    src->pulse[i] = ndb_rrc(t, rolloff) * window;
     energy += src->pulse[i] * src->pulse[i] / STEPS;
   }
   for (int i = 0; i < POINTS; i++) src->pulse[i] /= sqrt(energy);
@@ -213,16 +140,17 @@ void ndb_cascade_scene_snapshot(ndb_cascade_scene *scene, int32_t x_re[][64], in
   for (int s = 0; s < scene->num_sources; s++) total += scene->source[s].power;
   double scale = FULL_SCALE * pow(10.0, -scene->backoff_db / 20.0) / sqrt(0.5 * total);
 
-  for (int k = 0; k < scene->dim; k++) x[k] = sqrt(scene->noise_power) * rng_gauss(scene->rng);
+  ndb_rng *rng = &scene->rng;
+  for (int k = 0; k < scene->dim; k++) x[k] = sqrt(scene->noise_power) * ndb_rng_gauss(rng);
 
   for (int s = 0; s < scene->num_sources; s++) {
     const source_t *src = &scene->source[s];
     cplx symbol[SYMBOLS];
     int first = -SPAN - 6;
     for (int i = 0; i < SYMBOLS; i++) {
-      symbol[i] = src->kind == NDB_CASCADE_QAM16 ? rng_qam16(scene->rng) : rng_gauss(scene->rng);
+      symbol[i] = src->kind == NDB_CASCADE_QAM16 ? ndb_rng_qam16(rng) : ndb_rng_gauss(rng);
     }
-    double timing = rng_uniform(scene->rng);
+    double timing = ndb_rng_uniform(rng);
     double amplitude = sqrt(src->power);
     double per_sample = src->symbol_rate_hz / SAMPLE_RATE_HZ;
     for (int e = 0; e < scene->elems; e++) {
@@ -266,7 +194,7 @@ void ndb_cascade_scene_covariance(const ndb_cascade_scene *scene, unsigned sourc
         for (int t = 0; t < TAPS; t++) {
           for (int u = 0; u < TAPS; u++) {
             double lag = de - dg + (double)(t - u) / SAMPLE_RATE_HZ;
-            double value = src->power * raised_cosine(src->symbol_rate_hz * lag, src->rolloff);
+            double value = src->power * ndb_raised_cosine(src->symbol_rate_hz * lag, src->rolloff);
             r[(TAPS * e + t) * dim + TAPS * g + u] += value * phase;
           }
         }

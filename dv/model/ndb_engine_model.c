@@ -42,11 +42,7 @@ struct ndb_engine_model {
                  [NDB_ENGINE_MAX_ENTRIES];
   int16_t page_im[NDB_ENGINE_MAX_BEAMS][NDB_ENGINE_PAGES][NDB_ENGINE_PAGE_WORDS]
                  [NDB_ENGINE_MAX_ENTRIES];
-  ndb_engine_record *queue;
-  size_t queue_head;
-  size_t queue_tail;
-  size_t queue_size;
-  uint64_t sequence;
+  ndb_engine_queue queue;
   uint64_t snapshots;
   int traj_per_update;
 };
@@ -89,41 +85,62 @@ static int aux_count(const ndb_engine_model *model, const beam_state *beam) {
 }
 
 /* Record queue */
-static ndb_engine_record *push_record(ndb_engine_model *model) {
-  if (model->queue_tail == model->queue_size) {
-    if (model->queue_head > 0) {
-      size_t used = model->queue_tail - model->queue_head;
-      memmove(model->queue, model->queue + model->queue_head, used * sizeof *model->queue);
-      model->queue_head = 0;
-      model->queue_tail = used;
+ndb_engine_record *ndb_engine_queue_push(ndb_engine_queue *queue, uint64_t snapshot) {
+  if (queue->tail == queue->size) {
+    if (queue->head > 0) {
+      size_t used = queue->tail - queue->head;
+      memmove(queue->items, queue->items + queue->head, used * sizeof *queue->items);
+      queue->head = 0;
+      queue->tail = used;
     }
-    if (model->queue_tail == model->queue_size) {
-      size_t size = model->queue_size ? 2 * model->queue_size : 64;
-      ndb_engine_record *grown = realloc(model->queue, size * sizeof *grown);
+    if (queue->tail == queue->size) {
+      size_t size = queue->size ? 2 * queue->size : 64;
+      ndb_engine_record *grown = realloc(queue->items, size * sizeof *grown);
       if (!grown) {
-        fprintf(stderr, "ndb_engine_model: out of memory\n");
+        fprintf(stderr, "ndb_engine_queue: out of memory\n");
         abort();
       }
-      model->queue = grown;
-      model->queue_size = size;
+      queue->items = grown;
+      queue->size = size;
     }
   }
-  ndb_engine_record *record = &model->queue[model->queue_tail++];
+  ndb_engine_record *record = &queue->items[queue->tail++];
   memset(record, 0, sizeof *record);
-  record->sequence = model->sequence++;
-  record->snapshot = model->snapshots;
+  record->sequence = queue->sequence++;
+  record->snapshot = snapshot;
   return record;
 }
 
-int ndb_engine_model_pop(ndb_engine_model *model, ndb_engine_record *record) {
-  if (model->queue_head == model->queue_tail) return 0;
-  *record = model->queue[model->queue_head++];
-  if (model->queue_head == model->queue_tail) model->queue_head = model->queue_tail = 0;
+int ndb_engine_queue_pop(ndb_engine_queue *queue, ndb_engine_record *record) {
+  if (queue->head == queue->tail) return 0;
+  *record = queue->items[queue->head++];
+  if (queue->head == queue->tail) queue->head = queue->tail = 0;
   return 1;
 }
 
+int ndb_engine_queue_pending(const ndb_engine_queue *queue) {
+  return (int)(queue->tail - queue->head);
+}
+
+/* empty, keeping the sequence count */
+void ndb_engine_queue_clear(ndb_engine_queue *queue) { queue->head = queue->tail = 0; }
+
+void ndb_engine_queue_free(ndb_engine_queue *queue) {
+  free(queue->items);
+  queue->items = NULL;
+  queue->head = queue->tail = queue->size = 0;
+}
+
+static ndb_engine_record *push_record(ndb_engine_model *model) {
+  return ndb_engine_queue_push(&model->queue, model->snapshots);
+}
+
+int ndb_engine_model_pop(ndb_engine_model *model, ndb_engine_record *record) {
+  return ndb_engine_queue_pop(&model->queue, record);
+}
+
 int ndb_engine_model_pending(const ndb_engine_model *model) {
-  return (int)(model->queue_tail - model->queue_head);
+  return ndb_engine_queue_pending(&model->queue);
 }
 
 uint64_t ndb_engine_model_snapshots(const ndb_engine_model *model) { return model->snapshots; }
@@ -136,6 +153,19 @@ static void clear_wa(beam_state *beam) {
   beam->since_clear = 0;
 }
 
+/* register reset values */
+void ndb_engine_cfg_reset(ndb_engine_cfg *cfg) {
+  *cfg = (ndb_engine_cfg){0};
+  cfg->num_aux = 63;
+  cfg->acq_mu = 3;
+  cfg->acq_leak = 6;
+  cfg->trk_mu = 7;
+  cfg->smooth = 4;
+  cfg->acq_len = 128;
+  cfg->delta = 0x100000u;
+  cfg->guard = 0x100000u;
+}
+
 ndb_engine_model *ndb_engine_model_new(int num_elem, int num_beam) {
   if (num_elem < 1 || num_elem * 4 > NDB_ENGINE_MAX_ENTRIES) return NULL;
   if (num_beam < 1 || num_beam > NDB_ENGINE_MAX_BEAMS) return NULL;
@@ -144,24 +174,14 @@ ndb_engine_model *ndb_engine_model_new(int num_elem, int num_beam) {
   model->num_elem = num_elem;
   model->num_beam = num_beam;
   model->entries = 4 * num_elem;
-  for (int b = 0; b < num_beam; b++) {
-    ndb_engine_cfg *cfg = &model->beam[b].cfg;
-    cfg->num_aux = 63;
-    cfg->acq_mu = 3;
-    cfg->acq_leak = 6;
-    cfg->trk_mu = 7;
-    cfg->smooth = 4;
-    cfg->acq_len = 128;
-    cfg->delta = 0x100000u;
-    cfg->guard = 0x100000u;
-  }
+  for (int b = 0; b < num_beam; b++) ndb_engine_cfg_reset(&model->beam[b].cfg);
   ndb_engine_model_reset(model);
   return model;
 }
 
 void ndb_engine_model_free(ndb_engine_model *model) {
   if (!model) return;
-  free(model->queue);
+  ndb_engine_queue_free(&model->queue);
   free(model);
 }
 
@@ -181,7 +201,7 @@ void ndb_engine_model_reset(ndb_engine_model *model) {
     beam->last_update = 0;
     beam->last_tripped = 0;
   }
-  model->queue_head = model->queue_tail = 0;
+  ndb_engine_queue_clear(&model->queue);
 }
 
 void ndb_engine_model_soft_reset(ndb_engine_model *model) {

@@ -2,6 +2,7 @@
 #ifndef NDB_ENGINE_MODEL_H
 #define NDB_ENGINE_MODEL_H
 
+#include <stddef.h>
 #include <stdint.h>
 
 #ifdef __cplusplus
@@ -77,6 +78,21 @@ typedef struct {
   ndb_engine_pass pass;
 } ndb_engine_record;
 
+/* Queue of expected records, zeroed before first use */
+typedef struct {
+  ndb_engine_record *items;
+  size_t head;
+  size_t tail;
+  size_t size;
+  uint64_t sequence;
+} ndb_engine_queue;
+
+ndb_engine_record *ndb_engine_queue_push(ndb_engine_queue *queue, uint64_t snapshot);
+int ndb_engine_queue_pop(ndb_engine_queue *queue, ndb_engine_record *record);
+int ndb_engine_queue_pending(const ndb_engine_queue *queue);
+void ndb_engine_queue_clear(ndb_engine_queue *queue);
+void ndb_engine_queue_free(ndb_engine_queue *queue);
+
 typedef struct {
   int frozen;
   int page;
@@ -101,6 +117,7 @@ void ndb_engine_model_soft_reset(ndb_engine_model *model);
 void ndb_engine_model_soft_reset_abort(ndb_engine_model *model, unsigned aborted);
 
 /* Configuration and pages */
+void ndb_engine_cfg_reset(ndb_engine_cfg *cfg);
 void ndb_engine_model_set_cfg(ndb_engine_model *model, int beam, const ndb_engine_cfg *cfg);
 void ndb_engine_model_set_traj_per_update(ndb_engine_model *model, int per_update);
 int ndb_engine_model_page_blocked(const ndb_engine_model *model, int beam, int page,

@@ -28,10 +28,6 @@
 typedef double complex cplx;
 
 /* Random numbers */
-typedef struct {
-  uint64_t s[4];
-} rng_t;
-
 static uint64_t splitmix64(uint64_t *x) {
   uint64_t z = (*x += 0x9e3779b97f4a7c15ULL);
   z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
@@ -39,14 +35,14 @@ static uint64_t splitmix64(uint64_t *x) {
   return z ^ (z >> 31);
 }
 
-static void rng_seed(rng_t *rng, uint64_t seed, uint64_t stream) {
+void ndb_rng_seed(ndb_rng *rng, uint64_t seed, uint64_t stream) {
   uint64_t x = seed ^ (stream * 0xd1b54a32d192ed03ULL);
   for (int i = 0; i < 4; i++) rng->s[i] = splitmix64(&x);
 }
 
 static uint64_t rotl(uint64_t x, int k) { return (x << k) | (x >> (64 - k)); }
 
-static uint64_t rng_next(rng_t *rng) {
+uint64_t ndb_rng_next(ndb_rng *rng) {
   uint64_t *s = rng->s;
   uint64_t result = rotl(s[1] * 5, 7) * 9;
   uint64_t t = s[1] << 17;
@@ -59,31 +55,31 @@ static uint64_t rng_next(rng_t *rng) {
   return result;
 }
 
-static double rng_uniform(rng_t *rng) { return (double)(rng_next(rng) >> 11) * 0x1.0p-53; }
+double ndb_rng_uniform(ndb_rng *rng) { return (double)(ndb_rng_next(rng) >> 11) * 0x1.0p-53; }
 
 /* unit complex power */
-static cplx rng_gauss(rng_t *rng) {
-  double u1 = ((double)(rng_next(rng) >> 11) + 1.0) * 0x1.0p-53;
-  double u2 = rng_uniform(rng);
+cplx ndb_rng_gauss(ndb_rng *rng) {
+  double u1 = ((double)(ndb_rng_next(rng) >> 11) + 1.0) * 0x1.0p-53;
+  double u2 = ndb_rng_uniform(rng);
   double radius = sqrt(-log(u1));
   return radius * cos(2.0 * PI * u2) + I * radius * sin(2.0 * PI * u2);
 }
 
-static cplx rng_qam16(rng_t *rng) {
+cplx ndb_rng_qam16(ndb_rng *rng) {
   static const double level[4] = {-3.0, -1.0, 1.0, 3.0};
-  uint64_t bits = rng_next(rng) >> 60;
+  uint64_t bits = ndb_rng_next(rng) >> 60;
   double scale = 1.0 / sqrt(10.0);
   return scale * (level[bits & 3] + I * level[(bits >> 2) & 3]);
 }
 
 /* Special functions */
-static double sincn(double x) {
+double ndb_sincn(double x) {
   double arg = PI * x;
   if (fabs(arg) < 1e-8) return 1.0 - arg * arg / 6.0;
   return sin(arg) / arg;
 }
 
-static double bessel_i0(double x) {
+double ndb_bessel_i0(double x) {
   double sum = 1.0;
   double term = 1.0;
   double half_sq = 0.25 * x * x;
@@ -97,11 +93,11 @@ static double bessel_i0(double x) {
 
 static double kaiser(double x, double beta) {
   if (fabs(x) >= 1.0) return 0.0;
-  return bessel_i0(beta * sqrt(1.0 - x * x)) / bessel_i0(beta);
+  return ndb_bessel_i0(beta * sqrt(1.0 - x * x)) / ndb_bessel_i0(beta);
 }
 
 /* root-raised-cosine pulse, t in symbols */
-static double rrc(double t, double alpha) {
+double ndb_rrc(double t, double alpha) {
   if (fabs(t) < 1e-9) return 1.0 - alpha + 4.0 * alpha / PI;
   double edge = 1.0 / (4.0 * alpha);
   if (fabs(fabs(t) - edge) < 1e-9) {
@@ -118,9 +114,9 @@ static double rrc(double t, double alpha) {
  * rewritten as (pi/2) sincn((1 - y)/2) / (1 + y) with y = |2 alpha x|, which
  * has no removable singularity at y = 1.
  */
-static double raised_cosine(double x, double alpha) {
+double ndb_raised_cosine(double x, double alpha) {
   double y = fabs(2.0 * alpha * x);
-  return sincn(x) * 0.5 * PI * sincn(0.5 * (1.0 - y)) / (1.0 + y);
+  return ndb_sincn(x) * 0.5 * PI * ndb_sincn(0.5 * (1.0 - y)) / (1.0 + y);
 }
 
 /* Scene state */
@@ -132,7 +128,7 @@ typedef struct {
   double rolloff;
   double symbols_per_sample;
   double *pulse;
-  rng_t rng;
+  ndb_rng rng;
   cplx symbol[SYMBOL_RING];
   long long next_symbol;
   long long next_sample;
@@ -153,7 +149,7 @@ struct ndb_scene {
   int lane_taps[NDB_MAX_ELEM];
   cplx lane_fir[NDB_MAX_ELEM][NDB_LANE_TAPS];
   cplx lane_history[NDB_MAX_ELEM][NDB_LANE_TAPS];
-  rng_t noise_rng;
+  ndb_rng noise_rng;
   long long sample;
   cplx history[NDB_TAPS][NDB_MAX_ELEM];
   int history_int[NDB_TAPS][NDB_MAX_ELEM][2];
@@ -175,7 +171,7 @@ static cplx source_baseband(source_t *src, long long m) {
   long long last = (long long)floor(t + PULSE_SPAN);
 
   while (src->next_symbol <= last) {
-    cplx a = src->kind == NDB_SOURCE_QAM16 ? rng_qam16(&src->rng) : rng_gauss(&src->rng);
+    cplx a = src->kind == NDB_SOURCE_QAM16 ? ndb_rng_qam16(&src->rng) : ndb_rng_gauss(&src->rng);
     src->symbol[mod_index(src->next_symbol, SYMBOL_RING)] = a;
     src->next_symbol++;
   }
@@ -193,7 +189,7 @@ static cplx source_baseband(source_t *src, long long m) {
 }
 
 static void source_restart(source_t *src, uint64_t seed, int index) {
-  rng_seed(&src->rng, seed, (uint64_t)index + 1);
+  ndb_rng_seed(&src->rng, seed, (uint64_t)index + 1);
   double t0 = -(double)FD_CENTER * src->symbols_per_sample;
   src->next_symbol = (long long)floor(t0 - PULSE_SPAN) - 1;
   for (long long m = -FD_CENTER; m < FD_CENTER; m++) {
@@ -204,7 +200,7 @@ static void source_restart(source_t *src, uint64_t seed, int index) {
 
 void ndb_scene_reset(ndb_scene *scene) {
   for (int s = 0; s < scene->num_sources; s++) source_restart(&scene->source[s], scene->seed, s);
-  rng_seed(&scene->noise_rng, scene->seed, 0);
+  ndb_rng_seed(&scene->noise_rng, scene->seed, 0);
   memset(scene->lane_history, 0, sizeof scene->lane_history);
   memset(scene->history, 0, sizeof scene->history);
   memset(scene->history_int, 0, sizeof scene->history_int);
@@ -262,7 +258,7 @@ int ndb_scene_add_source(ndb_scene *scene, int kind, double angle_deg, double po
   double energy = 0.0;
   for (int i = 0; i < PULSE_POINTS; i++) {
     double t = (double)i / PULSE_STEPS - PULSE_SPAN;
-    src->pulse[i] = rrc(t, rolloff) * kaiser(t / PULSE_SPAN, PULSE_BETA);
+    src->pulse[i] = ndb_rrc(t, rolloff) * kaiser(t / PULSE_SPAN, PULSE_BETA);
     energy += src->pulse[i] * src->pulse[i];
   }
   double norm = 1.0 / sqrt(energy / PULSE_STEPS);
@@ -277,7 +273,7 @@ int ndb_scene_add_source(ndb_scene *scene, int kind, double angle_deg, double po
     src->carrier[e] = cexp(-I * 2.0 * PI * NDB_CARRIER_HZ * delay);
     for (int k = 0; k < FD_TAPS; k++) {
       double x = (double)k - FD_CENTER - frac;
-      src->fd[e][k] = sincn(x) * kaiser(x / (FD_CENTER + 1.0), FD_BETA);
+      src->fd[e][k] = ndb_sincn(x) * kaiser(x / (FD_CENTER + 1.0), FD_BETA);
       sum += src->fd[e][k];
     }
     for (int k = 0; k < FD_TAPS; k++) src->fd[e][k] /= sum;
@@ -367,7 +363,7 @@ int ndb_scene_next(ndb_scene *scene, double *re, double *im, int *i12, int *q12)
     for (int m = 0; m < scene->lane_taps[e]; m++) {
       lane += scene->lane_fir[e][m] * scene->lane_history[e][m];
     }
-    cplx x = scene->lane_gain[e] * lane + noise_amp * rng_gauss(&scene->noise_rng);
+    cplx x = scene->lane_gain[e] * lane + noise_amp * ndb_rng_gauss(&scene->noise_rng);
 
     int xi = quantize12(scale * creal(x), &clipped);
     int xq = quantize12(scale * cimag(x), &clipped);
@@ -419,7 +415,7 @@ int ndb_scene_covariance(const ndb_scene *scene, unsigned source_mask, int with_
               for (int p = 0; p < scene->lane_taps[f]; p++) {
                 double lag = src->delay_s[e] - src->delay_s[f] + (double)(t - u + m - p) * sample_s;
                 acc += scene->lane_fir[e][m] * conj(scene->lane_fir[f][p]) *
-                       raised_cosine(src->symbol_rate_hz * lag, src->rolloff);
+                       ndb_raised_cosine(src->symbol_rate_hz * lag, src->rolloff);
               }
             }
             acc *= src->power * phase;

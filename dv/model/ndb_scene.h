@@ -35,6 +35,25 @@ enum { NDB_CONSTRAINT_LOOK = 0, NDB_CONSTRAINT_DERIVATIVE = 1 };
 
 typedef struct ndb_scene ndb_scene;
 
+/* Random numbers (xoshiro256**, seeded by splitmix64) */
+typedef struct {
+  uint64_t s[4];
+} ndb_rng;
+
+void ndb_rng_seed(ndb_rng *rng, uint64_t seed, uint64_t stream);
+uint64_t ndb_rng_next(ndb_rng *rng);
+double ndb_rng_uniform(ndb_rng *rng);
+#ifndef __cplusplus
+_Complex double ndb_rng_gauss(ndb_rng *rng);
+_Complex double ndb_rng_qam16(ndb_rng *rng);
+#endif
+
+/* Pulse shapes, x and t in symbols */
+double ndb_sincn(double x);
+double ndb_bessel_i0(double x);
+double ndb_rrc(double t, double alpha);
+double ndb_raised_cosine(double x, double alpha);
+
 /* Scene */
 ndb_scene *ndb_scene_new(int num_elem, long long seed);
 void ndb_scene_free(ndb_scene *scene);
