@@ -587,6 +587,7 @@ module ndb_pnr_cascade
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic early_frame,
     input cas_cfg_t cfg,
     output cas_stat_t stat,
     `NDB_PNR_PART_PORTS(part, input, NumBeam),
