@@ -249,9 +249,13 @@ specification, and the test that covers it. A test named here runs in
 
 The multi-chip cascade was reviewed the same way before its design work.
 Its tests run in the multi-chip testbench (``make -C dv/tb_cascade test``,
-part of ``make test``). The distributed adaptation is a later
-step, so the rows that fix it are not yet built. Their record fields are
-already fixed in the specification's Multi-chip cascade section.
+part of ``make test``). The distributed adaptation is specified (Record
+protocol and Distributed adaptation arithmetic in the specification), its
+record protocol is model-checked in Murphi (``make model``, formal page,
+Cascade record protocol) and its arithmetic is in the chained C model
+(``make -C dv/model test``, ``cascade_adapt_test``). Its RTL is not built, so
+the rows that it fixes are covered by the models only, and their top-level
+tests are planned in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -272,7 +276,9 @@ already fixed in the specification's Multi-chip cascade section.
      - The engines run in lockstep. Each update record carries an apply
        index (``APPLY``, the last chip's index plus ``CAS_APPLY_LEAD``,
        translated per hop), and every chip starts the write-back there.
-     - Not yet built (distributed adaptation)
+     - Murphi model: every chip applies the same sequence of updates, no
+       deadlock, FIFOs within depth (``two_chips``, ``three_chips``). C model:
+       ``uc1_converge_2_chips``, ``uc1_converge_4_chips``. RTL not built
    * - CR-2
      - Commits reached the shadow bank at a different time on each chip and
        swapped later at a separate index. A freeze showed before the armed
@@ -282,7 +288,8 @@ already fixed in the specification's Multi-chip cascade section.
      - Commits are written at the apply index on every chip and swap on the
        next clock, and a frozen beam's shadow passes to firmware only after
        every earlier update is applied.
-     - Not yet built (distributed adaptation)
+     - C model: commits written at the apply of their record on every chip
+       (``standalone_equivalence``, ``void_updates``). RTL not built
    * - CR-3
      - The link carried 16 index bits, so the hop offset was known only
        modulo 65,536 samples. After a chip's reset released 1 ms late,
@@ -304,8 +311,11 @@ already fixed in the specification's Multi-chip cascade section.
        (``APPLIED``), record words carry sequence numbers, and any
        disagreement at a merge trips the beam on every chip.
      - Sequence numbers: ``cas_records`` (a lost and a repeated word counted
-       on every later hop of both links). The merge and its trips are not
-       yet built
+       on every later hop of both links). Merge and trips: the Murphi model
+       (every fault ends in a common void or a trip, never in silent
+       divergence, with the gap rule for 8 lost words and the reset mark
+       that it found), and ``disagreement_trip`` of the C model. RTL not
+       built
    * - CR-5
      - The leakage shift switched from acquisition to tracking on a count
        that only the last chip kept, so the first chip kept leaking or never
@@ -313,7 +323,9 @@ already fixed in the specification's Multi-chip cascade section.
      - medium
      - The update record carries the leakage shift of the current setting
        (``LEAK``).
-     - Not yet built (distributed adaptation)
+     - C model: every chip applies the record's ``LEAK``
+       (``standalone_equivalence`` through the acquisition-to-tracking
+       switch, ``uc1_converge_2_chips``). RTL not built
    * - CR-6
      - A trip's commit-only pass needs a free pass slot and 65 clocks after
        the trip record, which a lead sized for ordinary commits did not
@@ -321,7 +333,8 @@ already fixed in the specification's Multi-chip cascade section.
      - low
      - The commit-only pass starts at the first free pass slot at or after
        the apply index, the same on every lockstep chip.
-     - Not yet built (distributed adaptation)
+     - Murphi model (trips apply at ``A`` on every chip), C model
+       ``guard_summed_norm``. RTL not built
    * - CR-7
      - Floor to the link then one final rounding equals one rounding only for
        round half up. Convergent rounding fails (shift 5, ``G = 4``, sum 81
@@ -341,4 +354,5 @@ already fixed in the specification's Multi-chip cascade section.
      - Held commits (8 kbit of flops) are budgeted, and the cascade latency
        limit is 128 clocks on the last of four chips with 16-clock hops.
      - Latency: ``cas_link_errors`` on four reduced chips with 16-clock
-       hops. The held commits are not yet built
+       hops. The held commits are not yet built (RTL of the distributed
+       adaptation)
