@@ -208,7 +208,9 @@ Features
      - ``capture_sources``, ``capture_trajectory``, ``drain_fill``,
        ``capture_axi_mixed``, ``capture_stop``, ``capture_soft_reset``,
        ``capture_busy_window``, ``capture_full_buffer`` (all 256 rows
-       captured, drained, filled and read back)
+       captured, drained, filled and read back), ``capture_partial_row``
+       (stops inside a row leave exactly the completed columns written),
+       ``capture_window_column`` (a window write changes only its word)
      - ``make test``
    * - Playback into the ingest for self-test
      - yes
@@ -302,20 +304,29 @@ Features
      - yes
      - ``cas_bitexact``, ``cas_link_errors``, ``cas_soft_reset``,
        ``cas_reset``, ``cas_late_release``, ``cas_bank_swap``, ``cas_null``,
-       ``cas_roles``, ``cas_first_access``, ``cas_records``
+       ``cas_roles``, ``cas_first_access``, ``cas_records``, ``cas_early``,
+       ``cas_early_short``, ``cas_early_beats``, ``cas_backpressure``,
+       ``cas_soft_reset_inputs``, ``cas_first_ret_seq``, ``cas_saturation``,
+       ``cas_pairing_range``, ``cas_missing_after_align``
        (``dv/tb_cascade``), and the chained model's own tests
      - ``make test``
    * - Later feature: distributed adaptation of the cascade
-     - no
-     - 
-     - 
+     - no (specified and modelled, RTL not built)
+     - Record protocol model-checked in Murphi (``two_chips``,
+       ``three_chips``, ``two_chips_word_drop``, ``three_chips_word_drop``,
+       ``no_burst_rule_divergence``). Arithmetic in the chained C model
+       (``standalone_equivalence``, ``guard_one_update_later``,
+       ``guard_summed_norm``, ``void_updates``, ``disagreement_trip``,
+       ``record_words``, ``merged_sums``, ``uc1_converge_2_chips``,
+       ``uc1_converge_4_chips``)
+     - ``make model``, ``make -C dv/model test``
    * - Reset stage per unit, resets timed as ordinary paths
      - yes
      - every top-level test, with the stage latency checks of
        ``ndb_top_chk``
      - ``make test``
    * - Lint with Verilator ``-Wall`` and slang on the full and the reduced
-       build
+       build, and on every layout wrapper at its size
      - yes
      - Verilator and slang, with a written reason for every waiver
        (``rtl/lint_waivers.vlt``, ``syn/pnr/lint_waivers.vlt`` for the layout
