@@ -29,18 +29,21 @@ Release checks
    * - ``make pnr``: every unit routed, no router DRC violation, no negative
        setup or hold slack at WC and BC
      - open
-     - beam_out, regs, ingest and schedule close, at revisions before the reset stages.
-       The other units and the cascade unit are not closed (README, known
-       issues)
+     - snapshot and equalizer close at this revision's RTL. beam_out, regs,
+       ingest and schedule closed at revisions before the reset stages. The
+       other units are not closed (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
-     - the last full-size run predates the reset stages and the cascade
+     - the full-size run of ``6796e76`` has the reset stages and the
+       cascade, timed with no false path. The capture, cascade receive and
+       engine RTL changed after it
    * - Gate-level: the synthesized netlist passes one top-level test, and
        started from X in Icarus leaves reset with every control output known
      - passing at ``102c199``
      - both checks pass on a netlist of one element and one beam
-       (``make gates``, doc/verification.rst). The capture row and tap
-       parameters came after that revision
+       (``make gates``, doc/verification.rst). The capture column access,
+       the cascade receive changes and the engine split came after that
+       revision, and the checks were not rerun
    * - Every feature of the requirements built, no known data corruption or
        hang
      - open
@@ -431,13 +434,14 @@ limit of the specification, if there is one.
      - none
      - identical output digests in every listed test
      - ``make xinit``
-   * - Line coverage of the shipped RTL, top-level and engine testbenches
+   * - Line coverage of the shipped RTL, top-level, engine and small
+       multi-chip testbenches
      - at least 90%
-     - 97.6% (1,686 of 1,728). The multi-chip tests do not feed it
+     - 99.6% (1,772 of 1,779)
      - ``make coverage``
    * - Branch coverage of the shipped RTL
      - at least 90%
-     - 95.8% (798 of 833), a lower bound
+     - 98.4% (841 of 855), a lower bound
      - ``make coverage``
    * - Test-plan cover points
      - every cover point of the test plan
@@ -446,7 +450,7 @@ limit of the specification, if there is one.
    * - Mutants (deliberate test bugs on copies)
      - 30 one-line faults, each killed or proved equivalent, at most two
        waived
-     - 29 killed, 1 waived (M026), 0 survived
+     - 34 rows: 32 killed, 2 waived (M026, M034), 0 survived
      - ``make mutants-ci``
    * - Formal proofs
      - swap atomicity, queue ordering and progress, snapshot and commit
@@ -456,7 +460,8 @@ limit of the specification, if there is one.
      - ``make formal``
    * - CI wall time, 8 cores
      - aims at half an hour
-     - 1,351 s
+     - 2,544 s, measured with two layouts and a full-size synthesis beside
+       it
      - ``bash .ci/run``
    * - CI wall time, pinned to 2 cores
      - none
@@ -470,15 +475,17 @@ limit of the specification, if there is one.
    * - Synthesis and timing of the full-size design, whole block in one
        timing run, before placement
      - synthesized and timed, failing paths fixed in the RTL
-     - 5.58 million cells, +233 ps worst setup at the slow corner
-       (synchronized reset to ``m_axi_wvalid``), no failing path, every
-       unit positive on its own (+505 ps to +1,677 ps)
+     - 5.63 million cells at revision ``6796e76``, +838 ps worst setup at
+       the slow corner, total negative slack 0, no failing path, resets timed
+       as ordinary paths, every unit positive on its own (+479 ps to
+       +1,330 ps)
      - ``make synth`` (syn/results.rst)
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - met by beam_out, regs, ingest and schedule. The other units did not finish (the README's
-       known issues give the step each reached)
+     - met at this revision's RTL by snapshot and equalizer. The other
+       units are not closed (the README's known issues say where each
+       stands)
      - ``make pnr`` (syn/pnr_results.rst)
    * - Synthesized netlist against the model, one top-level test
      - passes

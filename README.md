@@ -8,10 +8,12 @@ on chip as a generalized sidelobe canceller in the folded form
 `w = wd − B·wa`, with normalized LMS on decimated snapshots.
 
 Every unit of the requirements is built and tested at the top level, and the
-full-rate half of the multi-chip cascade is built too. The block is not yet a
-release, because release checks are still open: layout of every unit (only
-beam_out, regs, ingest and schedule close), full-size timing of the current RTL, and the
-gate-level checks on the netlist of the current RTL. `doc/release.rst` lists
+full-rate half of the multi-chip cascade is built too. The cascade's
+distributed adaptation is specified and model-checked, with no RTL yet. The
+block is not yet a release, because release checks are still open: layout of
+every unit at this revision (snapshot and equalizer close), full-size timing
+of the capture, cascade and engine RTL of this revision, and the gate-level
+checks on its netlist. `doc/release.rst` lists
 every release check with its state, every feature with the tests that check
 it, and every measured figure with the make target that measured it.
 
@@ -149,20 +151,18 @@ measured at full size unless the row says otherwise.
 | Cascade output bit-exact against the chained model, two full-size and four reduced chips, random weights | every sample | every beat of every chip, none lost or duplicated while the links are up | `make test` (`cas_bitexact`) |
 | Null depth at the last chip, two full-size chips (32 elements), quantized optimum weights | at least 50 dB | 78.2 dB at 3 frequencies | `make test` (`cas_null`) |
 | Null depth of the cascade in the finite-precision study, W = 24, G = 4 | at least 50 dB | 74.6 dB at 2 chips, 81.5 dB at 4 chips | `make -C dv/model precision` |
-| Line coverage of the shipped RTL, top-level and engine testbenches | at least 90% | 97.6% (1,686 of 1,728) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 95.8% (798 of 833) | `make coverage` |
+| Line coverage of the shipped RTL, top-level, engine and small multi-chip testbenches | at least 90% | 99.6% (1,772 of 1,779) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.4% (841 of 855) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 29 killed, 1 waived (M026), 0 survived | `make mutants-ci` |
+| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 34 rows (4 of the cascade drawn later): 32 killed, 2 waived (M026, M034), 0 survived | `make mutants-ci` |
 | Formal proofs | every task passes | 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), and the Verilator run of every SVA copy | `make formal` |
-| CI wall time, 8 cores | under 30 minutes | 1,351 s (22.5 minutes from a clean clone, empty HOME, with a gate-level build running beside it): 43 top-level tests, 15 engine tests and the listed known failure, 14 multi-chip runs, 13 + 4 model checks, coverage, 24 X-initialization tests, 9 formal tasks, 30 mutant rows | `bash .ci/run` |
+| CI wall time, 8 cores | under 30 minutes | 2,544 s (42 minutes) from a clean clone with an empty HOME, measured with two layouts and a full-size synthesis running beside it: 44 top-level tests, 16 engine tests and the listed known failure, 28 multi-chip runs, the model checks with one listed known failure, coverage, X-initialization, 9 formal tasks, 34 mutant rows. Not measured on an idle machine | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 1,915 s (32 minutes) at an earlier revision without the multi-chip tests, the X-initialization step and several top-level tests; not measured at this revision | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
-| Worst setup slack at the slow corner, whole block at full size in one timing run (11 units, 5.58 million cells, paths between units, top-level glue), before placement | no negative slack | +233 ps (synchronized reset to `m_axi_wvalid`), total negative slack 0 | `make synth` (syn/results.rst) |
-| Worst setup slack at the slow corner, per unit at full size with 30% port budgets | no negative slack | +505 ps (covariance) to +1,677 ps (beam out), every unit positive | `make synth` (syn/results.rst) |
-| Layout of beam_out (4 beams, 1,680 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +955 ps, hold +51 ps, BC setup +1,024 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
-| Layout of regs (4 elements, 1 beam, 15,038 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +953 ps, hold +28 ps, BC setup +1,028 ps, hold +50 ps | `make pnr` (syn/pnr_results.rst) |
-| Layout of ingest (2 elements, 1 beam, 12,977 cells) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +713 ps, hold +23 ps, BC setup +917 ps, hold +42 ps | `make pnr` (syn/pnr_results.rst) |
-| Layout of schedule (4 elements, 1 beam, 23,776 cells), revision `001fcb3`, before the reset stages | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +878 ps, hold +34 ps, BC setup +1,420 ps, hold +30 ps, 173 minutes on 3 cores, 7.6 GB peak in detailed routing | `make pnr` (`UNITS=schedule`; not yet in syn/pnr_results.rst) |
+| Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.63 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement, revision `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
+| Worst setup slack at the slow corner, per unit at full size with 30% port budgets, revision `6796e76` | no negative slack | +479 ps (covariance) to +1,330 ps (combiner), every unit positive | `make synth` (syn/results.rst) |
+| Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, whose snapshot RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB | `make pnr` (syn/pnr_results.rst) |
 | Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (360,961 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, and the valids, readies and PREADY low for three clocks after the release (revision `102c199`, with the reset stages and the cascade, before the capture row and tap parameters) | `make gates` (doc/verification.rst) |
 | Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `102c199`) | `make gates` (doc/verification.rst) |
 
@@ -183,9 +183,10 @@ Layout runs unit by unit at the reduced sizes of `syn/pnr/units.txt`, from one
 flow configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/ndb_pnr.sdc`,
 separate minimum and maximum delays on every port), because the whole block is
 about 5.6 million cells. The sizes are beam_out at 4 beams; schedule, regs,
-snapshot and weight_bank at 4 elements and 1 beam; ingest and covariance at 2
-elements; capture at 1 element, 1 beam and 16 rows, with its row packer also
-laid out alone; equalizer and combiner at 1 element, 1 beam and 2 and 1 taps
+snapshot and weight_bank at 4 elements and 1 beam; ingest at 2 elements;
+covariance at 1 element; the whole capture unit at 1 element, 1 beam, 16 rows
+and 1 column (one macro, `CapCols` being a layout-only parameter whose
+default is the specification's 16 columns); equalizer and combiner at 1 element, 1 beam and 2 and 1 taps
 (a layout-only parameter whose default is the specification's tap count); the
 cascade at 1 beam; the engine as one run per module: sequencer, MAC array at 2
 of its 4 lanes, the tail's sums and step stages, reciprocal, update stage,
@@ -197,77 +198,111 @@ layout-only parameter).
 Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
-- Layout closes for beam_out, regs, ingest and schedule only, all laid out
-  before the reset stages and the cascade were added. The schedule run closed
-  on its second attempt and is given in the results table, because
-  `syn/pnr_results.rst` is written from one build folder and still holds the
-  runs of earlier revisions. The second attempt at covariance
-  (2 elements, about 33,000 cells) was stopped in detailed routing after 2 h
-  46 min, with 3,969 violations at 40% of the first routing pass and 9.9 GB in
-  use, so it stays open with global routing as its best step. The new sizes of
-  `syn/pnr/units.txt` have not been laid out: the equalizer at one element
-  with 2 of its taps (25,074 cells after synthesis), the combiner with 1 of
-  its taps (17,723 cells in a quick Yosys synthesis), the engine as one run
-  per module (the update stage, 30,796 cells in a quick Yosys synthesis, is
-  still above the size of a run), the cascade at one beam, and the capture
-  row packer alone (13,464 cells). The whole capture unit
-  stays at 75,986 cells with 16 macros even at one element and 16 rows,
-  because a 4,096-bit row is read in one clock.
-- Full-size `make synth` (`syn/results.rst`) is from an earlier revision,
-  before the reset stages, the cascade unit, the combiner's merged shift and
-  saturation stage and the capture `WLAST` reset. With the false paths gone,
-  reset paths were timed only in a reduced run of beam_out and weight_bank
-  (`syn/run_synth.sh` with those two units, then an OpenSTA query outside the
-  make targets), worst reset path +1,038 ps.
-- The reset stage flops take an asynchronous clear from `rst_n`, as the
-  synchronizer does, so that no stage starts from a random value. They are the
-  only exception to synchronous reset. The testbench's protocol checker still
-  checks two quiet clocks after the release of `rst_n`, not the three that the
-  specification now gives.
-- The distributed adaptation of the cascade (contribution and update
-  records, merge, apply index, disagreement trips, the Murphi model of the
-  record protocol) is not built. Review findings CR-1, CR-2, CR-4 (merge half),
-  CR-5, CR-6 and CR-8 (storage) wait for it.
-- The cascade unit has no mutant rows yet and no full-size synthesis, and the
-  multi-chip tests do not feed `make coverage`, so the cascade RTL counts in
-  the coverage figures only through the standalone runs of `dv/tb`.
-- Cascade points open in the specification or the tests: a first chip counts
-  `CAS_RET_SEQ_ERR_CNT` although the specification says a first chip counts no
-  link error; with `CAS_LAG` below 7 an early beat is checked at the adder, so
-  the link unaligns a few clocks later than specified and that beat is not
-  paired again in the same clock, and two marker losses in one clock count
-  once; record sequence numbers have 3 bits, so exactly 8 lost words in a row
-  go unseen. Not tested: a beat too early for the elastic buffer, backpressure
-  on a cascade's beam outputs, and link inputs in the first clock after a soft
-  reset. `cas_null` measures 3 frequencies against 33 in the study, and the
-  tests accept any start of the incomplete run within 64 beats of one chip's
-  reset, which the specification leaves open.
-- CI's time pinned to two cores was not measured at this revision. The
-  multi-chip tests added about 11 minutes of builds and runs on 3 jobs.
+- Layout closes at this revision for snapshot and equalizer only, each on
+  its first attempt at its size. beam_out, regs, ingest
+  and schedule closed at revisions before the reset stages and the cascade
+  and were not laid out again, so `syn/pnr_results.rst` lists them as not run.
+  The capture unit (one column, one macro) and the combiner (one tap) were in
+  their runs when this revision was committed, and no result of theirs is
+  recorded. Not yet laid out at the sizes of `syn/pnr/units.txt`: covariance
+  (its earlier runs at 2 elements congested in detailed routing, so it now
+  runs at 1 element and 30% utilization), weight_bank, cascade and the eight
+  engine runs. The engine's update stage is about 31,000 cells in a quick
+  Yosys synthesis, above the size of a run, and `ndb_engine`'s own 22 cells
+  (page locks and reset stage) are in no run. The runs of this revision took
+  about three hours each because the machine was loaded with several
+  Verilator builds beside them.
+- Full-size `make synth` (`syn/results.rst`) ran at revision `6796e76`, with
+  the reset stages and the cascade unit and no false path on resets. Three
+  units changed after it: the capture unit (column access), the cascade
+  receive (sorting at arrival), and the engine, whose sequencer and tail were
+  split into submodules with the same logic. Their new RTL is not yet
+  synthesized at full size, and the capture unit's new single-clock paths are
+  not timed.
+- The distributed adaptation of the cascade is specified and modelled but
+  has no RTL: no merge, no update records, no lockstep apply, and the
+  registers of the Record protocol subsection are not in the register map.
+  Review findings CR-1, CR-2, CR-4 (merge half), CR-5, CR-6 and CR-8 (held
+  commits) are covered by the Murphi and C models only, and the six record
+  protocol tests of the test plan wait for the RTL.
+- In the C model, four chips at the use-case-1 settings (tracking k = 7)
+  settle 2.6 to 3.1 dB below the whole-array optimum, as a double-precision
+  NLMS does too. `uc1_converge_4_chips` passes, and
+  `uc1_converge_4_chips_more_starts` (two more random starts) fails by 0.13
+  and 0.01 dB on one beam each and is listed in `dv/model/known_fail.txt`.
+- The Murphi model of the record protocol runs at compressed timing (snapshots
+  slower than a beam cycle, no snapshot buffers, passes without duration), so
+  the 16-record FIFO depth and the 64-clock snapshot regime are argued in the
+  specification, not checked. It leaves out clear-wa, firmware freezes, the
+  256-clock return-link discard after `rst_n` and more than one fault per
+  run, and it did not reach the case of 8 lost words joining three update
+  records on the return link. `make model` took 12 min 53 s on a loaded
+  machine, and `three_chips` alone up to 187 s of its 300 s limit.
+  `APPLIED` is a count modulo 256, so a chip that falls behind by a multiple
+  of 256 updates other than through a reset (which the reset mark covers) is
+  not seen.
+- Cascade receive: a frame-marked beat whose index is wrong by k beats but
+  still on time is paired again with the true local frame, so the link
+  learns an offset k beats off. If that pushes later beats past `CAS_LAG`,
+  every beat counts late and the link stays aligned until a soft reset
+  (`cas_early_beats` shows it), which the specification's same-clock pairing
+  rule allows. A soft reset between an early beat's sort and the clock its
+  local beat passes sorts against a local beat that the soft reset then
+  clears. The receive relies on the combiner's 8-clock latency for its early
+  frame flag, which the checker `ndb_cascade_rx_chk` asserts in every run.
+  `cas_null` measures 3 frequencies against 33 in the study, and the tests
+  accept any start of the incomplete run within 64 beats of one chip's reset,
+  which the specification leaves open. The tests take the last clock of a
+  soft reset as the one before the clock in which the clearing `CTRL` write
+  completes.
+- Capture: the unit's `CapCols` below 16 is simulated only by a bench outside
+  the project, because `ndb_top` does not pass it down, so only lint and
+  elaboration of the layout configuration cover it in CI. Three new
+  single-clock paths (trajectory record and its index compare to the macros,
+  a window write's read data back to its macro, and a stop or soft reset into
+  the macro write enables) are not yet timed. `ndb_capture.sv` has 617 lines
+  of logic, a little over the split size. `capture_partial_row` does not stop
+  trajectory captures or a capture whose first beat carries only sample 1.
+- Mutants M026 (capture packer) and M034 (cascade overrange in a soft reset)
+  are waived, the two that the table allows. Both reasons are argued from the
+  RTL of the readers, not proved. The k-induction proof that once backed M026
+  was of the earlier row packer and was not rerun. The beam output unit has
+  no row.
+- CI's time pinned to two cores was not measured at this revision (1,915 s
+  at a revision with far fewer tests). The 8-core figure, 2,544 s, is over the
+  half-hour aim, and was measured only with two layouts and a full-size
+  synthesis running beside it, so the time on an idle machine is not known.
 - The equalizer and combiner `Taps` parameters serve layout only. No
-  simulation runs with fewer taps, and the equalizer checker assumes 8. Window
-  words of capture rows past `CapRows` complete with PSLVERR, which no test
-  reads.
-- Gate-level checks run on a netlist of one element and one beam only, so no
-  second beam and no covariance cross terms are simulated at gate level, and
-  `uc2_bitexact_small` is the only test run on it. The Verilator run uses the
-  project's Liberty-function converter (`scripts/gates_compact.py`), because
-  Verilator did not finish building the PDK models at two elements. Its 40
-  combinational functions are proved against Liberty, its two flop types are
-  not. The platform ships only typical-corner cell models.
+  project simulation runs with fewer taps. The equalizer checker now takes
+  the unit's tap count, and every layout configuration is linted and
+  elaborated in CI. Window words of capture rows past `CapRows` complete with
+  PSLVERR, which no test reads.
+- The gate-level checks ran on a netlist of revision `102c199`, before the
+  capture unit's column access, the cascade receive changes and the engine's
+  hierarchy split, and were not rerun on this revision. They run on a netlist
+  of one element and one beam only, so no second beam and no covariance cross
+  terms are simulated at gate level, and `uc2_bitexact_small` is the only test
+  run on it. The Verilator run uses the project's Liberty-function converter
+  (`scripts/gates_compact.py`), because Verilator did not finish building the
+  PDK models at two elements. Its 40 combinational functions are proved
+  against Liberty, its two flop types are not. The platform ships only
+  typical-corner cell models.
 - At BC, OpenSTA cannot match some XOR, XNOR and half-adder arcs of the fast
   library to the slow library (STA-1111), so BC hold slack through these cells
   may be optimistic.
+- The reset stage flops take an asynchronous clear from `rst_n`, as the
+  synchronizer does, so that no stage starts from a random value. They are the
+  only exception to synchronous reset.
 - `uc1_multiuser` (engine testbench) fails and is listed in
   `dv/engine_tb/known_fail.txt`. With four users at four look directions each
   beam must also null the three other users, and at the default tracking step
   (k = 7) those modes do not come within 3 dB of the optimum in 4,096 updates.
   The model alone gives the same result, so it is the step setting, not the
   RTL. The requirement's scenario (one user, all beams) passes.
-- Mutant M026 (capture packer) is waived. Its ones reach only buffer words
-  above the fill level and `out_data` while `out_valid` is low, which the
-  capture unit never reads. A k-induction proof of that passed once but takes
-  10 minutes, so it is not in `make formal`. The beam output unit has no row.
+- Until this revision the engine model reloaded the commit countdown at a
+  guard commit, against the specification, and no test thawed a tripped beam
+  without clear-wa at K > 1. The RTL followed the specification.
+  `guard_thaw_commit` now checks it, and the model is fixed.
 - The formal proofs of the schedule, the snapshot former and the engine's
   event ordering are bounded (14, 20 and 32 clocks). The engine proof cuts out
   the NLMS tail under a contract that only the formal simulation checks
@@ -276,9 +311,6 @@ weakness found, with its reason.
 - `guard_trip_soft_reset` tells an aborted trip from a completed one by
   `AD_UPDATE_CNT`, not by the clock of the count, and polls `FROZEN` for up to
   40 clocks.
-- `capture_partial_row` checks the column rule for a capture or fill stopped
-  inside a row and fails on the current capture unit, which writes whole rows
-  (listed in `dv/tb/known_fail.txt`). It does not stop trajectory captures.
 - The 2,048-sample bound of `AD_SWAP_INDEX` is argued from the pass and
   write-back times, not proved. The tests measured at most 488 samples.
 - `snap_drop` learns which snapshots were taken from the block's own
@@ -289,15 +321,16 @@ weakness found, with its reason.
 - Whether a capture start acted before a soft reset is not visible at the top
   level, so `reset_soft` checks its capture-start cases only through
   `CAP_STATUS`, `EVENT_CNT` and the bound checkers.
-- Coverage counters are always built in, so `make test` pays for them too.
-  Measured on a loaded machine they added 60 to 80% to the top testbench build
-  and 1.6 to 3.1 times to the run time of a test.
-- Verilator does not count an `if` whose body is `return`, so 13 branch points
-  read as missed and the branch figure is a lower bound. Reachable logic that
-  no test reaches: the 32-bit counters at saturation, the carry into the upper
-  half of the sample index, a snapshot descriptor held while the engine is not
-  ready, the acquisition count at saturation, and two engine-control events
-  for one beam combined before the engine applies them.
+- Coverage counters are always built into the top-level and small multi-chip
+  testbenches, so `make test` pays for them too. Measured on a loaded machine
+  they added 60 to 80% to the top testbench build and 1.6 to 3.1 times to the
+  run time of a test, and about 110 s of CPU to the small multi-chip build.
+- Verilator does not count an `if` whose body is `return`, so some branch
+  points read as missed and the branch figure is a lower bound. Reachable
+  logic that no test reaches: the 32-bit counters at saturation, the carry
+  into the upper half of the sample index, a snapshot descriptor held while
+  the engine is not ready, the acquisition count at saturation, and two
+  engine-control events for one beam combined before the engine applies them.
 - `regs`, `uc2_bitexact`, `reset_soft`, `shadow_readback` and several other
   top-level tests assume 16 elements and four beams and fail at the reduced
   size, so their mutants run at full size. `uc2_bitexact_small` is the
