@@ -42,7 +42,7 @@ module ndb_capture_drain #(
   assign read_all = (ptr_q == total) && !fetch_q;
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (!rst_n || start) begin
       ptr_q <= '0;
     end else if (fetch) begin
       ptr_q <= ptr_q + 1'b1;
