@@ -1586,18 +1586,14 @@ digests for their three X seeds on the reduced build.
        seven checks (62 window writes in groups), and the drain of rows 0
        to 3 carries every window word. 34,000 clocks, 9 s at full size
    * - ``capture_partial_row``
-     - fail, known failure
-     - The capture unit still writes whole rows. At full size 72 of 85
-       cases fail (47 raw, 4 calibrated, 12 beam and 9 fill cases), at the
-       reduced size 82 of 94. In every failing case the completed columns of
-       the row in progress are old, and nothing else differs: the rows
-       before it are new and the row in progress from its first incomplete
-       column on, and every later row, are old. The 13 cases that pass at
-       full size (12 at the reduced size) are those in which the stop falls
-       on a row boundary, the fill with DECERR on its first beat, and the
-       fill with EXOKAY, which must and does complete. Every stop landed in
-       its planned clock, and ``CAP_ERR_ADDR``, ``CAP_STATUS`` and the bursts
-       were as expected in every case. 194,000 clocks, 58 s at full size
+     - pass
+     - On the column-access capture unit, 85 of 85 cases at full size and 94
+       of 94 at the reduced size, every column of every row as the rule
+       gives. On the earlier whole-row capture unit the same test failed 72
+       of 85 cases at full size (47 raw, 4 calibrated, 12 beam and 9 fill)
+       and 82 of 94 at the reduced size, each with the completed columns of
+       the row in progress left old and nothing else different, so the test
+       tells the two designs apart
    * - ``guard_trip_soft_reset``
      - pass
      - Pass 10 trips, the third with the interferer, and ``AD_UPDATE_CNT``
@@ -2612,9 +2608,9 @@ We use one element and one beam because both simulators pay for every cell
 instance, and the adaptation engine, the schedule and the capture unit do not
 shrink with the element count. The netlist of ``NumElem=4 NumBeam=1`` has
 904,727 cells. Verilator ran out of memory building it, and the Icarus reset
-run did not finish. A smaller capture buffer would not help much. Its
-4,096-bit rows take 16 macros side by side at any depth from 2 to 256 rows,
-and the row register stays, so the netlist keeps the default 256 rows.
+run did not finish. The netlist of this page was built before the capture
+unit took its columns one at a time (``CapCols``), so it still holds the
+16-macro buffer and its row register.
 
 .. list-table::
    :header-rows: 1
