@@ -691,21 +691,27 @@ begin
   undefine ubuild[h].intact;
 end;
 
--- word w of the partial-sum link at chip h + 1
-procedure take_cword(h : hop_t; w : cword_t);
-var seq_ok : boolean;
+-- sequence check of one word against the receiver's expectation
+procedure check_seq(var expect : seq_t; seq : seq_t; var seq_ok : boolean);
 begin
-  seq_ok := isundefined(cbuild[h].expect);
+  seq_ok := isundefined(expect);
   if !seq_ok then
-    seq_ok := cbuild[h].expect = w.seq;
+    seq_ok := expect = seq;
   endif;
-  cbuild[h].expect := (w.seq + 1) % 8;
+  expect := (seq + 1) % 8;
   if !seq_ok then
     if fault_free() then
       error "sequence error without a fault";
     endif;
     seen.seq_error := true;
   endif;
+end;
+
+-- word w of the partial-sum link at chip h + 1
+procedure take_cword(h : hop_t; w : cword_t);
+var seq_ok : boolean;
+begin
+  check_seq(cbuild[h].expect, w.seq, seq_ok);
 
   if w.pos = 0 then
     if cbuild[h].open then
@@ -749,17 +755,7 @@ end;
 procedure take_uword(h : hop_t; w : uword_t; var act : acts_t);
 var seq_ok : boolean;
 begin
-  seq_ok := isundefined(ubuild[h].expect);
-  if !seq_ok then
-    seq_ok := ubuild[h].expect = w.seq;
-  endif;
-  ubuild[h].expect := (w.seq + 1) % 8;
-  if !seq_ok then
-    if fault_free() then
-      error "sequence error without a fault";
-    endif;
-    seen.seq_error := true;
-  endif;
+  check_seq(ubuild[h].expect, w.seq, seq_ok);
 
   if w.pos = 0 then
     if ubuild[h].open then
