@@ -52,6 +52,7 @@ rtl/adapt/ndb_adapt_tail.sv
 rtl/adapt/ndb_adapt_seq.sv
 rtl/adapt/ndb_adapt.sv
 rtl/adapt/ndb_commit.sv
+rtl/adapt/ndb_page_lock.sv
 rtl/adapt/ndb_cstore.sv
 rtl/adapt/ndb_engine.sv
 rtl/adapt/ndb_snapshot.sv

@@ -76,8 +76,6 @@ module ndb_engine
   logic   [NumBeam-1:0][           31:0] pass_count;
 
   logic   [NumBeam-1:0][            1:0] page_lock;
-  logic   [NumBeam-1:0]                  pending_valid_q;
-  logic   [NumBeam-1:0]                  pending_page_q;
   logic   [NumBeam-1:0]                  auto_swap;
 
   // Sequencer, MAC array and tail
@@ -116,23 +114,18 @@ module ndb_engine
       .update_wa        (update_wa)
   );
 
-  // Page locks. An event moves from the former to the engine in one clock, so
-  // the former's report is also held for one clock to cover the hand-over.
-  always_ff @(posedge clk) begin
-    pending_valid_q <= pending_valid;
-    pending_page_q  <= pending_page;
-  end
-
-  always_comb begin
-    for (int beam = 0; beam < NumBeam; beam++) begin
-      for (int page = 0; page < 2; page++) begin
-        page_lock[beam][page] = (!frozen[beam] && page_sel[beam] == 1'(page))
-            || page_held[beam][page]
-            || (pending_valid[beam] && pending_page[beam] == 1'(page))
-            || (pending_valid_q[beam] && pending_page_q[beam] == 1'(page));
-      end
-    end
-  end
+  // Page locks
+  ndb_page_lock #(
+      .NumBeam(NumBeam)
+  ) u_page_lock (
+      .clk          (clk),
+      .frozen       (frozen),
+      .page_sel     (page_sel),
+      .page_held    (page_held),
+      .pending_valid(pending_valid),
+      .pending_page (pending_page),
+      .page_lock    (page_lock)
+  );
 
   ndb_cstore #(
       .NumElem(NumElem),
