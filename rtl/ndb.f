@@ -45,6 +45,7 @@ rtl/capture/ndb_capture.sv
 rtl/adapt/ndb_adapt_pkg.sv
 rtl/adapt/ndb_recip.sv
 rtl/adapt/ndb_adapt_mac.sv
+rtl/adapt/ndb_adapt_update_mul.sv
 rtl/adapt/ndb_adapt_update.sv
 rtl/adapt/ndb_adapt_sums.sv
 rtl/adapt/ndb_adapt_step.sv

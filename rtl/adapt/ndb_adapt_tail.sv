@@ -92,6 +92,18 @@ module ndb_adapt_tail
   cplx24_t                                 result_gain;
   logic        [          5:0]             result_exp;
 
+  // Update stage to its products and rounding
+  logic                                    mul_slot;
+  logic        [          5:0]             mul_entry;
+  cplx24_t                                 mul_u1_wa;
+  cplx24_t                                 mul_u1_gain;
+  logic        [          4:0]             mul_u1_leak;
+  logic        [          4:0]             mul_u2_leak;
+  logic        [          5:0]             mul_u4_exp;
+  logic        [          5:0]             mul_u5_exp;
+  logic        [          5:0]             mul_u6_exp;
+  cplx24_t                                 mul_new_wa;
+
   ndb_adapt_sums #(
       .NumElem(NumElem)
   ) u_sums (
@@ -186,7 +198,16 @@ module ndb_adapt_tail
       .slot_num_aux  (slot_num_aux),
       .slot_leak     (slot_leak),
       .slot_guard    (slot_guard),
-      .ubuf          (ubuf),
+      .mul_slot      (mul_slot),
+      .mul_entry     (mul_entry),
+      .mul_u1_wa     (mul_u1_wa),
+      .mul_u1_gain   (mul_u1_gain),
+      .mul_u1_leak   (mul_u1_leak),
+      .mul_u2_leak   (mul_u2_leak),
+      .mul_u4_exp    (mul_u4_exp),
+      .mul_u5_exp    (mul_u5_exp),
+      .mul_u6_exp    (mul_u6_exp),
+      .mul_new_wa    (mul_new_wa),
       .rd_beam       (rd_beam),
       .rd_entry      (rd_entry),
       .rd_wa         (rd_wa),
@@ -198,6 +219,24 @@ module ndb_adapt_tail
       .update_valid  (update_valid),
       .update_beam   (update_beam),
       .update_wa     (update_wa)
+  );
+
+  // Products and rounding of the update stage
+  ndb_adapt_update_mul #(
+      .NumElem(NumElem)
+  ) u_update_mul (
+      .clk    (clk),
+      .ubuf   (ubuf),
+      .slot   (mul_slot),
+      .entry  (mul_entry),
+      .u1_wa  (mul_u1_wa),
+      .u1_gain(mul_u1_gain),
+      .u1_leak(mul_u1_leak),
+      .u2_leak(mul_u2_leak),
+      .u4_exp (mul_u4_exp),
+      .u5_exp (mul_u5_exp),
+      .u6_exp (mul_u6_exp),
+      .new_wa (mul_new_wa)
   );
 
 endmodule

@@ -3,7 +3,9 @@
 // A pass's g and shift wait here, one result per u buffer, until the stage is
 // free. Each entry then becomes sat24(wa - rnd(wa, leak) + rnd(u * g, h)) and
 // is written back, and the new norm is summed for the divergence guard. The
-// stage also holds wa for every beam and answers the sequencer's reads.
+// u read, products and rounding of each entry are in ndb_adapt_update_mul
+// beside this stage, which issues the entries and holds wa for every beam. It
+// also answers the sequencer's wa reads.
 module ndb_adapt_update
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
@@ -26,12 +28,23 @@ module ndb_adapt_update
     input cplx24_t       result_in_gain,
     input logic    [5:0] result_in_exp,
 
-    // Pass context and u values per u buffer
-    input logic    [1:0][       1:0] slot_beam,
-    input logic    [1:0][       5:0] slot_num_aux,
-    input logic    [1:0][       4:0] slot_leak,
-    input logic    [1:0][      31:0] slot_guard,
-    input cplx24_t [1:0][MaxAux-1:0] ubuf,
+    // Pass context per u buffer
+    input logic [1:0][ 1:0] slot_beam,
+    input logic [1:0][ 5:0] slot_num_aux,
+    input logic [1:0][ 4:0] slot_leak,
+    input logic [1:0][31:0] slot_guard,
+
+    // Products and rounding, each value in the stage that uses it
+    output logic          mul_slot,
+    output logic    [5:0] mul_entry,
+    output cplx24_t       mul_u1_wa,
+    output cplx24_t       mul_u1_gain,
+    output logic    [4:0] mul_u1_leak,
+    output logic    [4:0] mul_u2_leak,
+    output logic    [5:0] mul_u4_exp,
+    output logic    [5:0] mul_u5_exp,
+    output logic    [5:0] mul_u6_exp,
+    input  cplx24_t       mul_new_wa,
 
     // wa read for the pass issue, data two clocks later
     input  logic    [1:0] rd_beam,
@@ -180,42 +193,7 @@ module ndb_adapt_update
     u_tag <= {u_tag[UpdateStages-1:1], issue_tag};
   end
 
-  cplx24_t u1_u;
   cplx24_t u1_wa;
-
-  logic signed [Half+WaWidth-1:0] u2_high[4];
-  logic signed [Half+WaWidth:0] u2_low[4];
-  logic signed [WaWidth-1:0] u2_leak_re;
-  logic signed [WaWidth-1:0] u2_leak_im;
-  cplx24_t u2_wa;
-
-  prod_t [3:0] u3_prod;
-  logic signed [WaWidth-1:0] u3_leak_re;
-  logic signed [WaWidth-1:0] u3_leak_im;
-  cplx24_t u3_wa;
-
-  logic signed [ProdWidth:0] u4_ug_re;
-  logic signed [ProdWidth:0] u4_ug_im;
-  logic signed [WaWidth:0] u4_wl_re;
-  logic signed [WaWidth:0] u4_wl_im;
-
-  logic signed [ProdWidth:0] u5_ug_re;
-  logic signed [ProdWidth:0] u5_ug_im;
-  logic signed [WaWidth:0] u5_wl_re;
-  logic signed [WaWidth:0] u5_wl_im;
-
-  logic signed [ProdWidth:0] u6_ug_re;
-  logic signed [ProdWidth:0] u6_ug_im;
-  logic signed [WaWidth:0] u6_wl_re;
-  logic signed [WaWidth:0] u6_wl_im;
-
-  logic signed [ProdWidth:0] u7_step_re;
-  logic signed [ProdWidth:0] u7_step_im;
-  logic signed [WaWidth:0] u7_wl_re;
-  logic signed [WaWidth:0] u7_wl_im;
-
-  logic signed [ProdWidth+1:0] u8_sum_re;
-  logic signed [ProdWidth+1:0] u8_sum_im;
 
   cplx24_t u9_wa;
 
@@ -229,81 +207,25 @@ module ndb_adapt_update
   logic [AccWidth-AccLow-1:0] n_term_high;
   logic [AccWidth-AccLow-1:0] n_high;
 
+  // U1, read the old wa
   always_ff @(posedge clk) begin
-    logic [5:0] shift;
-
-    // U1, read u and the old wa
-    u1_u <= ubuf[update_slot][update_entry];
     u1_wa <= wa_mem[BeamIndexWidth'(update_beam_q)][update_entry];
+  end
 
-    // U2, u * g partial products, leakage shift
-    u2_high[0] <= mul_high(u1_u.re, u_tag[1].gain.re[WaWidth-1:Half]);
-    u2_low[0] <= mul_low(u1_u.re, u_tag[1].gain.re[Half-1:0]);
-    u2_high[1] <= mul_high(u1_u.im, u_tag[1].gain.im[WaWidth-1:Half]);
-    u2_low[1] <= mul_low(u1_u.im, u_tag[1].gain.im[Half-1:0]);
-    u2_high[2] <= mul_high(u1_u.re, u_tag[1].gain.im[WaWidth-1:Half]);
-    u2_low[2] <= mul_low(u1_u.re, u_tag[1].gain.im[Half-1:0]);
-    u2_high[3] <= mul_high(u1_u.im, u_tag[1].gain.re[WaWidth-1:Half]);
-    u2_low[3] <= mul_low(u1_u.im, u_tag[1].gain.re[Half-1:0]);
-    u2_leak_re <= u1_wa.re >>> (u_tag[1].leak - 1'b1);
-    u2_leak_im <= u1_wa.im >>> (u_tag[1].leak - 1'b1);
-    u2_wa <= u1_wa;
+  // U1 to U8 in ndb_adapt_update_mul
+  assign mul_slot    = update_slot;
+  assign mul_entry   = update_entry;
+  assign mul_u1_wa   = u1_wa;
+  assign mul_u1_gain = u_tag[1].gain;
+  assign mul_u1_leak = u_tag[1].leak;
+  assign mul_u2_leak = u_tag[2].leak;
+  assign mul_u4_exp  = u_tag[4].exp;
+  assign mul_u5_exp  = u_tag[5].exp;
+  assign mul_u6_exp  = u_tag[6].exp;
 
-    // U3, products, rnd(wa, leak)
-    for (int prod = 0; prod < 4; prod++) begin
-      u3_prod[prod] <= combine(u2_high[prod], u2_low[prod]);
-    end
-    u3_leak_re <= (u_tag[2].leak == '0) ? '0 : WaWidth'(((WaWidth + 1)'(u2_leak_re) + (WaWidth + 1)'(1)) >>> 1);
-    u3_leak_im <= (u_tag[2].leak == '0) ? '0 : WaWidth'(((WaWidth + 1)'(u2_leak_im) + (WaWidth + 1)'(1)) >>> 1);
-    u3_wa <= u2_wa;
-
-    // U4, u * g, wa - rnd(wa, leak)
-    u4_ug_re <= (ProdWidth + 1)'(u3_prod[0]) - (ProdWidth + 1)'(u3_prod[1]);
-    u4_ug_im <= (ProdWidth + 1)'(u3_prod[2]) + (ProdWidth + 1)'(u3_prod[3]);
-    u4_wl_re <= (WaWidth + 1)'(u3_wa.re) - (WaWidth + 1)'(u3_leak_re);
-    u4_wl_im <= (WaWidth + 1)'(u3_wa.im) - (WaWidth + 1)'(u3_leak_im);
-
-    // U5 and U6, shift by h - 1 in two steps
-    shift = u_tag[4].exp - 1'b1;
-    if (u_tag[4].exp == '0) begin
-      u5_ug_re <= u4_ug_re;
-      u5_ug_im <= u4_ug_im;
-    end else begin
-      u5_ug_re <= u4_ug_re >>> {shift[5:3], 3'b000};
-      u5_ug_im <= u4_ug_im >>> {shift[5:3], 3'b000};
-    end
-    u5_wl_re <= u4_wl_re;
-    u5_wl_im <= u4_wl_im;
-
-    shift = u_tag[5].exp - 1'b1;
-    if (u_tag[5].exp == '0) begin
-      u6_ug_re <= u5_ug_re;
-      u6_ug_im <= u5_ug_im;
-    end else begin
-      u6_ug_re <= u5_ug_re >>> shift[2:0];
-      u6_ug_im <= u5_ug_im >>> shift[2:0];
-    end
-    u6_wl_re <= u5_wl_re;
-    u6_wl_im <= u5_wl_im;
-
-    // U7, finish rnd(u * g, h)
-    if (u_tag[6].exp == '0) begin
-      u7_step_re <= u6_ug_re;
-      u7_step_im <= u6_ug_im;
-    end else begin
-      u7_step_re <= (u6_ug_re + (ProdWidth + 1)'(1)) >>> 1;
-      u7_step_im <= (u6_ug_im + (ProdWidth + 1)'(1)) >>> 1;
-    end
-    u7_wl_re <= u6_wl_re;
-    u7_wl_im <= u6_wl_im;
-
-    // U8, sum
-    u8_sum_re <= (ProdWidth + 2)'(u7_wl_re) + (ProdWidth + 2)'(u7_step_re);
-    u8_sum_im <= (ProdWidth + 2)'(u7_wl_im) + (ProdWidth + 2)'(u7_step_im);
-
-    // U9, saturate; the same value goes to wa_mem below
-    u9_wa.re <= sat24(64'(u8_sum_re));
-    u9_wa.im <= sat24(64'(u8_sum_im));
+  always_ff @(posedge clk) begin
+    // U9, the new wa, also written to wa_mem below
+    u9_wa <= mul_new_wa;
 
     // U10 to U12, |wa|^2
     u10_high[0] <= mul_high(u9_wa.re, u9_wa.re[WaWidth-1:Half]);
@@ -381,8 +303,7 @@ module ndb_adapt_update
           || (u15_done && u15_trip && u15_beam == 2'(beam))) begin
         wa_mem[beam] <= '0;
       end else if (u_valid[8] && u_tag[8].beam == 2'(beam)) begin
-        wa_mem[beam][u_tag[8].entry].re <= sat24(64'(u8_sum_re));
-        wa_mem[beam][u_tag[8].entry].im <= sat24(64'(u8_sum_im));
+        wa_mem[beam][u_tag[8].entry] <= mul_new_wa;
       end
     end
   end
