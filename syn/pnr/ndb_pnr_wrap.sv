@@ -804,7 +804,7 @@ module ndb_pnr_engine_commit
   ) u_unit (.*);
 endmodule
 
-// Engine wa update stage, laid out on its own
+// Engine wa update stage without its products and rounding, laid out on its own
 module ndb_pnr_engine_update
   import ndb_pkg::*;
 #(
@@ -825,7 +825,16 @@ module ndb_pnr_engine_update
     input logic [1:0][5:0] slot_num_aux,
     input logic [1:0][4:0] slot_leak,
     input logic [1:0][31:0] slot_guard,
-    input cplx24_t [1:0][NumElem*StTaps-2:0] ubuf,
+    output logic mul_slot,
+    output logic [5:0] mul_entry,
+    output cplx24_t mul_u1_wa,
+    output cplx24_t mul_u1_gain,
+    output logic [4:0] mul_u1_leak,
+    output logic [4:0] mul_u2_leak,
+    output logic [5:0] mul_u4_exp,
+    output logic [5:0] mul_u5_exp,
+    output logic [5:0] mul_u6_exp,
+    input cplx24_t mul_new_wa,
     input logic [1:0] rd_beam,
     input logic [5:0] rd_entry,
     output cplx24_t rd_wa,
@@ -839,6 +848,28 @@ module ndb_pnr_engine_update
     output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa
 );
   ndb_adapt_update #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine wa update stage's products and rounding, laid out on its own
+module ndb_pnr_engine_update_mul
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16
+) (
+    input logic clk,
+    input cplx24_t [1:0][NumElem*StTaps-2:0] ubuf,
+    input logic slot,
+    input logic [5:0] entry,
+    input cplx24_t u1_wa,
+    input cplx24_t u1_gain,
+    input logic [4:0] u1_leak,
+    input logic [4:0] u2_leak,
+    input logic [5:0] u4_exp,
+    input logic [5:0] u5_exp,
+    input logic [5:0] u6_exp,
+    output cplx24_t new_wa
+);
+  ndb_adapt_update_mul #(.NumElem(NumElem)) u_unit (.*);
 endmodule
 
 // Engine tail's stream store and pass sums, laid out on its own
@@ -927,4 +958,25 @@ module ndb_pnr_engine_recip #(
     output logic [SideWidth-1:0] out_side
 );
   ndb_recip #(.SideWidth(SideWidth)) u_unit (.*);
+endmodule
+
+// Engine page locks and the reset stage of ndb_engine, laid out together
+module ndb_pnr_engine_lock #(
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic [NumBeam-1:0] frozen,
+    input logic [NumBeam-1:0] page_sel,
+    input logic [NumBeam-1:0][1:0] page_held,
+    input logic [NumBeam-1:0] pending_valid,
+    input logic [NumBeam-1:0] pending_page,
+    output logic [NumBeam-1:0][1:0] page_lock,
+    input logic rst_n,
+    input logic rst_sync_n,
+    input logic soft_rst_early,
+    output logic stage_rst_n,
+    output logic stage_soft_rst
+);
+  ndb_page_lock #(.NumBeam(NumBeam)) u_unit (.*);
+  ndb_reset_stage u_reset (.*);
 endmodule
