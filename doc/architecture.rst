@@ -74,10 +74,11 @@ Units
        buffers, engine events in sample order
    * - Adaptation engine
      - ``ndb_engine``
-     - Constraint store (``ndb_cstore``), pass sequencer and MAC array
-       (``ndb_adapt`` with ``ndb_adapt_seq`` and ``ndb_adapt_mac``), NLMS
-       tail (``ndb_adapt_tail`` with ``ndb_adapt_sums``, ``ndb_adapt_step``,
-       ``ndb_recip`` and ``ndb_adapt_update``) and commit path
+     - Constraint store (``ndb_cstore``) and its page locks
+       (``ndb_page_lock``), pass sequencer and MAC array (``ndb_adapt`` with
+       ``ndb_adapt_seq`` and ``ndb_adapt_mac``), NLMS tail (``ndb_adapt_tail``
+       with ``ndb_adapt_sums``, ``ndb_adapt_step``, ``ndb_recip``,
+       ``ndb_adapt_update`` and ``ndb_adapt_update_mul``) and commit path
        (``ndb_commit``)
    * - Capture unit
      - ``ndb_capture``

@@ -206,12 +206,11 @@ weakness found, with its reason.
   their runs when this revision was committed, and no result of theirs is
   recorded. Not yet laid out at the sizes of `syn/pnr/units.txt`: covariance
   (its earlier runs at 2 elements congested in detailed routing, so it now
-  runs at 1 element and 30% utilization), weight_bank, cascade and the eight
-  engine runs. The engine's update stage is about 31,000 cells in a quick
-  Yosys synthesis, above the size of a run, and `ndb_engine`'s own 22 cells
-  (page locks and reset stage) are in no run. The runs of this revision took
-  about three hours each because the machine was loaded with several
-  Verilator builds beside them.
+  runs at 1 element and 30% utilization), weight_bank, cascade and the ten
+  engine runs. The trajectory record select and status decode of
+  `ndb_engine` (308 cells at four beams in a quick Yosys synthesis) are in no
+  run. The runs of this revision took about three hours each because the
+  machine was loaded with several Verilator builds beside them.
 - Full-size `make synth` (`syn/results.rst`) ran at revision `6796e76`, with
   the reset stages and the cascade unit and no false path on resets. Three
   units changed after it: the capture unit (column access), the cascade
