@@ -45,6 +45,7 @@ rtl/capture/ndb_capture.sv
 rtl/adapt/ndb_adapt_pkg.sv
 rtl/adapt/ndb_recip.sv
 rtl/adapt/ndb_adapt_mac.sv
+rtl/adapt/ndb_adapt_update_mul.sv
 rtl/adapt/ndb_adapt_update.sv
 rtl/adapt/ndb_adapt_sums.sv
 rtl/adapt/ndb_adapt_step.sv
@@ -52,6 +53,7 @@ rtl/adapt/ndb_adapt_tail.sv
 rtl/adapt/ndb_adapt_seq.sv
 rtl/adapt/ndb_adapt.sv
 rtl/adapt/ndb_commit.sv
+rtl/adapt/ndb_page_lock.sv
 rtl/adapt/ndb_cstore.sv
 rtl/adapt/ndb_engine.sv
 rtl/adapt/ndb_snapshot.sv
