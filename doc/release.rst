@@ -34,16 +34,19 @@ Release checks
        other units are not closed (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
-     - the full-size run of ``6796e76`` has the reset stages and the
-       cascade, timed with no false path. The capture, cascade receive and
-       engine RTL changed after it
+     - the full-size run has the reset stages and the cascade, timed with no
+       false path. The cascade and capture units are of ``1e5dbe2`` and the
+       other units' netlists of ``6796e76`` (RTL unchanged since, except the
+       engine's split into submodules with the same logic), and the top
+       level was timed again with all of them
    * - Gate-level: the synthesized netlist passes one top-level test, and
        started from X in Icarus leaves reset with every control output known
-     - passing at ``102c199``
+     - passing at ``1e5dbe2``
      - both checks pass on a netlist of one element and one beam
-       (``make gates``, doc/verification.rst). The capture column access,
-       the cascade receive changes and the engine split came after that
-       revision, and the checks were not rerun
+       (``make gates``, doc/verification.rst), with the capture column
+       access, the cascade receive and the engine's sequencer and tail
+       split. The later split of the update stage and the page locks (same
+       logic) was not run through it
    * - Every feature of the requirements built, no known data corruption or
        hang
      - open
@@ -490,12 +493,12 @@ limit of the specification, if there is one.
    * - Synthesized netlist against the model, one top-level test
      - passes
      - ``uc2_bitexact_small`` passes on the ``NumElem=1 NumBeam=1`` netlist,
-       2,059 beats bit-exact (revision ``102c199``)
+       2,059 beats bit-exact (revision ``1e5dbe2``)
      - ``make gates``
    * - Netlist started from X in Icarus, control outputs after reset
      - every control output known
      - 13 of 13 known in every clock, on the PDK's cell models (revision
-       ``102c199``)
+       ``1e5dbe2``)
      - ``make gates``
 
 Not tested or not measured

@@ -2732,9 +2732,11 @@ time-out of a run, is a ``FAIL``.
 Results
 ~~~~~~~
 
-Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Four revisions
-were run, the last ``102c199``, which has the reset stages and the cascade
-but not the later capture row and tap parameters. The first runs took the pieces of ``make gates`` one at a time on
+Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Five revisions
+were run, the last ``1e5dbe2``, which has the capture unit's column access,
+the cascade receive that sorts at arrival and the engine's sequencer and tail
+in submodules. The later split of the engine's update stage and page locks
+into submodules (same logic) has not been through ``make gates``. The first runs took the pieces of ``make gates`` one at a time on
 the RTL of ``001fcb3``, with ``NUM_ELEM`` and the build folder set on the
 command line. Then ``make gates`` ran whole on ``4eb2935`` (the RTL of
 ``8185c45``, and ``-dirty`` only for this page) and on ``5dcc164``, whose RTL
@@ -2748,6 +2750,23 @@ is that of ``a33e91b`` with the registered reset stages of every unit.
      - Result
      - Wall time
      - Peak memory
+   * - ``1e5dbe2``, netlist
+     - 340,769 cells, of which 38,192 flops, 17 RAM macros and 2
+       register-file macros, in 75 modules. ``check -assert`` found no
+       problem.
+     - 803 s
+     - 1.2 GB
+   * - ``1e5dbe2``, ``gates-reset``
+     - ``PASS``, 13 control outputs known in every clock. Icarus build 68 s
+       at 3.7 GB, then the run.
+     - 64 s
+     - 1.4 GB
+   * - ``1e5dbe2``, ``gates-tb``
+     - ``PASS``, 2,059 beats checked with ``+UC2_CLOCKS=600`` in 3,102
+       clocks. The Verilator build, C++ included, took 1,468 s at 2.8 GB on a
+       machine loaded with two layouts and several other builds.
+     - 24 s
+     - 36 MB
    * - ``102c199``, netlist
      - 360,961 cells, with the cascade unit and its six register-file
        macros
@@ -2863,8 +2882,10 @@ Open points
   adaptation, capture or covariance traffic.
 * The platform ships only the typical-corner (TT) cell models. Their delays
   are zero, so the corner does not change the function.
-* The capture row and tap parameters came after ``102c199``, the last
-  revision on which ``make gates`` ran.
-* ``CapRows`` (capture rows) is not yet in this revision, and the netlist is
-  built at 256 rows. The wrapper takes the parameter and stops when it
-  differs from the netlist's.
+* The last netlist is of ``1e5dbe2``. The split of the update stage and the
+  page locks into submodules came after it and has not been through
+  ``make gates``.
+* The netlist is built at the specification's 256 capture rows and 16
+  columns (``CAP_ROWS`` in ``dv/gates/Makefile``), so a reduced capture
+  buffer is not simulated at gate level. The wrapper takes the row count and
+  stops when it differs from the netlist's.

@@ -11,9 +11,9 @@ Every unit of the requirements is built and tested at the top level, and the
 full-rate half of the multi-chip cascade is built too. The cascade's
 distributed adaptation is specified and model-checked, with no RTL yet. The
 block is not yet a release, because release checks are still open: layout of
-every unit at this revision (snapshot and equalizer close), full-size timing
-of the capture, cascade and engine RTL of this revision, and the gate-level
-checks on its netlist. `doc/release.rst` lists
+every unit at this revision (snapshot and equalizer close), a full-size
+synthesis of the engine's latest RTL, and the gate-level checks on the
+netlist of this revision's engine split. `doc/release.rst` lists
 every release check with its state, every feature with the tests that check
 it, and every measured figure with the make target that measured it.
 
@@ -159,12 +159,12 @@ measured at full size unless the row says otherwise.
 | CI wall time, 8 cores | under 30 minutes | 2,544 s (42 minutes) from a clean clone with an empty HOME, measured with two layouts and a full-size synthesis running beside it: 44 top-level tests, 16 engine tests and the listed known failure, 28 multi-chip runs, the model checks with one listed known failure, coverage, X-initialization, 9 formal tasks, 34 mutant rows. Not measured on an idle machine | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 1,915 s (32 minutes) at an earlier revision without the multi-chip tests, the X-initialization step and several top-level tests; not measured at this revision | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
-| Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.63 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement, revision `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
-| Worst setup slack at the slow corner, per unit at full size with 30% port budgets, revision `6796e76` | no negative slack | +479 ps (covariance) to +1,330 ps (combiner), every unit positive | `make synth` (syn/results.rst) |
+| Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.61 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement; cascade and capture of `1e5dbe2`, the other units of `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
+| Worst setup slack at the slow corner, per unit at full size with 30% port budgets | no negative slack | +479 ps (covariance) to +1,330 ps (combiner), every unit positive; cascade +819 ps and capture +636 ps at `1e5dbe2` | `make synth` (syn/results.rst) |
 | Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, whose snapshot RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB | `make pnr` (syn/pnr_results.rst) |
-| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (360,961 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, and the valids, readies and PREADY low for three clocks after the release (revision `102c199`, with the reset stages and the cascade, before the capture row and tap parameters) | `make gates` (doc/verification.rst) |
-| Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `102c199`) | `make gates` (doc/verification.rst) |
+| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (340,769 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, and the valids, readies and PREADY low for three clocks after the release (revision `1e5dbe2`, with the capture column access and the cascade receive of this revision) | `make gates` (doc/verification.rst) |
+| Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `1e5dbe2`) | `make gates` (doc/verification.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
 interferer angular rate in degrees per update against the tracking step
@@ -211,13 +211,16 @@ weakness found, with its reason.
   `ndb_engine` (308 cells at four beams in a quick Yosys synthesis) are in no
   run. The runs of this revision took about three hours each because the
   machine was loaded with several Verilator builds beside them.
-- Full-size `make synth` (`syn/results.rst`) ran at revision `6796e76`, with
-  the reset stages and the cascade unit and no false path on resets. Three
-  units changed after it: the capture unit (column access), the cascade
-  receive (sorting at arrival), and the engine, whose sequencer and tail were
-  split into submodules with the same logic. Their new RTL is not yet
-  synthesized at full size, and the capture unit's new single-clock paths are
-  not timed.
+- Full-size `make synth` (`syn/results.rst`) has the reset stages and the
+  cascade unit and no false path on resets. The cascade and capture units
+  were synthesized again at `1e5dbe2` (column access, sorting at arrival) and
+  the top level timed again with them, while the netlists of the other units
+  are kept from the run at `6796e76` (`SYNTH_RESUME`). Their RTL is unchanged
+  since, except the engine, whose sequencer, tail, update stage and page
+  locks were later split into submodules with the same logic. The engine's
+  new hierarchy is therefore not yet synthesized at full size. The file names
+  its revision as `1e5dbe2-dirty`, where only the results file itself
+  differed.
 - The distributed adaptation of the cascade is specified and modelled but
   has no RTL: no merge, no update records, no lockstep apply, and the
   registers of the Record protocol subsection are not in the register map.
@@ -276,9 +279,12 @@ weakness found, with its reason.
   the unit's tap count, and every layout configuration is linted and
   elaborated in CI. Window words of capture rows past `CapRows` complete with
   PSLVERR, which no test reads.
-- The gate-level checks ran on a netlist of revision `102c199`, before the
-  capture unit's column access, the cascade receive changes and the engine's
-  hierarchy split, and were not rerun on this revision. They run on a netlist
+- The gate-level checks ran on a netlist of revision `1e5dbe2`, before the
+  split of the engine's update stage and page locks into submodules. A Yosys
+  equivalence check of the old update stage against the split, run by hand
+  and not kept in the project, proved them equal at 1 and 4 elements and was
+  undecided at full size after 50 minutes. The split has not been through
+  `make gates`. They run on a netlist
   of one element and one beam only, so no second beam and no covariance cross
   terms are simulated at gate level, and `uc2_bitexact_small` is the only test
   run on it. The Verilator run uses the project's Liberty-function converter
