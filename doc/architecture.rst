@@ -78,8 +78,9 @@ Units
        (``ndb_page_lock``), pass sequencer and MAC array (``ndb_adapt`` with
        ``ndb_adapt_seq`` and ``ndb_adapt_mac``), NLMS tail (``ndb_adapt_tail``
        with ``ndb_adapt_sums``, ``ndb_adapt_step``, ``ndb_recip``,
-       ``ndb_adapt_update`` and ``ndb_adapt_update_mul``) and commit path
-       (``ndb_commit``)
+       ``ndb_adapt_update`` and ``ndb_adapt_update_mul``), commit path
+       (``ndb_commit``), trajectory record select and status decode
+       (``ndb_engine_status``)
    * - Capture unit
      - ``ndb_capture``
      - 1 Mbit buffer of 256-bit columns, row packer (``ndb_capture_pack``),

@@ -55,6 +55,7 @@ rtl/adapt/ndb_adapt.sv
 rtl/adapt/ndb_commit.sv
 rtl/adapt/ndb_page_lock.sv
 rtl/adapt/ndb_cstore.sv
+rtl/adapt/ndb_engine_status.sv
 rtl/adapt/ndb_engine.sv
 rtl/adapt/ndb_snapshot.sv
 rtl/cascade/ndb_cascade_delay.sv

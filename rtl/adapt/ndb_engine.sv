@@ -33,7 +33,6 @@ module ndb_engine
 );
 
   localparam int unsigned Entries = NumElem * StTaps;
-  localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
 
   // Reset stage of the sequencer, MAC array, tail, constraint store and
   // commit path. The wa store of each beam has its own in ndb_adapt_update.
@@ -167,31 +166,33 @@ module ndb_engine
       .idle       (commit_idle)
   );
 
-  // Trajectory records, per commit or per update
-  logic [BeamIndexWidth-1:0] done_index;
-  assign done_index = BeamIndexWidth'(commit_done_beam);
+  // Trajectory record select and status
+  ndb_engine_status #(
+      .NumBeam(NumBeam)
+  ) u_status (
+      .traj_per_update   (cfg.traj_per_update),
+      .commit_done       (commit_done),
+      .commit_done_beam  (commit_done_beam),
+      .commit_done_commit(commit_done_commit),
+      .commit_done_guard (commit_done_guard),
+      .pass_index        (pass_index),
+      .pass_count        (pass_count),
+      .traj_valid        (traj.valid),
+      .traj_beam         (traj.beam),
+      .traj_update_count (traj.update_count),
+      .traj_index        (traj.index),
+      .frozen            (frozen),
+      .page_sel          (page_sel),
+      .tripped           (tripped),
+      .acquiring         (acquiring),
+      .trip_pulse        (trip_pulse),
+      .update_valid      (update_valid),
+      .update_beam       (update_beam),
+      .commit_valid      (commit.valid),
+      .commit_beam       (commit.beam),
+      .stat              (stat)
+  );
 
-  assign traj.valid = cfg.traj_per_update ? (commit_done && !commit_done_guard)
-                                          : (commit_done && commit_done_commit);
-  assign traj.beam = commit_done_beam;
-  assign traj.update_count = pass_count[done_index];
-  assign traj.index = pass_index[done_index];
   assign traj.weight = commit.weight;
-
-  // Status
-  always_comb begin
-    stat = '0;
-    stat.frozen = '1;
-    for (int beam = 0; beam < NumBeam; beam++) begin
-      stat.frozen[beam]    = frozen[beam];
-      stat.page[beam]      = page_sel[beam];
-      stat.tripped[beam]   = tripped[beam];
-      stat.acquiring[beam] = acquiring[beam];
-      stat.update[beam]    = update_valid && BeamIndexWidth'(update_beam) == BeamIndexWidth'(beam);
-      stat.commit[beam]    = commit.valid && BeamIndexWidth'(commit.beam) == BeamIndexWidth'(beam);
-      stat.trip[beam]      = trip_pulse[beam];
-    end
-    stat.snap_drop = 1'b0;
-  end
 
 endmodule

@@ -960,7 +960,8 @@ module ndb_pnr_engine_recip #(
   ndb_recip #(.SideWidth(SideWidth)) u_unit (.*);
 endmodule
 
-// Engine page locks and the reset stage of ndb_engine, laid out together
+// Engine page locks, reset stage, trajectory record select and status
+// decode of ndb_engine, laid out together
 module ndb_pnr_engine_lock #(
     parameter int unsigned NumBeam = 4
 ) (
@@ -975,8 +976,28 @@ module ndb_pnr_engine_lock #(
     input logic rst_sync_n,
     input logic soft_rst_early,
     output logic stage_rst_n,
-    output logic stage_soft_rst
+    output logic stage_soft_rst,
+    input logic traj_per_update,
+    input logic commit_done,
+    input logic [1:0] commit_done_beam,
+    input logic commit_done_commit,
+    input logic commit_done_guard,
+    input ndb_pkg::index_t [NumBeam-1:0] pass_index,
+    input logic [NumBeam-1:0][31:0] pass_count,
+    output logic traj_valid,
+    output logic [1:0] traj_beam,
+    output logic [31:0] traj_update_count,
+    output ndb_pkg::index_t traj_index,
+    input logic [NumBeam-1:0] tripped,
+    input logic [NumBeam-1:0] acquiring,
+    input logic [NumBeam-1:0] trip_pulse,
+    input logic update_valid,
+    input logic [1:0] update_beam,
+    input logic commit_valid,
+    input logic [1:0] commit_beam,
+    output ndb_pkg::adapt_stat_t stat
 );
   ndb_page_lock #(.NumBeam(NumBeam)) u_unit (.*);
   ndb_reset_stage u_reset (.*);
+  ndb_engine_status #(.NumBeam(NumBeam)) u_status (.*);
 endmodule
