@@ -36,9 +36,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Hold is repaired at the slow corner only, so it keeps a margin there for the
-# fast corner. Without it the cascade's flops into the register-file macro
-# inputs missed hold at BC by 12 ps.
-export HOLD_SLACK_MARGIN = 50
+# fast corner. Without one the cascade's flops into the register-file macro
+# inputs missed hold at BC by 12 ps. A margin of 50 ps stopped the cascade run
+# in clock tree synthesis, where the resizer reached its buffer limit.
+export HOLD_SLACK_MARGIN = 20
 
 # RAM macros
 # RAMs above 4,096 bits are tiled from these macros by ndb_ram_sp and
