@@ -29,9 +29,13 @@ Release checks
    * - ``make pnr``: every unit routed, no router DRC violation, no negative
        setup or hold slack at WC and BC
      - open
-     - snapshot and equalizer close at this revision's RTL. beam_out, regs,
-       ingest and schedule closed at revisions before the reset stages. The
-       other units are not closed (README, known issues)
+     - beam_out, weight_bank, ingest, engine_lock and the cascade close at
+       this revision's RTL, the cascade on its third start. snapshot and
+       equalizer (``ad478d6``) and the combiner (``1e5dbe2``) close at
+       earlier revisions with the same RTL of theirs. The capture unit
+       missed by 8 ps of WC hold on its first attempt. schedule, regs,
+       covariance and nine engine runs are not laid out (README, known
+       issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
      - the full-size run has the reset stages and the cascade, timed with no
@@ -468,7 +472,8 @@ limit of the specification, if there is one.
      - ``bash .ci/run``
    * - CI wall time, pinned to 2 cores
      - none
-     - 1,915 s at an earlier revision, not measured at this one
+     - 3,781 s at ``adef413``, measured with two layouts and two other
+       builds on the machine beside it
      - ``bash .ci/run``
    * - Setup slack at the slow corner, whole block in one timing run,
        reduced build, before placement
@@ -486,9 +491,9 @@ limit of the specification, if there is one.
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - met at this revision's RTL by snapshot and equalizer. The other
-       units are not closed (the README's known issues say where each
-       stands)
+     - met at this revision's RTL by beam_out, weight_bank, ingest,
+       engine_lock, the cascade, snapshot, equalizer and the combiner. The
+       other units are not closed (the README's known issues say where each stands)
      - ``make pnr`` (syn/pnr_results.rst)
    * - Synthesized netlist against the model, one top-level test
      - passes
@@ -508,8 +513,8 @@ The following features and figures of the requirements have no test, no
 measurement, or only part of one at this revision.
 
 * Hold and the fast corner are checked only in the layout runs, after
-  clock tree synthesis, so only for beam_out, regs, ingest and schedule.
-* Layout closes for four of the eleven units.
+  clock tree synthesis, so only for the units laid out.
+* Layout does not yet close for every unit (README, known issues).
 * ``snap_drop`` takes which snapshots were used from the block's own
   trajectory records, because the specification does not fix when the engine
   frees a snapshot buffer. A dropped snapshot carrying an engine-control

@@ -11,11 +11,11 @@ Every unit of the requirements is built and tested at the top level, and the
 full-rate half of the multi-chip cascade is built too. The cascade's
 distributed adaptation is specified and model-checked, with no RTL yet. The
 block is not yet a release, because release checks are still open: layout of
-every unit at this revision (snapshot and equalizer close), a full-size
-synthesis of the engine's latest RTL, and the gate-level checks on the
-netlist of this revision's engine split. `doc/release.rst` lists
-every release check with its state, every feature with the tests that check
-it, and every measured figure with the make target that measured it.
+every unit at this revision, a full-size synthesis of the engine's latest RTL,
+and the gate-level checks on the netlist of this revision's engine.
+`doc/release.rst` lists every release check with its state, every feature
+with the tests that check it, and every measured figure with the make target
+that measured it.
 
 ```
                                              link in ─┐        ┌─► link out
@@ -151,18 +151,25 @@ measured at full size unless the row says otherwise.
 | Cascade output bit-exact against the chained model, two full-size and four reduced chips, random weights | every sample | every beat of every chip, none lost or duplicated while the links are up | `make test` (`cas_bitexact`) |
 | Null depth at the last chip, two full-size chips (32 elements), quantized optimum weights | at least 50 dB | 78.2 dB at 3 frequencies | `make test` (`cas_null`) |
 | Null depth of the cascade in the finite-precision study, W = 24, G = 4 | at least 50 dB | 74.6 dB at 2 chips, 81.5 dB at 4 chips | `make -C dv/model precision` |
-| Line coverage of the shipped RTL, top-level, engine and small multi-chip testbenches | at least 90% | 99.6% (1,772 of 1,779) | `make coverage` |
+| Line coverage of the shipped RTL, top-level, engine and small multi-chip testbenches | at least 90% | 99.6% (1,773 of 1,780) | `make coverage` |
 | Branch coverage of the shipped RTL | at least 90% | 98.4% (841 of 855) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 34 rows (4 of the cascade drawn later): 32 killed, 2 waived (M026, M034), 0 survived | `make mutants-ci` |
 | Formal proofs | every task passes | 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | 2,544 s (42 minutes) from a clean clone with an empty HOME, measured with two layouts and a full-size synthesis running beside it: 44 top-level tests, 16 engine tests and the listed known failure, 28 multi-chip runs, the model checks with one listed known failure, coverage, X-initialization, 9 formal tasks, 34 mutant rows. Not measured on an idle machine | `bash .ci/run` |
-| CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 1,915 s (32 minutes) at an earlier revision without the multi-chip tests, the X-initialization step and several top-level tests; not measured at this revision | `bash .ci/run` |
+| CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.61 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement; cascade and capture of `1e5dbe2`, the other units of `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
 | Worst setup slack at the slow corner, per unit at full size with 30% port budgets | no negative slack | +479 ps (covariance) to +1,330 ps (combiner), every unit positive; cascade +819 ps and capture +636 ps at `1e5dbe2` | `make synth` (syn/results.rst) |
-| Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, whose snapshot RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, whose snapshot RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
+| Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB; run directory not kept | `make pnr` |
+| Layout of combiner (1 element, 1 beam, 1 tap, 20,210 cells), revision `1e5dbe2`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 129 minutes; run directory not kept | `make pnr` |
+| Layout of beam_out (4 beams, 1,724 cells), revision `adef413` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +957 ps, hold +34 ps, BC setup +1,025 ps, hold +46 ps, 6 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of weight_bank (4 elements, 1 beam, 10,891 cells), revision `5093142` (50 ps hold margin) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +396 ps, hold +65 ps, BC setup +715 ps, hold +57 ps, 30 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of engine_lock (page locks, reset stage, trajectory select and status decode at 4 beams, 1,512 cells), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +533 ps, hold +64 ps, BC setup +851 ps, hold +67 ps, 5 minutes, 1.6 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of ingest (2 elements, 1 beam, 13,130 cells), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +709 ps, hold +46 ps, BC setup +915 ps, hold +42 ps, 32 minutes, 6.6 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of capture (1 element, 1 beam, 16 rows, 1 column and macro, 16,305 cells), revision `1a46d9d`, whose capture RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | missed: WC hold -8 ps (trajectory record input ports to the macro's write data); 0 DRC, 0 unrouted, WC setup +790 ps, BC setup +948 ps, BC hold +21 ps, 119 minutes, 7.2 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of cascade (1 beam, 21,225 cells, 2 register-file macros), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +534 ps, hold +54 ps, BC setup +819 ps, hold +2 ps, 61 minutes, 7.5 GB (third start, see known issues) | `make pnr` (syn/pnr_results.rst) |
 | Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (340,769 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, and the valids, readies and PREADY low for three clocks after the release (revision `1e5dbe2`, with the capture column access and the cascade receive of this revision) | `make gates` (doc/verification.rst) |
 | Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `1e5dbe2`) | `make gates` (doc/verification.rst) |
 
@@ -198,19 +205,35 @@ layout-only parameter).
 Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
-- Layout closes at this revision for snapshot and equalizer only, each on
-  its first attempt at its size. beam_out, regs, ingest
-  and schedule closed at revisions before the reset stages and the cascade
-  and were not laid out again, so `syn/pnr_results.rst` lists them as not run.
-  The capture unit (one column, one macro) and the combiner (one tap) were in
-  their runs when this revision was committed, and no result of theirs is
-  recorded. Not yet laid out at the sizes of `syn/pnr/units.txt`: covariance
-  (its earlier runs at 2 elements congested in detailed routing, so it now
-  runs at 1 element and 30% utilization), weight_bank, cascade and the ten
-  engine runs. The trajectory record select and status decode of
-  `ndb_engine` (308 cells at four beams in a quick Yosys synthesis) are in no
-  run. The runs of this revision took about three hours each because the
-  machine was loaded with several Verilator builds beside them.
+- Layout at this revision's RTL closes for beam_out, weight_bank, ingest and
+  engine_lock (the engine's page locks and reset stage, with its trajectory
+  record select and status decode, now in `ndb_engine_status`), each on its
+  first attempt at its size. It also closes for snapshot and equalizer at
+  `ad478d6` and for the combiner at one tap at `1e5dbe2` (20,210 cells, WC
+  setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 0 DRC,
+  0 unrouted, 129 minutes with a detailed route that was resumed after the
+  machine ran out of memory), all with the RTL of this revision. The run
+  directories of those three runs were not kept, so `syn/pnr_results.rst`,
+  which is written from the run directories, lists them as not run, and
+  their figures are the ones given here.
+- The cascade at one beam closed on its third start, at `b08bb86` (21,225
+  cells, two register-file macros, BC hold +2 ps). Its first attempt, with no
+  hold margin, missed BC hold by 12 ps on its flops into the macros' write
+  data. Its second, with a 50 ps margin, stopped in clock tree synthesis when
+  the resizer reached its buffer limit. The flow repairs hold at the slow
+  corner only, so the configuration now keeps a 20 ps hold margin there
+  (`HOLD_SLACK_MARGIN`). weight_bank was laid out with the 50 ps margin and
+  the later runs with 20 ps. Each row of `syn/pnr_results.rst` names its
+  revision, where `-dirty` marks only the results file that every run
+  rewrites.
+- The capture unit (one column, one macro) missed on its first attempt, with
+  WC hold -8 ps from its trajectory record input ports into the macro's write
+  data and every other check met (16,305 cells, 119 minutes). It ran before
+  the hold margin, and its second attempt was not finished in this revision.
+  Not yet laid out at the sizes of `syn/pnr/units.txt`: schedule, regs,
+  covariance and the nine engine runs other than engine_lock. The runs took
+  from 5 minutes to two hours each beside other builds and tests on the same
+  machine.
 - Full-size `make synth` (`syn/results.rst`) has the reset stages and the
   cascade unit and no false path on resets. The cascade and capture units
   were synthesized again at `1e5dbe2` (column access, sorting at arrival) and
@@ -270,10 +293,11 @@ weakness found, with its reason.
   RTL of the readers, not proved. The k-induction proof that once backed M026
   was of the earlier row packer and was not rerun. The beam output unit has
   no row.
-- CI's time pinned to two cores was not measured at this revision (1,915 s
-  at a revision with far fewer tests). The 8-core figure, 2,544 s, is over the
-  half-hour aim, and was measured only with two layouts and a full-size
-  synthesis running beside it, so the time on an idle machine is not known.
+- CI's time pinned to two cores, 3,781 s, was measured with two layouts and
+  two other builds running on the machine beside it. The 8-core figure,
+  2,544 s, is of an earlier revision and over the half-hour aim, and was
+  measured with two layouts and a full-size synthesis beside it, so the time
+  on an idle machine is not known.
 - The equalizer and combiner `Taps` parameters serve layout only. No
   project simulation runs with fewer taps. The equalizer checker now takes
   the unit's tap count, and every layout configuration is linted and
