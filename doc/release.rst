@@ -29,13 +29,13 @@ Release checks
    * - ``make pnr``: every unit routed, no router DRC violation, no negative
        setup or hold slack at WC and BC
      - open
-     - beam_out, weight_bank, ingest, engine_lock and the cascade close at
-       this revision's RTL, the cascade on its third start. snapshot and
+     - beam_out, weight_bank, ingest, schedule, covariance, capture, the
+       cascade and the engine runs engine_lock, engine_seq, engine_cstore,
+       engine_update and engine_recip close at this revision's RTL, the
+       cascade on its third start and capture on its second. snapshot and
        equalizer (``ad478d6``) and the combiner (``1e5dbe2``) close at
-       earlier revisions with the same RTL of theirs. The capture unit
-       missed by 8 ps of WC hold on its first attempt. schedule, regs,
-       covariance and nine engine runs are not laid out (README, known
-       issues)
+       earlier revisions with the same RTL of theirs. regs and five engine
+       runs are not laid out (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
      - the full-size run has the reset stages and the cascade, timed with no
@@ -45,12 +45,10 @@ Release checks
        level was timed again with all of them
    * - Gate-level: the synthesized netlist passes one top-level test, and
        started from X in Icarus leaves reset with every control output known
-     - passing at ``1e5dbe2``
-     - both checks pass on a netlist of one element and one beam
-       (``make gates``, doc/verification.rst), with the capture column
-       access, the cascade receive and the engine's sequencer and tail
-       split. The later split of the update stage and the page locks (same
-       logic) was not run through it
+     - passing
+     - both checks pass on a netlist of one element and one beam of
+       ``5510632``, whose RTL is that of this revision (``make gates``,
+       doc/verification.rst)
    * - Every feature of the requirements built, no known data corruption or
        hang
      - open
@@ -492,18 +490,21 @@ limit of the specification, if there is one.
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
      - met at this revision's RTL by beam_out, weight_bank, ingest,
-       engine_lock, the cascade, snapshot, equalizer and the combiner. The
-       other units are not closed (the README's known issues say where each stands)
+       schedule, covariance, capture, the cascade, engine_lock, engine_seq,
+       engine_cstore, engine_update and engine_recip, and by snapshot,
+       equalizer and the combiner at earlier revisions with the same RTL.
+       The other runs are not done (the README's known issues say where
+       each stands)
      - ``make pnr`` (syn/pnr_results.rst)
    * - Synthesized netlist against the model, one top-level test
      - passes
      - ``uc2_bitexact_small`` passes on the ``NumElem=1 NumBeam=1`` netlist,
-       2,059 beats bit-exact (revision ``1e5dbe2``)
+       2,059 beats bit-exact (revision ``5510632``)
      - ``make gates``
    * - Netlist started from X in Icarus, control outputs after reset
      - every control output known
      - 13 of 13 known in every clock, on the PDK's cell models (revision
-       ``1e5dbe2``)
+       ``5510632``)
      - ``make gates``
 
 Not tested or not measured

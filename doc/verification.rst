@@ -2732,11 +2732,11 @@ time-out of a run, is a ``FAIL``.
 Results
 ~~~~~~~
 
-Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Five revisions
-were run, the last ``1e5dbe2``, which has the capture unit's column access,
-the cascade receive that sorts at arrival and the engine's sequencer and tail
-in submodules. The later split of the engine's update stage and page locks
-into submodules (same logic) has not been through ``make gates``. The first runs took the pieces of ``make gates`` one at a time on
+Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Six revisions
+were run, the last ``5510632``, whose RTL is that of this revision, with the
+engine's update stage, page locks and status decode in submodules. The
+earlier ``1e5dbe2`` had the capture unit's column access, the cascade receive
+that sorts at arrival and the engine's sequencer and tail in submodules. The first runs took the pieces of ``make gates`` one at a time on
 the RTL of ``001fcb3``, with ``NUM_ELEM`` and the build folder set on the
 command line. Then ``make gates`` ran whole on ``4eb2935`` (the RTL of
 ``8185c45``, and ``-dirty`` only for this page) and on ``5dcc164``, whose RTL
@@ -2750,6 +2750,23 @@ is that of ``a33e91b`` with the registered reset stages of every unit.
      - Result
      - Wall time
      - Peak memory
+   * - ``5510632``, netlist
+     - 341,884 cells in the design hierarchy. ``check -assert`` found no
+       problem.
+     - 506 s
+     - 1.2 GB
+   * - ``5510632``, ``gates-reset``
+     - ``PASS``, 13 control outputs known in every clock, 4 clocks in reset
+       and 64 after. Icarus build 159 s at 3.7 GB, then the run.
+     - 169 s
+     - 1.4 GB
+   * - ``5510632``, ``gates-tb``
+     - ``PASS``, 2,059 beats checked with ``+UC2_CLOCKS=600`` in 3,102
+       clocks. 42 cell types written as functions, the combinational ones
+       each proved equal to their Liberty view. The Verilator build, C++
+       included, took 1,247 s at 2.8 GB beside two layouts.
+     - 15 s
+     - 36 MB
    * - ``1e5dbe2``, netlist
      - 340,769 cells, of which 38,192 flops, 17 RAM macros and 2
        register-file macros, in 75 modules. ``check -assert`` found no

@@ -156,7 +156,7 @@ measured at full size unless the row says otherwise.
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 34 rows (4 of the cascade drawn later): 32 killed, 2 waived (M026, M034), 0 survived | `make mutants-ci` |
 | Formal proofs | every task passes | 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), and the Verilator run of every SVA copy | `make formal` |
-| CI wall time, 8 cores | under 30 minutes | 2,544 s (42 minutes) from a clean clone with an empty HOME, measured with two layouts and a full-size synthesis running beside it: 44 top-level tests, 16 engine tests and the listed known failure, 28 multi-chip runs, the model checks with one listed known failure, coverage, X-initialization, 9 formal tasks, 34 mutant rows. Not measured on an idle machine | `bash .ci/run` |
+| CI wall time, 8 cores | under 30 minutes | 2,544 s (42 minutes) from a clean clone with an empty HOME, measured with two layouts and a full-size synthesis running beside it: 44 top-level tests, 16 engine tests and the listed known failure, 28 multi-chip runs, the model checks with one listed known failure, coverage, X-initialization, 9 formal tasks, 34 mutant rows. Not measured on an idle machine. CI's own run of `.ci/run` on a clean checkout of `5510632`, whose code is that of this revision, passed in 1,037 s (17 minutes) on the CI machine, whose core count and load are not known here | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.61 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement; cascade and capture of `1e5dbe2`, the other units of `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
@@ -168,10 +168,16 @@ measured at full size unless the row says otherwise.
 | Layout of weight_bank (4 elements, 1 beam, 10,891 cells), revision `5093142` (50 ps hold margin) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +396 ps, hold +65 ps, BC setup +715 ps, hold +57 ps, 30 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_lock (page locks, reset stage, trajectory select and status decode at 4 beams, 1,512 cells), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +533 ps, hold +64 ps, BC setup +851 ps, hold +67 ps, 5 minutes, 1.6 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of ingest (2 elements, 1 beam, 13,130 cells), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +709 ps, hold +46 ps, BC setup +915 ps, hold +42 ps, 32 minutes, 6.6 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of capture (1 element, 1 beam, 16 rows, 1 column and macro, 16,305 cells), revision `1a46d9d`, whose capture RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | missed: WC hold -8 ps (trajectory record input ports to the macro's write data); 0 DRC, 0 unrouted, WC setup +790 ps, BC setup +948 ps, BC hold +21 ps, 119 minutes, 7.2 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of capture (1 element, 1 beam, 16 rows, 1 column and macro, 16,752 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +815 ps, hold +10 ps, BC setup +961 ps, hold +27 ps, 111 minutes, 6.5 GB (second attempt, see known issues) | `make pnr` (syn/pnr_results.rst) |
+| Layout of schedule (4 elements, 1 beam, 23,906 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +884 ps, hold +55 ps, BC setup +1,418 ps, hold +30 ps, 98 minutes, 7.6 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of covariance (1 element, 17,696 cells, 30% utilization), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +800 ps, hold +41 ps, BC setup +1,411 ps, hold +25 ps, 31 minutes, 6.3 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of engine_seq (the pass sequencer at 1 element and 1 beam, 4,806 cells, 10% utilization for its port bits), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +758 ps, hold +52 ps, BC setup +942 ps, hold +30 ps, 17 minutes, 4.0 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of engine_update (the update stage without its products at 1 element and 1 beam, 13,319 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,040 ps, hold +49 ps, BC setup +1,541 ps, hold +24 ps, 26 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of engine_recip (the reciprocal at the side width of 55 bits, 22,233 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,034 ps, hold +55 ps, BC setup +1,714 ps, hold +28 ps, 28 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of engine_cstore (the constraint store at 1 element and 1 beam, 2,536 cells, one RAM macro), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,376 ps, hold +46 ps, BC setup +1,561 ps, hold +10 ps, 10 minutes, 2.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of cascade (1 beam, 21,225 cells, 2 register-file macros), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +534 ps, hold +54 ps, BC setup +819 ps, hold +2 ps, 61 minutes, 7.5 GB (third start, see known issues) | `make pnr` (syn/pnr_results.rst) |
-| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (340,769 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, and the valids, readies and PREADY low for three clocks after the release (revision `1e5dbe2`, with the capture column access and the cascade receive of this revision) | `make gates` (doc/verification.rst) |
-| Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `1e5dbe2`) | `make gates` (doc/verification.rst) |
+| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (341,884 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `5510632`, whose RTL is that of this revision) | `make gates` (doc/verification.rst) |
+| Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `5510632`) | `make gates` (doc/verification.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
 interferer angular rate in degrees per update against the tracking step
@@ -205,10 +211,11 @@ layout-only parameter).
 Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
-- Layout at this revision's RTL closes for beam_out, weight_bank, ingest and
-  engine_lock (the engine's page locks and reset stage, with its trajectory
-  record select and status decode, now in `ndb_engine_status`), each on its
-  first attempt at its size. It also closes for snapshot and equalizer at
+- Layout at this revision's RTL closes for beam_out, weight_bank, ingest,
+  schedule, covariance, capture, the cascade and five engine runs
+  (engine_lock, engine_seq, engine_cstore, engine_update and engine_recip,
+  where engine_lock holds the page locks, the reset stage and
+  `ndb_engine_status`). It also closes for snapshot and equalizer at
   `ad478d6` and for the combiner at one tap at `1e5dbe2` (20,210 cells, WC
   setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 0 DRC,
   0 unrouted, 129 minutes with a detailed route that was resumed after the
@@ -226,14 +233,16 @@ weakness found, with its reason.
   the later runs with 20 ps. Each row of `syn/pnr_results.rst` names its
   revision, where `-dirty` marks only the results file that every run
   rewrites.
-- The capture unit (one column, one macro) missed on its first attempt, with
-  WC hold -8 ps from its trajectory record input ports into the macro's write
-  data and every other check met (16,305 cells, 119 minutes). It ran before
-  the hold margin, and its second attempt was not finished in this revision.
-  Not yet laid out at the sizes of `syn/pnr/units.txt`: schedule, regs,
-  covariance and the nine engine runs other than engine_lock. The runs took
-  from 5 minutes to two hours each beside other builds and tests on the same
-  machine.
+- The capture unit (one column, one macro) closed on its second attempt,
+  with the 20 ps hold margin (16,752 cells, WC hold +10 ps). Its first
+  attempt, before the margin, missed WC hold by 8 ps from its trajectory
+  record input ports into the macro's write data. schedule, covariance and
+  the engine runs closed on their first attempts. Not yet laid out at the
+  sizes of `syn/pnr/units.txt`: regs and the engine runs engine_mac,
+  engine_sums, engine_step, engine_update_mul and engine_commit, some of
+  which were in their runs when this revision was committed. The runs took
+  from 10 minutes to two hours each beside other builds and tests on the
+  same machine.
 - Full-size `make synth` (`syn/results.rst`) has the reset stages and the
   cascade unit and no false path on resets. The cascade and capture units
   were synthesized again at `1e5dbe2` (column access, sorting at arrival) and
@@ -303,18 +312,14 @@ weakness found, with its reason.
   the unit's tap count, and every layout configuration is linted and
   elaborated in CI. Window words of capture rows past `CapRows` complete with
   PSLVERR, which no test reads.
-- The gate-level checks ran on a netlist of revision `1e5dbe2`, before the
-  split of the engine's update stage and page locks into submodules. A Yosys
-  equivalence check of the old update stage against the split, run by hand
-  and not kept in the project, proved them equal at 1 and 4 elements and was
-  undecided at full size after 50 minutes. The split has not been through
-  `make gates`. They run on a netlist
+- The gate-level checks run on a netlist
   of one element and one beam only, so no second beam and no covariance cross
   terms are simulated at gate level, and `uc2_bitexact_small` is the only test
   run on it. The Verilator run uses the project's Liberty-function converter
   (`scripts/gates_compact.py`), because Verilator did not finish building the
-  PDK models at two elements. Its 40 combinational functions are proved
-  against Liberty, its two flop types are not. The platform ships only
+  PDK models at two elements. Its combinational functions (40 of the 42
+  cell types of the netlist) are proved against Liberty, its two flop types
+  are not. The platform ships only
   typical-corner cell models.
 - At BC, OpenSTA cannot match some XOR, XNOR and half-adder arcs of the fast
   library to the slow library (STA-1111), so BC hold slack through these cells
