@@ -29,13 +29,13 @@ Release checks
    * - ``make pnr``: every unit routed, no router DRC violation, no negative
        setup or hold slack at WC and BC
      - open
-     - beam_out, weight_bank, ingest, schedule, covariance, capture, the
-       cascade and the engine runs engine_lock, engine_seq, engine_cstore,
+     - beam_out, weight_bank, ingest, schedule, regs, covariance, capture,
+       the cascade and the engine runs engine_lock, engine_seq, engine_cstore,
        engine_update and engine_recip close at this revision's RTL, the
        cascade on its third start and capture on its second. snapshot and
        equalizer (``ad478d6``) and the combiner (``1e5dbe2``) close at
-       earlier revisions with the same RTL of theirs. regs and five engine
-       runs are not laid out (README, known issues)
+       earlier revisions with the same RTL of theirs. Five engine runs are
+       not laid out (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
      - the full-size run has the reset stages and the cascade, timed with no
@@ -490,7 +490,7 @@ limit of the specification, if there is one.
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
      - met at this revision's RTL by beam_out, weight_bank, ingest,
-       schedule, covariance, capture, the cascade, engine_lock, engine_seq,
+       schedule, regs, covariance, capture, the cascade, engine_lock, engine_seq,
        engine_cstore, engine_update and engine_recip, and by snapshot,
        equalizer and the combiner at earlier revisions with the same RTL.
        The other runs are not done (the README's known issues say where

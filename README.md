@@ -170,6 +170,7 @@ measured at full size unless the row says otherwise.
 | Layout of ingest (2 elements, 1 beam, 13,130 cells), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +709 ps, hold +46 ps, BC setup +915 ps, hold +42 ps, 32 minutes, 6.6 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of capture (1 element, 1 beam, 16 rows, 1 column and macro, 16,752 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +815 ps, hold +10 ps, BC setup +961 ps, hold +27 ps, 111 minutes, 6.5 GB (second attempt, see known issues) | `make pnr` (syn/pnr_results.rst) |
 | Layout of schedule (4 elements, 1 beam, 23,906 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +884 ps, hold +55 ps, BC setup +1,418 ps, hold +30 ps, 98 minutes, 7.6 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of regs (4 elements, 1 beam, 17,043 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +47 ps, BC setup +1,005 ps, hold +50 ps, 31 minutes, 6.2 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of covariance (1 element, 17,696 cells, 30% utilization), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +800 ps, hold +41 ps, BC setup +1,411 ps, hold +25 ps, 31 minutes, 6.3 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_seq (the pass sequencer at 1 element and 1 beam, 4,806 cells, 10% utilization for its port bits), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +758 ps, hold +52 ps, BC setup +942 ps, hold +30 ps, 17 minutes, 4.0 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_update (the update stage without its products at 1 element and 1 beam, 13,319 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,040 ps, hold +49 ps, BC setup +1,541 ps, hold +24 ps, 26 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
@@ -212,7 +213,7 @@ Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
 - Layout at this revision's RTL closes for beam_out, weight_bank, ingest,
-  schedule, covariance, capture, the cascade and five engine runs
+  schedule, regs, covariance, capture, the cascade and five engine runs
   (engine_lock, engine_seq, engine_cstore, engine_update and engine_recip,
   where engine_lock holds the page locks, the reset stage and
   `ndb_engine_status`). It also closes for snapshot and equalizer at
@@ -236,9 +237,9 @@ weakness found, with its reason.
 - The capture unit (one column, one macro) closed on its second attempt,
   with the 20 ps hold margin (16,752 cells, WC hold +10 ps). Its first
   attempt, before the margin, missed WC hold by 8 ps from its trajectory
-  record input ports into the macro's write data. schedule, covariance and
-  the engine runs closed on their first attempts. Not yet laid out at the
-  sizes of `syn/pnr/units.txt`: regs and the engine runs engine_mac,
+  record input ports into the macro's write data. schedule, regs,
+  covariance and the engine runs closed on their first attempts. Not yet
+  laid out at the sizes of `syn/pnr/units.txt`: the engine runs engine_mac,
   engine_sums, engine_step, engine_update_mul and engine_commit, some of
   which were in their runs when this revision was committed. The runs took
   from 10 minutes to two hours each beside other builds and tests on the
