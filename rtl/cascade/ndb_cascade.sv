@@ -205,6 +205,12 @@ module ndb_cascade
       .seq_err  (stat.ret_err)
   );
 
+  assign stat.rec_drop      = 1'b0;
+  assign stat.stale         = 1'b0;
+  assign stat.disagree      = 1'b0;
+  assign stat.merge_timeout = 1'b0;
+  assign stat.fault         = 1'b0;
+
   // Link outputs, forced to zero in the first clock of a reset or soft reset
   logic quiet;
 

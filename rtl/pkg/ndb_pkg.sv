@@ -183,6 +183,8 @@ package ndb_pkg;
     logic snap_drop;  // pulse
     logic [MaxBeam-1:0] swap;  // pulses, an engine commit went live on this beat
     index_t swap_index;  // index of sample 0 of this beat
+    logic late_update;  // pulses, cascade roles only
+    logic hold_timeout;
   } adapt_stat_t;
 
   typedef struct packed {

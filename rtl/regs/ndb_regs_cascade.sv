@@ -55,8 +55,11 @@ module ndb_regs_cascade
     end
   end
 
-  assign cas_cfg.role = role_q;
-  assign cas_cfg.lag  = lag_q;
+  assign cas_cfg.role          = role_q;
+  assign cas_cfg.lag           = lag_q;
+  assign cas_cfg.apply_lead    = 16'd96;
+  assign cas_cfg.timeout_merge = 16'd112;
+  assign cas_cfg.timeout_hold  = 16'd224;
 
   // Offset high word, captured by the low-word read
   logic [31:0] offset_hi_q;
