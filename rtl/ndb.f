@@ -63,5 +63,6 @@ rtl/cascade/ndb_cascade_rx.sv
 rtl/cascade/ndb_cascade_elastic.sv
 rtl/cascade/ndb_cascade_sum.sv
 rtl/cascade/ndb_cascade_rec.sv
+rtl/cascade/ndb_cascade_records.sv
 rtl/cascade/ndb_cascade.sv
 rtl/top/ndb_top.sv

@@ -147,7 +147,17 @@ module ndb_cascade_link_chk
   cover property (@(posedge clk) disable iff (!rst_n) role == RoleFirst && stat.ret_err);
 
   logic unused_stat;
-  assign unused_stat = ^{stat.aligned, stat.lag_valid, stat.lag, stat.offset};
+  assign unused_stat = ^{
+    stat.aligned,
+    stat.lag_valid,
+    stat.lag,
+    stat.offset,
+    stat.rec_drop,
+    stat.stale,
+    stat.disagree,
+    stat.merge_timeout,
+    stat.fault
+  };
 
   c_first_beat :
   cover property (@(posedge clk) disable iff (!rst_n) role == RoleFirst && cas_out_marker);

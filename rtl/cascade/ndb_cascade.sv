@@ -4,8 +4,9 @@
 // A first chip sends its own partial, and a first or standalone chip rounds
 // its own partial to the beam outputs. The frame flag at the combiner input
 // lets the receiver check the marker of a beat that arrives before its local
-// beat. Record words are checked and forwarded on both links. Every link
-// output is zero in reset and soft reset.
+// beat. The record path of the distributed adaptation runs beside it on the
+// record words of both links. Every link output is zero in reset and soft
+// reset.
 module ndb_cascade
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -36,7 +37,20 @@ module ndb_cascade
     input  logic                                  ret_in_valid,
     input  logic              [     RecWidth-1:0] ret_in_rec,
     output logic                                  ret_out_valid,
-    output logic              [     RecWidth-1:0] ret_out_rec
+    output logic              [     RecWidth-1:0] ret_out_rec,
+    input  index_t                                index,
+    input  logic                                  frame,
+    input  logic                                  contrib_valid,
+    input  contrib_t                              contrib,
+    output logic                                  merged_valid,
+    input  logic                                  merged_ready,
+    output contrib_t                              merged,
+    input  logic                                  decided_valid,
+    input  update_t                               decided,
+    output logic                                  rec_update_valid,
+    output update_t                               rec_update,
+    output index_t                                rec_update_apply,
+    output logic                                  rec_update_late
 );
 
   localparam int unsigned KeyWidth = LagWidth;
@@ -46,12 +60,8 @@ module ndb_cascade
 
   // Roles
   logic receives;
-  logic sends_records;
-  logic checks_returns;
 
-  assign receives       = cfg.role == RoleMiddle || cfg.role == RoleLast;
-  assign sends_records  = cfg.role == RoleMiddle;
-  assign checks_returns = cfg.role != RoleStandalone;
+  assign receives = cfg.role == RoleMiddle || cfg.role == RoleLast;
 
   // Alignment delay of the own partial
   logic                                              local_valid;
@@ -173,43 +183,57 @@ module ndb_cascade
       .incomplete      (stat.incomplete)
   );
 
-  // Record words, down the partial-sum link and up the return link
+  // Records of the distributed adaptation
   logic                rec_valid;
   logic [RecWidth-1:0] rec;
   logic                ret_valid;
   logic [RecWidth-1:0] ret;
 
-  ndb_cascade_rec u_rec_down (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .soft_rst (soft_rst),
-      .check    (receives),
-      .forward  (sends_records),
-      .in_valid (cas_in_rec_valid),
-      .in_rec   (cas_in_rec),
-      .out_valid(rec_valid),
-      .out_rec  (rec),
-      .seq_err  (stat.rec_err)
+  ndb_cascade_records #(
+      .NumBeam(NumBeam)
+  ) u_records (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .soft_rst     (soft_rst),
+      .role         (cfg.role),
+      .apply_lead   (cfg.apply_lead),
+      .timeout_merge(cfg.timeout_merge),
+      .aligned      (stat.aligned),
+      .offset       (stat.offset),
+      .index        (index),
+      .frame        (frame),
+      .in_valid     (cas_in_rec_valid),
+      .in_rec       (cas_in_rec),
+      .out_valid    (rec_valid),
+      .out_rec      (rec),
+      .ret_in_valid (ret_in_valid),
+      .ret_in_rec   (ret_in_rec),
+      .ret_out_valid(ret_valid),
+      .ret_out_rec  (ret),
+      .contrib_valid(contrib_valid),
+      .contrib      (contrib),
+      .merged_valid (merged_valid),
+      .merged_ready (merged_ready),
+      .merged       (merged),
+      .decided_valid(decided_valid),
+      .decided      (decided),
+      .update_valid (rec_update_valid),
+      .update       (rec_update),
+      .update_apply (rec_update_apply),
+      .update_late  (rec_update_late),
+      .seq_err      (stat.rec_err),
+      .ret_seq_err  (stat.ret_err),
+      .rec_drop     (stat.rec_drop),
+      .stale        (stat.stale),
+      .disagree     (stat.disagree),
+      .merge_timeout(stat.merge_timeout),
+      .fault        (stat.fault)
   );
 
-  ndb_cascade_rec u_rec_up (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .soft_rst (soft_rst),
-      .check    (checks_returns),
-      .forward  (receives),
-      .in_valid (ret_in_valid),
-      .in_rec   (ret_in_rec),
-      .out_valid(ret_valid),
-      .out_rec  (ret),
-      .seq_err  (stat.ret_err)
-  );
+  // The hold time-out is the engine's
+  logic unused_cfg;
 
-  assign stat.rec_drop      = 1'b0;
-  assign stat.stale         = 1'b0;
-  assign stat.disagree      = 1'b0;
-  assign stat.merge_timeout = 1'b0;
-  assign stat.fault         = 1'b0;
+  assign unused_cfg = ^cfg.timeout_hold;
 
   // Link outputs, forced to zero in the first clock of a reset or soft reset
   logic quiet;

@@ -607,7 +607,20 @@ module ndb_pnr_cascade
     input logic ret_in_valid,
     input logic [RecWidth-1:0] ret_in_rec,
     output logic ret_out_valid,
-    output logic [RecWidth-1:0] ret_out_rec
+    output logic [RecWidth-1:0] ret_out_rec,
+    input index_t index,
+    input logic frame,
+    input logic contrib_valid,
+    input contrib_t contrib,
+    output logic merged_valid,
+    input logic merged_ready,
+    output contrib_t merged,
+    input logic decided_valid,
+    input update_t decided,
+    output logic rec_update_valid,
+    output update_t rec_update,
+    output index_t rec_update_apply,
+    output logic rec_update_late
 );
   ndb_part_if #(.NumBeam(NumBeam)) part ();
   ndb_beam_if #(.NumBeam(NumBeam)) out ();
