@@ -370,6 +370,24 @@ module ndb_top
       .out     (partials)
   );
 
+  // Record path left open until the engine side is connected
+  logic     cas_merged_valid;
+  contrib_t cas_merged;
+  logic     cas_rec_update_valid;
+  update_t  cas_rec_update;
+  index_t   cas_rec_update_apply;
+  logic     cas_rec_update_late;
+  logic     unused_cas_records;
+
+  assign unused_cas_records = ^{
+    cas_merged_valid,
+    cas_merged,
+    cas_rec_update_valid,
+    cas_rec_update,
+    cas_rec_update_apply,
+    cas_rec_update_late
+  };
+
   // Cascade links, partial-sum adder and final rounding
   ndb_cascade #(
       .NumBeam(NumBeam)
@@ -397,7 +415,20 @@ module ndb_top
       .ret_in_valid     (ret_in_valid),
       .ret_in_rec       (ret_in_rec),
       .ret_out_valid    (ret_out_valid),
-      .ret_out_rec      (ret_out_rec)
+      .ret_out_rec      (ret_out_rec),
+      .index            (ingest_stat.index),
+      .frame            (1'b0),
+      .contrib_valid    (1'b0),
+      .contrib          ('0),
+      .merged_valid     (cas_merged_valid),
+      .merged_ready     (1'b0),
+      .merged           (cas_merged),
+      .decided_valid    (1'b0),
+      .decided          ('0),
+      .rec_update_valid (cas_rec_update_valid),
+      .rec_update       (cas_rec_update),
+      .rec_update_apply (cas_rec_update_apply),
+      .rec_update_late  (cas_rec_update_late)
   );
 
   logic [NumBeam-1:0]      beam_drop;
