@@ -153,12 +153,13 @@ module ndb_cascade_rx
   } distance_t;
 
   function automatic distance_t distance(input logic [Half-1:0] minuend_lo,
-                                         input logic [Half-1:0] minuend_hi, input index_t index);
+                                         input logic [Half-1:0] minuend_hi,
+                                         input index_t subtrahend);
     distance_t result;
-    result.low      = {1'b0, minuend_lo} - {1'b0, index[Half-1:0]};
-    result.hi_same  = minuend_hi == index[IndexWidth-1:Half];
-    result.hi_above = minuend_hi == index[IndexWidth-1:Half] + 1'b1;
-    result.hi_below = minuend_hi + 1'b1 == index[IndexWidth-1:Half];
+    result.low      = {1'b0, minuend_lo} - {1'b0, subtrahend[Half-1:0]};
+    result.hi_same  = minuend_hi == subtrahend[IndexWidth-1:Half];
+    result.hi_above = minuend_hi == subtrahend[IndexWidth-1:Half] + 1'b1;
+    result.hi_below = minuend_hi + 1'b1 == subtrahend[IndexWidth-1:Half];
     return result;
   endfunction
 
