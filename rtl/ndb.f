@@ -62,7 +62,11 @@ rtl/cascade/ndb_cascade_delay.sv
 rtl/cascade/ndb_cascade_rx.sv
 rtl/cascade/ndb_cascade_elastic.sv
 rtl/cascade/ndb_cascade_sum.sv
-rtl/cascade/ndb_cascade_rec.sv
+rtl/cascade/ndb_cascade_rec_rx.sv
+rtl/cascade/ndb_cascade_rec_tx.sv
+rtl/cascade/ndb_cascade_rec_fifo.sv
+rtl/cascade/ndb_cascade_merge.sv
+rtl/cascade/ndb_cascade_ret.sv
 rtl/cascade/ndb_cascade_records.sv
 rtl/cascade/ndb_cascade.sv
 rtl/top/ndb_top.sv
