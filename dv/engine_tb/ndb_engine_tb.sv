@@ -35,7 +35,21 @@ module ndb_engine_tb;
       .mem(mem_bus),
       .update_valid(tb.update_valid),
       .update_beam(tb.update_beam),
-      .update_wa(tb.update_wa)
+      .update_wa(tb.update_wa),
+      .role(ndb_cascade_pkg::RoleStandalone),
+      .hold_timeout(16'd0),
+      .index('0),
+      .contrib_valid(),
+      .contrib(),
+      .merged_valid(1'b0),
+      .merged_ready(),
+      .merged('0),
+      .decided_valid(),
+      .decided(),
+      .rec_update_valid(1'b0),
+      .rec_update('0),
+      .rec_update_apply('0),
+      .rec_update_late(1'b0)
   );
 
   // The engine's reset stages release rst_n and act on the soft reset one

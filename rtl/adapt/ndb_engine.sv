@@ -6,6 +6,7 @@
 // an engine-control event on its way will select.
 module ndb_engine
   import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
     parameter int unsigned NumBeam = 4
@@ -29,7 +30,23 @@ module ndb_engine
 
     output logic                                     update_valid,
     output logic [               1:0]                update_beam,
-    output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa
+    output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa,
+
+    // Distributed adaptation
+    input  cas_role_e        role,
+    input  logic      [15:0] hold_timeout,
+    input  index_t           index,
+    output logic             contrib_valid,
+    output contrib_t         contrib,
+    input  logic             merged_valid,
+    output logic             merged_ready,
+    input  contrib_t         merged,
+    output logic             decided_valid,
+    output update_t          decided,
+    input  logic             rec_update_valid,
+    input  update_t          rec_update,
+    input  index_t           rec_update_apply,
+    input  logic             rec_update_late
 );
 
   localparam int unsigned Entries = NumElem * StTaps;
@@ -193,6 +210,26 @@ module ndb_engine
       .stat              (stat)
   );
 
-  assign traj.weight = commit.weight;
+  assign traj.weight   = commit.weight;
+
+  // Cascade mode is not built yet, so every record output stays low
+  assign contrib_valid = 1'b0;
+  assign contrib       = '0;
+  assign merged_ready  = 1'b0;
+  assign decided_valid = 1'b0;
+  assign decided       = '0;
+
+  logic unused_cascade;
+  assign unused_cascade = ^{
+    role,
+    hold_timeout,
+    index,
+    merged_valid,
+    merged,
+    rec_update_valid,
+    rec_update,
+    rec_update_apply,
+    rec_update_late
+  };
 
 endmodule
