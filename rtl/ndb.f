@@ -51,8 +51,12 @@ rtl/adapt/ndb_adapt_sums.sv
 rtl/adapt/ndb_adapt_step.sv
 rtl/adapt/ndb_adapt_tail.sv
 rtl/adapt/ndb_adapt_seq.sv
+rtl/adapt/ndb_adapt_contrib.sv
+rtl/adapt/ndb_adapt_hold.sv
+rtl/adapt/ndb_adapt_decide.sv
 rtl/adapt/ndb_adapt.sv
 rtl/adapt/ndb_commit.sv
+rtl/adapt/ndb_commit_hold.sv
 rtl/adapt/ndb_page_lock.sv
 rtl/adapt/ndb_cstore.sv
 rtl/adapt/ndb_engine_status.sv

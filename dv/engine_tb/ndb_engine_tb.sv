@@ -17,6 +17,9 @@ module ndb_engine_tb;
   ) traj_bus ();
   ndb_mem_if mem_bus ();
 
+  // The testbench forms no dropped-snapshot descriptors
+  assign snap_bus.dropped = 1'b0;
+
   ndb_engine #(
       .NumElem(NumElem),
       .NumBeam(NumBeam)

@@ -10,30 +10,32 @@
 module ndb_adapt_mac
   import ndb_pkg::*;
 #(
-    parameter  int unsigned NumElem = 16,
-    parameter  int unsigned Lanes   = NumElem * StTaps,
-    localparam int unsigned Entries = NumElem * StTaps
+    parameter  int unsigned NumElem   = 16,
+    parameter  int unsigned Lanes     = NumElem * StTaps,
+    parameter  int unsigned Slots     = 2,
+    localparam int unsigned Entries   = NumElem * StTaps,
+    localparam int unsigned SlotWidth = $clog2(Slots)
 ) (
     input logic clk,
     input logic rst_n,
     input logic flush,
 
-    input logic                                   in_valid,
-    input logic                                   in_first,
-    input logic                                   in_last,
-    input logic                                   in_slot,
-    input logic    [        5:0]                  in_word,
-    input cplx24_t                                in_wa,
-    input logic    [Entries-1:0][2*CoefWidth-1:0] in_word_data,
-    input logic    [Entries-1:0][ 2*CalWidth-1:0] in_sample,
+    input logic                                     in_valid,
+    input logic                                     in_first,
+    input logic                                     in_last,
+    input logic    [SlotWidth-1:0]                  in_slot,
+    input logic    [          5:0]                  in_word,
+    input cplx24_t                                  in_wa,
+    input logic    [  Entries-1:0][2*CoefWidth-1:0] in_word_data,
+    input logic    [  Entries-1:0][ 2*CalWidth-1:0] in_sample,
 
-    output logic          out_valid,
-    output logic          out_first,
-    output logic          out_last,
-    output logic          out_slot,
-    output logic    [5:0] out_word,
-    output cplx24_t       out_value,
-    output cplx24_t       out_wa
+    output logic                    out_valid,
+    output logic                    out_first,
+    output logic                    out_last,
+    output logic    [SlotWidth-1:0] out_slot,
+    output logic    [          5:0] out_word,
+    output cplx24_t                 out_value,
+    output cplx24_t                 out_wa
 );
 
   localparam int unsigned Padded = 1 << $clog2(Lanes);
@@ -45,7 +47,7 @@ module ndb_adapt_mac
   typedef struct packed {
     logic first;
     logic last;
-    logic slot;
+    logic [SlotWidth-1:0] slot;
     logic [5:0] word;
     cplx24_t wa;
   } mac_tag_t;

@@ -7,6 +7,14 @@ package ndb_adapt_pkg;
 
   typedef logic signed [ProdWidth-1:0] prod_t;
 
+  // Contribution record kinds, in the order the sequencer decides them
+  typedef enum logic [1:0] {
+    KindPass    = 2'd0,
+    KindFrozen  = 2'd1,
+    KindDropped = 2'd2,
+    KindFault   = 2'd3
+  } rec_kind_e;
+
   function automatic logic signed [WaWidth-1:0] sat24(input logic signed [63:0] value);
     if (value > 64'sd8388607) return 24'sh7FFFFF;
     if (value < -64'sd8388608) return 24'sh800000;

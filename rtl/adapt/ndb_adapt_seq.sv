@@ -6,16 +6,25 @@
 // go to the MAC array and the commit path, and each pass's context goes to the
 // NLMS tail. Engine-control events wait until every earlier pass, commit and
 // guard pass is finished, and only then change a beam's state.
+//
+// In cascade roles every beam of a snapshot gets a contribution record in beam
+// order: a pass, or a frozen, dropped or trip-request record. A pass uses the
+// u buffer of its beam and keeps the beam busy until its update record is
+// written back, released or given up.
 module ndb_adapt_seq
   import ndb_pkg::*;
+  import ndb_adapt_pkg::*;
 #(
-    parameter  int unsigned NumElem = 16,
-    parameter  int unsigned NumBeam = 4,
-    localparam int unsigned Entries = NumElem * StTaps
+    parameter  int unsigned NumElem   = 16,
+    parameter  int unsigned NumBeam   = 4,
+    parameter  int unsigned Slots     = 2,
+    localparam int unsigned Entries   = NumElem * StTaps,
+    localparam int unsigned SlotWidth = $clog2(Slots)
 ) (
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic cascade,
 
     input adapt_cfg_t cfg,
 
@@ -46,34 +55,55 @@ module ndb_adapt_seq
     output logic   [NumBeam-1:0][31:0] pass_count,
 
     // Page words and samples to the MAC array
-    output logic                                   mac_in_valid,
-    output logic                                   mac_in_first,
-    output logic                                   mac_in_last,
-    output logic                                   mac_in_slot,
-    output logic    [        5:0]                  mac_in_word,
-    output cplx24_t                                mac_in_wa,
-    output logic    [Entries-1:0][2*CoefWidth-1:0] mac_in_word_data,
-    output logic    [Entries-1:0][ 2*CalWidth-1:0] mac_in_sample,
+    output logic                                     mac_in_valid,
+    output logic                                     mac_in_first,
+    output logic                                     mac_in_last,
+    output logic    [SlotWidth-1:0]                  mac_in_slot,
+    output logic    [          5:0]                  mac_in_word,
+    output cplx24_t                                  mac_in_wa,
+    output logic    [  Entries-1:0][2*CoefWidth-1:0] mac_in_word_data,
+    output logic    [  Entries-1:0][ 2*CalWidth-1:0] mac_in_sample,
 
     // Pass context and wa reads to the tail, its reports back
-    output logic                  tail_ctx_write,
-    output logic                  tail_ctx_slot,
-    output logic    [        1:0] tail_ctx_beam,
-    output logic    [        5:0] tail_ctx_num_aux,
-    output logic    [        3:0] tail_ctx_mu,
-    output logic    [        4:0] tail_ctx_leak,
-    output logic    [        3:0] tail_ctx_smooth,
-    output logic                  tail_ctx_reload,
-    output logic    [       31:0] tail_ctx_delta,
-    output logic    [       31:0] tail_ctx_guard,
-    output logic    [        1:0] tail_rd_beam,
-    output logic    [        5:0] tail_rd_entry,
-    input  cplx24_t               tail_rd_wa,
-    output logic    [NumBeam-1:0] tail_clear_wa,
-    input  logic    [        1:0] tail_slot_release,
-    input  logic                  tail_done_valid,
-    input  logic    [        1:0] tail_done_beam,
-    input  logic                  tail_done_trip
+    output logic                    tail_ctx_write,
+    output logic    [SlotWidth-1:0] tail_ctx_slot,
+    output logic    [          1:0] tail_ctx_beam,
+    output logic    [          5:0] tail_ctx_num_aux,
+    output logic    [          3:0] tail_ctx_mu,
+    output logic    [          4:0] tail_ctx_leak,
+    output logic    [          3:0] tail_ctx_smooth,
+    output logic                    tail_ctx_reload,
+    output logic    [         31:0] tail_ctx_delta,
+    output logic    [         31:0] tail_ctx_guard,
+    output logic    [          1:0] tail_rd_beam,
+    output logic    [          5:0] tail_rd_entry,
+    input  cplx24_t                 tail_rd_wa,
+    output logic    [  NumBeam-1:0] tail_clear_wa,
+    input  logic    [    Slots-1:0] tail_slot_release,
+    input  logic                    tail_done_valid,
+    input  logic    [          1:0] tail_done_beam,
+    input  logic                    tail_done_trip,
+
+    // Contribution records in key order
+    output logic             rec_push,
+    output rec_kind_e        rec_kind,
+    output logic      [ 1:0] rec_beam,
+    output logic      [27:0] rec_snap,
+    output logic      [ 7:0] rec_applied,
+    output logic             rec_frozen,
+    input  logic             rec_ready,
+
+    // Held passes released or applied at their apply index
+    input logic [NumBeam-1:0] hold_release,
+    input logic [NumBeam-1:0] hold_applied,
+
+    // Decision state of the last chip
+    input  logic               dec_taken,
+    input  logic [        1:0] dec_beam,
+    input  logic               dec_step,
+    output logic [NumBeam-1:0] dec_reload,
+    output logic [NumBeam-1:0] dec_commit_due,
+    output logic [NumBeam-1:0] dec_acquiring
 );
 
   localparam int unsigned MaxAux = Entries - 1;
@@ -105,6 +135,7 @@ module ndb_adapt_seq
 
   // Descriptor queue
   typedef struct packed {
+    logic dropped;
     logic buffer;
     index_t index;
     logic [NumBeam-1:0] ev_valid;
@@ -118,13 +149,14 @@ module ndb_adapt_seq
 
   logic cur_active;
   logic cur_has_data;
+  logic cur_dropped;
   logic cur_buffer;
   index_t cur_index;
   logic [NumBeam-1:0] cur_ev_valid;
   ectl_t [NumBeam-1:0] cur_ev_op;
 
   logic accept;
-  assign snap.ready = rst_n && !soft_rst && (!snap.has_data || item_count < 2'd2);
+  assign snap.ready = rst_n && !soft_rst && ((!snap.has_data && !snap.dropped) || item_count < 2'd2);
   assign accept = snap.valid && snap.ready;
 
   // Sequencer
@@ -146,6 +178,8 @@ module ndb_adapt_seq
   logic [NumBeam-1:0] reload_mark;
   logic [NumBeam-1:0][15:0] acq_count;
   logic [NumBeam-1:0][7:0] countdown;
+  logic [NumBeam-1:0] marked;
+  logic [NumBeam-1:0][7:0] applied;
   logic [5:0] pass_last;
 
   // Issue registers, what the RAM reads this clock
@@ -157,7 +191,7 @@ module ndb_adapt_seq
   logic iss_last;
   logic iss_commit;
   logic iss_guard;
-  logic iss_slot;
+  logic [SlotWidth-1:0] iss_slot;
   logic iss_buffer;
 
   // Guard pass choice, lowest beam first
@@ -175,7 +209,7 @@ module ndb_adapt_seq
     end
   end
 
-  // Next unfrozen beam of the snapshot
+  // Next unfrozen beam of the snapshot, next beam in cascade roles
   logic pick_any;
   logic [1:0] pick_beam;
 
@@ -183,7 +217,7 @@ module ndb_adapt_seq
     pick_any  = 1'b0;
     pick_beam = '0;
     for (int beam = NumBeam - 1; beam >= 0; beam--) begin
-      if (!frozen[beam] && 3'(beam) >= beam_ptr) begin
+      if ((cascade || !frozen[beam]) && 3'(beam) >= beam_ptr) begin
         pick_any  = 1'b1;
         pick_beam = 2'(beam);
       end
@@ -195,6 +229,8 @@ module ndb_adapt_seq
 
   logic start_guard;
   logic start_pass;
+  logic skip_beam;
+  logic pick_skip;
   logic take_item;
   logic take_loose;
   logic apply_events;
@@ -203,6 +239,7 @@ module ndb_adapt_seq
   always_comb begin
     start_guard = 1'b0;
     start_pass = 1'b0;
+    skip_beam = 1'b0;
     take_item = 1'b0;
     take_loose = 1'b0;
     apply_events = 1'b0;
@@ -229,6 +266,12 @@ module ndb_adapt_seq
           start_guard = 1'b1;
         end else if (!pick_any) begin
           finish_snapshot = 1'b1;
+        end else if (cascade) begin
+          if (rec_ready && pick_skip) begin
+            skip_beam = 1'b1;
+          end else if (rec_ready && !busy[BeamIndexWidth'(pick_beam)]) begin
+            start_pass = 1'b1;
+          end
         end else if (!busy[BeamIndexWidth'(pick_beam)] && !slot_busy[next_slot]) begin
           start_pass = 1'b1;
         end
@@ -241,6 +284,11 @@ module ndb_adapt_seq
   logic pick_acquiring;
   assign pick_cfg = cfg.beam[pick_beam];
   assign pick_acquiring = acq_count[BeamIndexWidth'(pick_beam)] < pick_cfg.acq_len;
+
+  // A dropped snapshot, a frozen beam or a beam marked by a reset sends its
+  // record without a pass
+  assign pick_skip = cur_dropped || frozen[BeamIndexWidth'(pick_beam)]
+      || marked[BeamIndexWidth'(pick_beam)];
 
   // Snapshot timing and swap mode belong to the former and the commit path
   logic unused_cfg;
@@ -257,11 +305,14 @@ module ndb_adapt_seq
       item_count     <= '0;
       loose_valid    <= '0;
       cur_active     <= 1'b0;
+      cur_dropped    <= 1'b0;
       cur_ev_valid   <= '0;
       iss_valid      <= 1'b0;
       tail_ctx_write <= 1'b0;
+      rec_push       <= 1'b0;
     end else begin
       tail_ctx_write <= 1'b0;
+      rec_push       <= 1'b0;
 
       // Queue, taking the head before this clock's descriptor joins
       begin
@@ -279,10 +330,11 @@ module ndb_adapt_seq
           loose_now = '0;
         end
         if (accept) begin
-          if (snap.has_data) begin
+          if (snap.has_data || snap.dropped) begin
             item_t item;
-            item.buffer = snap.buffer;
-            item.index  = snap.index;
+            item.dropped = snap.dropped;
+            item.buffer  = snap.buffer;
+            item.index   = snap.index;
             for (int beam = 0; beam < NumBeam; beam++) begin
               item.ev_valid[beam] = loose_now[beam] || snap.event_valid[beam];
               if (loose_now[beam] && snap.event_valid[beam]) begin
@@ -315,7 +367,8 @@ module ndb_adapt_seq
 
       if (take_item) begin
         cur_active   <= 1'b1;
-        cur_has_data <= 1'b1;
+        cur_has_data <= !items[0].dropped;
+        cur_dropped  <= items[0].dropped;
         cur_buffer   <= items[0].buffer;
         cur_index    <= items[0].index;
         cur_ev_valid <= items[0].ev_valid;
@@ -325,6 +378,7 @@ module ndb_adapt_seq
       end else if (take_loose) begin
         cur_active   <= 1'b1;
         cur_has_data <= 1'b0;
+        cur_dropped  <= 1'b0;
         cur_ev_valid <= loose_valid;
         cur_ev_op    <= loose_op;
         state        <= SeqDrain;
@@ -333,7 +387,7 @@ module ndb_adapt_seq
       if (apply_events) begin
         cur_ev_valid <= '0;
         beam_ptr     <= '0;
-        if (cur_has_data) begin
+        if (cur_has_data || cur_dropped) begin
           state <= SeqPick;
         end else begin
           cur_active <= 1'b0;
@@ -342,8 +396,30 @@ module ndb_adapt_seq
       end
 
       if (finish_snapshot) begin
-        cur_active <= 1'b0;
-        state      <= SeqIdle;
+        cur_active  <= 1'b0;
+        cur_dropped <= 1'b0;
+        state       <= SeqIdle;
+      end
+
+      // Contribution records
+      if (skip_beam || start_pass) begin
+        rec_push    <= cascade;
+        rec_beam    <= pick_beam;
+        rec_snap    <= cur_index[27:0];
+        rec_applied <= applied[BeamIndexWidth'(pick_beam)];
+        rec_frozen  <= frozen[BeamIndexWidth'(pick_beam)];
+        if (start_pass) begin
+          rec_kind <= KindPass;
+        end else if (cur_dropped) begin
+          rec_kind <= KindDropped;
+        end else if (frozen[BeamIndexWidth'(pick_beam)]) begin
+          rec_kind <= KindFrozen;
+        end else begin
+          rec_kind <= KindFault;
+        end
+      end
+      if (skip_beam) begin
+        beam_ptr <= 3'(pick_beam) + 3'd1;
       end
 
       // Slot credits
@@ -367,33 +443,42 @@ module ndb_adapt_seq
         gap_return <= state;
         state      <= SeqGap;
       end else if (start_pass) begin
-        iss_valid            <= 1'b1;
-        iss_beam             <= pick_beam;
-        iss_page             <= page_sel[BeamIndexWidth'(pick_beam)];
-        iss_word             <= '0;
-        iss_first            <= 1'b1;
-        iss_last             <= 1'b0;
-        iss_commit           <= countdown[BeamIndexWidth'(pick_beam)] == '0;
-        iss_guard            <= 1'b0;
-        iss_slot             <= next_slot;
-        iss_buffer           <= cur_buffer;
-        pass_last            <= clamp_aux(pick_cfg.num_aux);
-        beam_ptr             <= 3'(pick_beam) + 3'd1;
-        next_slot            <= !next_slot;
-        slot_busy[next_slot] <= 1'b1;
-        gap_return           <= SeqPick;
-        state                <= SeqRead;
+        iss_valid  <= 1'b1;
+        iss_beam   <= pick_beam;
+        iss_page   <= page_sel[BeamIndexWidth'(pick_beam)];
+        iss_word   <= '0;
+        iss_first  <= 1'b1;
+        iss_last   <= 1'b0;
+        iss_guard  <= 1'b0;
+        iss_buffer <= cur_buffer;
+        pass_last  <= clamp_aux(pick_cfg.num_aux);
+        beam_ptr   <= 3'(pick_beam) + 3'd1;
+        gap_return <= SeqPick;
+        state      <= SeqRead;
 
-        tail_ctx_write       <= 1'b1;
-        tail_ctx_slot        <= next_slot;
-        tail_ctx_beam        <= pick_beam;
-        tail_ctx_num_aux     <= clamp_aux(pick_cfg.num_aux);
-        tail_ctx_mu          <= pick_acquiring ? pick_cfg.acq_mu : pick_cfg.trk_mu;
-        tail_ctx_leak        <= pick_acquiring ? pick_cfg.acq_leak : pick_cfg.trk_leak;
-        tail_ctx_smooth      <= pick_cfg.smooth;
-        tail_ctx_reload      <= reload_mark[BeamIndexWidth'(pick_beam)];
-        tail_ctx_delta       <= pick_cfg.delta;
-        tail_ctx_guard       <= pick_cfg.guard;
+        // In cascade roles the pass holds the u buffer of its beam, and its
+        // commit waits for the update record
+        if (cascade) begin
+          iss_commit    <= 1'b0;
+          iss_slot      <= SlotWidth'(pick_beam);
+          tail_ctx_slot <= SlotWidth'(pick_beam);
+        end else begin
+          iss_commit           <= countdown[BeamIndexWidth'(pick_beam)] == '0;
+          iss_slot             <= SlotWidth'(next_slot);
+          tail_ctx_slot        <= SlotWidth'(next_slot);
+          next_slot            <= !next_slot;
+          slot_busy[next_slot] <= 1'b1;
+        end
+
+        tail_ctx_write   <= 1'b1;
+        tail_ctx_beam    <= pick_beam;
+        tail_ctx_num_aux <= clamp_aux(pick_cfg.num_aux);
+        tail_ctx_mu      <= pick_acquiring ? pick_cfg.acq_mu : pick_cfg.trk_mu;
+        tail_ctx_leak    <= pick_acquiring ? pick_cfg.acq_leak : pick_cfg.trk_leak;
+        tail_ctx_smooth  <= pick_cfg.smooth;
+        tail_ctx_reload  <= reload_mark[BeamIndexWidth'(pick_beam)];
+        tail_ctx_delta   <= pick_cfg.delta;
+        tail_ctx_guard   <= pick_cfg.guard;
       end else if (state == SeqRead) begin
         iss_valid <= 1'b1;
         iss_word  <= iss_word + 1'b1;
@@ -431,6 +516,8 @@ module ndb_adapt_seq
       countdown   <= '0;
       trip_pulse  <= '0;
       pass_count  <= '0;
+      marked      <= '1;
+      applied     <= '0;
     end else if (soft_rst) begin
       // A trip already reported outlives the soft reset. The guard commit still
       // in flight is lost, so the guard pass is asked for again and the beam
@@ -442,6 +529,8 @@ module ndb_adapt_seq
       acq_count   <= '0;
       countdown   <= '0;
       trip_pulse  <= guard_done;
+      marked      <= '1;
+      applied     <= '0;
       for (int beam = 0; beam < NumBeam; beam++) begin
         if (guard_done[beam]) begin
           frozen[beam]  <= 1'b1;
@@ -454,23 +543,50 @@ module ndb_adapt_seq
         // Pass start
         if (start_pass && pick_beam == 2'(beam)) begin
           busy[beam] <= 1'b1;
-          reload_mark[beam] <= 1'b0;
-          if (acq_count[beam] != '1) begin
-            acq_count[beam] <= acq_count[beam] + 1'b1;
+          if (!cascade) begin
+            reload_mark[beam] <= 1'b0;
+            if (acq_count[beam] != '1) begin
+              acq_count[beam] <= acq_count[beam] + 1'b1;
+            end
+            countdown[beam] <= (countdown[beam] == '0) ? cfg.beam[beam].commit_period
+                                                       : countdown[beam] - 1'b1;
           end
-          countdown[beam] <= (countdown[beam] == '0) ? cfg.beam[beam].commit_period
-                                                     : countdown[beam] - 1'b1;
           pass_count[beam] <= pass_count[beam] + 1'b1;
           pass_index[beam] <= cur_index;
         end
 
-        // Tail finished; a trip clears wa there and asks for a guard pass here
+        // Cascade roles: the last chip's decisions move p and the countdown,
+        // and the applied updates move the acquisition count
+        if (dec_taken && dec_beam == 2'(beam)) begin
+          reload_mark[beam] <= 1'b0;
+          if (dec_step) begin
+            countdown[beam] <= (countdown[beam] == '0) ? cfg.beam[beam].commit_period
+                                                       : countdown[beam] - 1'b1;
+          end
+        end
+
+        if (hold_applied[beam]) begin
+          applied[beam] <= applied[beam] + 1'b1;
+          if (acq_count[beam] != '1) begin
+            acq_count[beam] <= acq_count[beam] + 1'b1;
+          end
+        end
+
+        if (hold_release[beam]) begin
+          busy[beam] <= 1'b0;
+        end
+
+        // Tail finished; a trip clears wa there and asks for a guard pass
+        // here. In cascade roles a trip may come for a beam without a pass.
         if (tail_done_valid && tail_done_beam == 2'(beam)) begin
           if (tail_done_trip) begin
+            busy[beam]       <= 1'b1;
             guard_req[beam]  <= 1'b1;
             guard_wait[beam] <= 1'b1;
             acq_count[beam]  <= '0;
             countdown[beam]  <= '0;
+            marked[beam]     <= 1'b0;
+            applied[beam]    <= '0;
           end else begin
             busy[beam] <= 1'b0;
           end
@@ -496,6 +612,8 @@ module ndb_adapt_seq
             acq_count[beam]   <= '0;
             countdown[beam]   <= '0;
             reload_mark[beam] <= 1'b1;
+            marked[beam]      <= 1'b0;
+            applied[beam]     <= '0;
           end
           unique case (cur_ev_op[beam].run)
             RUN_FREEZE: frozen[beam] <= 1'b1;
@@ -525,6 +643,14 @@ module ndb_adapt_seq
   always_ff @(posedge clk) begin
     for (int beam = 0; beam < NumBeam; beam++) begin
       acquiring[beam] <= acq_count[beam] < cfg.beam[beam].acq_len;
+    end
+  end
+
+  always_comb begin
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      dec_reload[beam]     = reload_mark[beam];
+      dec_commit_due[beam] = countdown[beam] == '0;
+      dec_acquiring[beam]  = acq_count[beam] < cfg.beam[beam].acq_len;
     end
   end
 
@@ -581,7 +707,7 @@ module ndb_adapt_seq
     logic last;
     logic commit;
     logic guard;
-    logic slot;
+    logic [SlotWidth-1:0] slot;
     logic buffer;
   } word_tag_t;
 

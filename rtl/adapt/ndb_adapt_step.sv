@@ -5,34 +5,42 @@
 // delta + p and hands the mantissa to the reciprocal. The reciprocal comes
 // back with e and the shift, and g = sat24(rnd(conj(e) * R, 24)) goes to the
 // update stage. The stage also holds each u buffer's pass context.
+//
+// In cascade roles a pass stops after e, which goes with q into its
+// contribution record, and the last chip's decisions enter the chain instead
+// with the merged e and q and their own context.
 module ndb_adapt_step
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
 #(
     parameter  int unsigned NumBeam   = 4,
+    parameter  int unsigned Slots     = 2,
+    localparam int unsigned SlotWidth = $clog2(Slots),
     localparam int unsigned AccWidth  = 56,
-    localparam int unsigned SideWidth = 2 * WaWidth + 6 + 1
+    localparam int unsigned SideWidth = 2 * WaWidth + 6 + SlotWidth,
+    localparam int unsigned SumWidth  = 28
 ) (
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic cascade,
 
     // Pass context, written when the pass is issued
-    input logic        ctx_write,
-    input logic        ctx_slot,
-    input logic [ 1:0] ctx_beam,
-    input logic [ 5:0] ctx_num_aux,
-    input logic [ 3:0] ctx_mu,
-    input logic [ 4:0] ctx_leak,
-    input logic [ 3:0] ctx_smooth,
-    input logic        ctx_reload,
-    input logic [31:0] ctx_delta,
-    input logic [31:0] ctx_guard,
+    input logic                 ctx_write,
+    input logic [SlotWidth-1:0] ctx_slot,
+    input logic [          1:0] ctx_beam,
+    input logic [          5:0] ctx_num_aux,
+    input logic [          3:0] ctx_mu,
+    input logic [          4:0] ctx_leak,
+    input logic [          3:0] ctx_smooth,
+    input logic                 ctx_reload,
+    input logic [         31:0] ctx_delta,
+    input logic [         31:0] ctx_guard,
 
-    output logic [1:0][ 1:0] slot_beam,
-    output logic [1:0][ 5:0] slot_num_aux,
-    output logic [1:0][ 4:0] slot_leak,
-    output logic [1:0][31:0] slot_guard,
+    output logic [Slots-1:0][ 1:0] slot_beam,
+    output logic [Slots-1:0][ 5:0] slot_num_aux,
+    output logic [Slots-1:0][ 4:0] slot_leak,
+    output logic [Slots-1:0][31:0] slot_guard,
 
     // u from the MAC array, d on the first word
     input logic    st_valid,
@@ -40,11 +48,28 @@ module ndb_adapt_step
     input cplx24_t st_value,
 
     // Sums of the pass that has just ended
-    input logic                       launch,
-    input logic                       launch_slot,
-    input logic signed [AccWidth-1:0] sum_a_re,
-    input logic signed [AccWidth-1:0] sum_a_im,
-    input cplx24_t     [         1:0] d_hold,
+    input logic                        launch,
+    input logic        [SlotWidth-1:0] launch_slot,
+    input logic signed [ AccWidth-1:0] sum_a_re,
+    input logic signed [ AccWidth-1:0] sum_a_im,
+    input cplx24_t     [    Slots-1:0] d_hold,
+
+    // Cascade roles: e and q of a pass for its contribution record
+    output logic                       con_valid,
+    output logic signed [SumWidth-1:0] con_e_re,
+    output logic signed [SumWidth-1:0] con_e_im,
+    output logic        [AccWidth-1:0] con_q,
+
+    // Last chip: a decision on a merged pass record, never with launch
+    input logic                       dec_valid,
+    input logic        [         1:0] dec_beam,
+    input logic signed [SumWidth-1:0] dec_e_re,
+    input logic signed [SumWidth-1:0] dec_e_im,
+    input logic        [AccWidth-1:0] dec_q,
+    input logic        [         3:0] dec_mu,
+    input logic        [         3:0] dec_smooth,
+    input logic                       dec_reload,
+    input logic        [        31:0] dec_delta,
 
     // Reciprocal
     output logic                 recip_valid,
@@ -55,10 +80,10 @@ module ndb_adapt_step
     input  logic [SideWidth-1:0] r_side,
 
     // g and h of the pass
-    output logic          result_valid,
-    output logic          result_slot,
-    output cplx24_t       result_gain,
-    output logic    [5:0] result_exp
+    output logic                    result_valid,
+    output logic    [SlotWidth-1:0] result_slot,
+    output cplx24_t                 result_gain,
+    output logic    [          5:0] result_exp
 );
 
   localparam int unsigned PWidth = 56;
@@ -70,10 +95,10 @@ module ndb_adapt_step
 
   logic [NumBeam-1:0][PWidth-1:0] p_mem;
 
-  logic [1:0][3:0] slot_mu;
-  logic [1:0][3:0] slot_smooth;
-  logic [1:0] slot_reload;
-  logic [1:0][31:0] slot_delta;
+  logic [Slots-1:0][3:0] slot_mu;
+  logic [Slots-1:0][3:0] slot_smooth;
+  logic [Slots-1:0] slot_reload;
+  logic [Slots-1:0][31:0] slot_delta;
 
   always_ff @(posedge clk) begin
     if (ctx_write) begin
@@ -156,25 +181,62 @@ module ndb_adapt_step
   localparam int unsigned ChainStages = 12;
 
   logic [ChainStages:1] c_valid;
-  logic [ChainStages:1] c_slot;
+  logic [ChainStages:1][SlotWidth-1:0] c_slot;
+
+  // A pass of a cascade role (contribution only) and a decision of the last
+  // chip, which brings its context along
+  typedef struct packed {
+    logic [1:0] beam;
+    logic [3:0] mu;
+    logic [3:0] smooth;
+    logic reload;
+    logic [31:0] delta;
+  } dec_ctx_t;
+
+  logic [ChainStages:1] c_con;
+  logic [ChainStages:1] c_dec;
+  dec_ctx_t [ChainStages:1] c_ctx;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       c_valid <= '0;
     end else begin
-      c_valid <= {c_valid[ChainStages-1:1], launch};
+      c_valid <= {c_valid[ChainStages-1:1], launch || dec_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     c_slot <= {c_slot[ChainStages-1:1], launch_slot};
+    c_con <= {c_con[ChainStages-1:1], cascade && launch};
+    c_dec <= {c_dec[ChainStages-1:1], dec_valid && !launch};
+    c_ctx <= {
+      c_ctx[ChainStages-1:1],
+      dec_ctx_t
+'{beam: dec_beam, mu: dec_mu, smooth: dec_smooth, reload: dec_reload, delta: dec_delta}
+    };
   end
+
+  // Context of each chain stage
+  logic [3:0] ctx_smooth_2;
+  logic ctx_reload_4;
+  logic [1:0] ctx_beam_5;
+  logic [31:0] ctx_delta_5;
+  logic [31:0] ctx_delta_6;
+  logic [3:0] ctx_mu_11;
+
+  assign ctx_smooth_2 = c_dec[2] ? c_ctx[2].smooth : slot_smooth[c_slot[2]];
+  assign ctx_reload_4 = c_dec[4] ? c_ctx[4].reload : slot_reload[c_slot[4]];
+  assign ctx_beam_5   = c_dec[5] ? c_ctx[5].beam : slot_beam[c_slot[5]];
+  assign ctx_delta_5  = c_dec[5] ? c_ctx[5].delta : slot_delta[c_slot[5]];
+  assign ctx_delta_6  = c_dec[6] ? c_ctx[6].delta : slot_delta[c_slot[6]];
+  assign ctx_mu_11    = c_dec[11] ? c_ctx[11].mu : slot_mu[c_slot[11]];
 
   localparam int unsigned RoundedWidth = AccWidth - ErrShift + 2;
 
   logic signed [RoundedWidth-1:0] c1_ar_re;
   logic signed [RoundedWidth-1:0] c1_ar_im;
-  cplx24_t c1_d;
+  logic signed [SumWidth-1:0] c1_d_re;
+  logic signed [SumWidth-1:0] c1_d_im;
   logic [PWidth-1:0] c1_q;
   logic [PWidth-1:0] c1_p;
   logic [PLow:0] c1_diff_low;
@@ -186,6 +248,8 @@ module ndb_adapt_step
   logic [PWidth-1:0] c2_p;
 
   cplx24_t c3_e;
+  logic signed [SumWidth-1:0] c3_e_re;
+  logic signed [SumWidth-1:0] c3_e_im;
   logic [PWidth-1:0] c3_step;
   logic [PWidth-1:0] c3_q;
   logic [PWidth-1:0] c3_p;
@@ -225,6 +289,13 @@ module ndb_adapt_step
   logic [23:0] c12_mantissa;
   logic [5:0] c12_exp;
 
+  function automatic logic signed [SumWidth-1:0] sat28(input logic signed [RoundedWidth:0] value);
+    if (value > (RoundedWidth + 1)'(2 ** (SumWidth - 1) - 1))
+      return {1'b0, {(SumWidth - 1) {1'b1}}};
+    if (value < -(RoundedWidth + 1)'(2 ** (SumWidth - 1))) return {1'b1, {(SumWidth - 1) {1'b0}}};
+    return value[SumWidth-1:0];
+  endfunction
+
   function automatic logic [4:0] clz16(input logic [15:0] value);
     for (int bit_index = 15; bit_index >= 0; bit_index--) begin
       if (value[bit_index]) return 5'(15 - bit_index);
@@ -239,24 +310,37 @@ module ndb_adapt_step
     logic [PWidth-PLow:0] d_high_sum;
     logic signed [7:0] exponent;
 
-    // Stage 1, rnd(A, 20) in two steps, q - p low half
-    beam = slot_beam[launch_slot];
-    c1_ar_re <= RoundedWidth'(sum_a_re >>> (ErrShift - 1)) + RoundedWidth'(1);
-    c1_ar_im <= RoundedWidth'(sum_a_im >>> (ErrShift - 1)) + RoundedWidth'(1);
-    c1_d <= d_hold[launch_slot];
-    c1_q <= sum_q;
-    p_old = '0;
-    for (int index = 0; index < NumBeam; index++) begin
-      if (beam == 2'(index)) begin
-        p_old = p_mem[index];
+    // Stage 1, rnd(A, 20) in two steps, q - p low half. A decision brings
+    // its e as d with a zero sum.
+    begin
+      logic [PWidth-1:0] q_in;
+      beam = launch ? slot_beam[launch_slot] : dec_beam;
+      q_in = launch ? sum_q : dec_q;
+      if (launch) begin
+        c1_ar_re <= RoundedWidth'(sum_a_re >>> (ErrShift - 1)) + RoundedWidth'(1);
+        c1_ar_im <= RoundedWidth'(sum_a_im >>> (ErrShift - 1)) + RoundedWidth'(1);
+        c1_d_re  <= SumWidth'(d_hold[launch_slot].re);
+        c1_d_im  <= SumWidth'(d_hold[launch_slot].im);
+      end else begin
+        c1_ar_re <= '0;
+        c1_ar_im <= '0;
+        c1_d_re  <= dec_e_re;
+        c1_d_im  <= dec_e_im;
       end
+      c1_q <= q_in;
+      p_old = '0;
+      for (int index = 0; index < NumBeam; index++) begin
+        if (beam == 2'(index)) begin
+          p_old = p_mem[index];
+        end
+      end
+      c1_p <= p_old;
+      c1_diff_low <= {1'b0, q_in[PLow-1:0]} - {1'b0, p_old[PLow-1:0]};
     end
-    c1_p <= p_old;
-    c1_diff_low <= {1'b0, sum_q[PLow-1:0]} - {1'b0, p_old[PLow-1:0]};
 
     // Stage 2, d - rnd(A, 20), q - p high half
-    c2_e_re <= (RoundedWidth + 1)'(c1_d.re) - (RoundedWidth + 1)'(c1_ar_re >>> 1);
-    c2_e_im <= (RoundedWidth + 1)'(c1_d.im) - (RoundedWidth + 1)'(c1_ar_im >>> 1);
+    c2_e_re <= (RoundedWidth + 1)'(c1_d_re) - (RoundedWidth + 1)'(c1_ar_re >>> 1);
+    c2_e_im <= (RoundedWidth + 1)'(c1_d_im) - (RoundedWidth + 1)'(c1_ar_im >>> 1);
     c2_diff <= {
       (PWidth - PLow + 1)'(c1_q[PWidth-1:PLow]) - (PWidth - PLow + 1)'(c1_p[PWidth-1:PLow])
           - (PWidth - PLow + 1)'(c1_diff_low[PLow]),
@@ -268,7 +352,9 @@ module ndb_adapt_step
     // Stage 3, saturate e, floor((q - p) / 2^s)
     c3_e.re <= sat24(64'(c2_e_re));
     c3_e.im <= sat24(64'(c2_e_im));
-    c3_step <= PWidth'(c2_diff >>> slot_smooth[c_slot[2]]);
+    c3_e_re <= sat28(c2_e_re);
+    c3_e_im <= sat28(c2_e_im);
+    c3_step <= PWidth'(c2_diff >>> ctx_smooth_2);
     c3_q <= c2_q;
     c3_p <= c2_p;
 
@@ -282,7 +368,7 @@ module ndb_adapt_step
     // Stage 5, high half, reload
     c5_e <= c4_e;
     p_high_sum = c4_p_high + c4_step_high + (PWidth - PLow)'(c4_p_low[PLow]);
-    if (slot_reload[c_slot[4]]) begin
+    if (ctx_reload_4) begin
       c5_p <= c4_q;
     end else begin
       c5_p <= {p_high_sum[PWidth-PLow-1:0], c4_p_low[PLow-1:0]};
@@ -290,12 +376,12 @@ module ndb_adapt_step
 
     // Stage 6, D = p + delta low half
     c6_e <= c5_e;
-    c6_d_low <= {1'b0, c5_p[PLow-1:0]} + {1'b0, slot_delta[c_slot[5]][PLow-1:0]};
+    c6_d_low <= {1'b0, c5_p[PLow-1:0]} + {1'b0, ctx_delta_5[PLow-1:0]};
     c6_p_high <= c5_p[PWidth-1:PLow];
 
     // Stage 7, high half
     c7_e <= c6_e;
-    d_high_sum = (PWidth - PLow + 1)'(c6_p_high) + (PWidth - PLow + 1)'(slot_delta[c_slot[6]][31:PLow])
+    d_high_sum = (PWidth - PLow + 1)'(c6_p_high) + (PWidth - PLow + 1)'(ctx_delta_6[31:PLow])
         + (PWidth - PLow + 1)'(c6_d_low[PLow]);
     c7_d <= 64'({d_high_sum, c6_d_low[PLow-1:0]});
 
@@ -331,29 +417,34 @@ module ndb_adapt_step
     // Stage 12, fine normalization, M and h = max(0, 43 + k - n_z)
     c12_e <= c11_e;
     c12_mantissa <= 24'(c11_d << c11_zeros[2:0] >> 40);
-    exponent = 8'(ExpOffset) + 8'(slot_mu[c_slot[11]]) - 8'(c11_zeros);
+    exponent = 8'(ExpOffset) + 8'(ctx_mu_11) - 8'(c11_zeros);
     c12_exp <= (exponent < 0) ? 6'd0 : 6'(exponent);
 
     // Power write-back
     for (int index = 0; index < NumBeam; index++) begin
-      if (c_valid[5] && slot_beam[c_slot[5]] == 2'(index)) begin
+      if (c_valid[5] && !c_con[5] && ctx_beam_5 == 2'(index)) begin
         p_mem[index] <= c5_p;
       end
     end
   end
 
-  assign recip_valid    = c_valid[ChainStages];
+  assign con_valid      = c_valid[3] && c_con[3];
+  assign con_e_re       = c3_e_re;
+  assign con_e_im       = c3_e_im;
+  assign con_q          = c3_q;
+
+  assign recip_valid    = c_valid[ChainStages] && !c_con[ChainStages];
   assign recip_mantissa = c12_mantissa;
   assign recip_side     = {c12_e, c12_exp, c_slot[ChainStages]};
 
   cplx24_t r_e;
   logic [5:0] r_exp;
-  logic r_slot;
+  logic [SlotWidth-1:0] r_slot;
   assign {r_e, r_exp, r_slot} = r_side;
 
   // g = sat24(rnd(conj(e) * R, 24))
   logic [3:0] g_valid;
-  logic [3:0] g_slot;
+  logic [3:0][SlotWidth-1:0] g_slot;
   logic [3:0][5:0] g_exp;
 
   always_ff @(posedge clk) begin
@@ -405,5 +496,10 @@ module ndb_adapt_step
   assign result_slot  = g_slot[3];
   assign result_gain  = g4_gain;
   assign result_exp   = g_exp[3];
+
+  // The last stage's context is not read, and each delta half in one stage
+  logic unused_ctx;
+  assign unused_ctx = ^{c_dec[ChainStages], c_ctx[ChainStages], ctx_delta_5[31:PLow],
+                        ctx_delta_6[PLow-1:0]};
 
 endmodule

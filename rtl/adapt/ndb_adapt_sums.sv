@@ -9,6 +9,8 @@ module ndb_adapt_sums
   import ndb_adapt_pkg::*;
 #(
     parameter  int unsigned NumElem  = 16,
+    parameter  int unsigned Slots    = 2,
+    localparam int unsigned SlotWidth = $clog2(Slots),
     localparam int unsigned Entries  = NumElem * StTaps,
     localparam int unsigned MaxAux   = Entries - 1,
     localparam int unsigned AccWidth = 56
@@ -18,22 +20,22 @@ module ndb_adapt_sums
     input logic flush,
 
     // d and u from the MAC array
-    input logic          st_valid,
-    input logic          st_first,
-    input logic          st_last,
-    input logic          st_slot,
-    input logic    [5:0] st_word,
-    input cplx24_t       st_value,
-    input cplx24_t       st_wa,
+    input logic                    st_valid,
+    input logic                    st_first,
+    input logic                    st_last,
+    input logic    [SlotWidth-1:0] st_slot,
+    input logic    [          5:0] st_word,
+    input cplx24_t                 st_value,
+    input cplx24_t                 st_wa,
 
-    output cplx24_t [1:0][MaxAux-1:0] ubuf,
-    output cplx24_t [1:0]             d_hold,
+    output cplx24_t [Slots-1:0][MaxAux-1:0] ubuf,
+    output cplx24_t [Slots-1:0]             d_hold,
 
     // Sums of the pass that has just ended
-    output logic                       launch,
-    output logic                       launch_slot,
-    output logic signed [AccWidth-1:0] sum_a_re,
-    output logic signed [AccWidth-1:0] sum_a_im
+    output logic                        launch,
+    output logic        [SlotWidth-1:0] launch_slot,
+    output logic signed [ AccWidth-1:0] sum_a_re,
+    output logic signed [ AccWidth-1:0] sum_a_im
 );
 
   localparam int unsigned AccLow = 28;
@@ -52,7 +54,7 @@ module ndb_adapt_sums
   logic [4:0] s_valid;
   logic [3:0] s_first;
   logic [4:0] s_last;
-  logic [4:0] s_slot;
+  logic [4:0][SlotWidth-1:0] s_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -7,13 +7,22 @@
 // rewrites wa one entry per clock.
 // The next beam's pass streams into the other u buffer meanwhile, and a buffer
 // is handed back to the sequencer as soon as its update has started reading it.
+//
+// In cascade roles each beam has its own u buffer, a pass ends in e and q for
+// its contribution record, the write-back takes g, h and the leakage from the
+// update record, and the last chip's decisions use the step stage and the
+// reciprocal.
 module ndb_adapt_tail
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
 #(
-    parameter  int unsigned NumElem = 16,
-    parameter  int unsigned NumBeam = 4,
-    localparam int unsigned Entries = NumElem * StTaps
+    parameter  int unsigned NumElem   = 16,
+    parameter  int unsigned NumBeam   = 4,
+    parameter  int unsigned Slots     = 2,
+    localparam int unsigned SlotWidth = $clog2(Slots),
+    localparam int unsigned Entries   = NumElem * StTaps,
+    localparam int unsigned SumWidth  = 28,
+    localparam int unsigned AccWidth  = 56
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,27 +30,28 @@ module ndb_adapt_tail
     input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
+    input logic cascade,
 
     // Pass context, written when the pass is issued
-    input logic        ctx_write,
-    input logic        ctx_slot,
-    input logic [ 1:0] ctx_beam,
-    input logic [ 5:0] ctx_num_aux,
-    input logic [ 3:0] ctx_mu,
-    input logic [ 4:0] ctx_leak,
-    input logic [ 3:0] ctx_smooth,
-    input logic        ctx_reload,
-    input logic [31:0] ctx_delta,
-    input logic [31:0] ctx_guard,
+    input logic                 ctx_write,
+    input logic [SlotWidth-1:0] ctx_slot,
+    input logic [          1:0] ctx_beam,
+    input logic [          5:0] ctx_num_aux,
+    input logic [          3:0] ctx_mu,
+    input logic [          4:0] ctx_leak,
+    input logic [          3:0] ctx_smooth,
+    input logic                 ctx_reload,
+    input logic [         31:0] ctx_delta,
+    input logic [         31:0] ctx_guard,
 
     // d and u from the MAC array
-    input logic          st_valid,
-    input logic          st_first,
-    input logic          st_last,
-    input logic          st_slot,
-    input logic    [5:0] st_word,
-    input cplx24_t       st_value,
-    input cplx24_t       st_wa,
+    input logic                    st_valid,
+    input logic                    st_first,
+    input logic                    st_last,
+    input logic    [SlotWidth-1:0] st_slot,
+    input logic    [          5:0] st_word,
+    input cplx24_t                 st_value,
+    input cplx24_t                 st_wa,
 
     // wa read for the pass issue, data two clocks later
     input  logic    [1:0] rd_beam,
@@ -50,33 +60,61 @@ module ndb_adapt_tail
 
     input logic [NumBeam-1:0] clear_wa,
 
-    output logic [1:0] slot_release,
-    output logic       done_valid,
-    output logic [1:0] done_beam,
-    output logic       done_trip,
+    output logic [Slots-1:0] slot_release,
+    output logic             done_valid,
+    output logic [      1:0] done_beam,
+    output logic             done_trip,
 
     output logic                              update_valid,
     output logic [        1:0]                update_beam,
-    output logic [Entries-1:0][2*WaWidth-1:0] update_wa
+    output logic [Entries-1:0][2*WaWidth-1:0] update_wa,
+
+    // Cascade roles: e and q of each pass, and the norm of each beam's wa
+    output logic                             con_valid,
+    output logic signed [SumWidth-1:0]       con_e_re,
+    output logic signed [SumWidth-1:0]       con_e_im,
+    output logic        [AccWidth-1:0]       con_q,
+    output logic        [ NumBeam-1:0][55:0] wa_norm,
+
+    // Last chip's decisions through the step stage
+    output logic                       launch,
+    input  logic                       dec_valid,
+    input  logic        [         1:0] dec_beam,
+    input  logic signed [SumWidth-1:0] dec_e_re,
+    input  logic signed [SumWidth-1:0] dec_e_im,
+    input  logic        [AccWidth-1:0] dec_q,
+    input  logic        [         3:0] dec_mu,
+    input  logic        [         3:0] dec_smooth,
+    input  logic                       dec_reload,
+    input  logic        [        31:0] dec_delta,
+    output logic                       dec_result_valid,
+    output cplx24_t                    dec_result_gain,
+    output logic        [         5:0] dec_result_exp,
+
+    // Update records at their apply index
+    input logic                  wb_valid,
+    input logic    [        1:0] wb_beam,
+    input cplx24_t               wb_gain,
+    input logic    [        5:0] wb_exp,
+    input logic    [        4:0] wb_leak,
+    input logic    [NumBeam-1:0] trip_valid
 );
 
   localparam int unsigned MaxAux = Entries - 1;
-  localparam int unsigned AccWidth = 56;
-  localparam int unsigned SideWidth = 2 * WaWidth + 6 + 1;
+  localparam int unsigned SideWidth = 2 * WaWidth + 6 + SlotWidth;
 
   // Sums to step stage
-  cplx24_t     [          1:0][MaxAux-1:0] ubuf;
-  cplx24_t     [          1:0]             d_hold;
-  logic                                    launch;
-  logic                                    launch_slot;
+  cplx24_t     [    Slots-1:0][MaxAux-1:0] ubuf;
+  cplx24_t     [    Slots-1:0]             d_hold;
+  logic        [SlotWidth-1:0]             launch_slot;
   logic signed [ AccWidth-1:0]             sum_a_re;
   logic signed [ AccWidth-1:0]             sum_a_im;
 
   // Pass context of each u buffer
-  logic        [          1:0][       1:0] slot_beam;
-  logic        [          1:0][       5:0] slot_num_aux;
-  logic        [          1:0][       4:0] slot_leak;
-  logic        [          1:0][      31:0] slot_guard;
+  logic        [    Slots-1:0][       1:0] slot_beam;
+  logic        [    Slots-1:0][       5:0] slot_num_aux;
+  logic        [    Slots-1:0][       4:0] slot_leak;
+  logic        [    Slots-1:0][      31:0] slot_guard;
 
   // Step stage and reciprocal
   logic                                    recip_valid;
@@ -86,14 +124,18 @@ module ndb_adapt_tail
   logic        [         23:0]             r_recip;
   logic        [SideWidth-1:0]             r_side;
 
-  // Step stage to update stage
+  // Step stage to update stage, or to the decisions in cascade roles
+  logic                                    step_valid;
+  logic        [SlotWidth-1:0]             step_slot;
+  cplx24_t                                 step_gain;
+  logic        [          5:0]             step_exp;
   logic                                    result_valid;
-  logic                                    result_slot;
+  logic        [SlotWidth-1:0]             result_slot;
   cplx24_t                                 result_gain;
   logic        [          5:0]             result_exp;
 
   // Update stage to its products and rounding
-  logic                                    mul_slot;
+  logic        [SlotWidth-1:0]             mul_slot;
   logic        [          5:0]             mul_entry;
   cplx24_t                                 mul_u1_wa;
   cplx24_t                                 mul_u1_gain;
@@ -105,7 +147,8 @@ module ndb_adapt_tail
   cplx24_t                                 mul_new_wa;
 
   ndb_adapt_sums #(
-      .NumElem(NumElem)
+      .NumElem(NumElem),
+      .Slots  (Slots)
   ) u_sums (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -126,11 +169,13 @@ module ndb_adapt_tail
   );
 
   ndb_adapt_step #(
-      .NumBeam(NumBeam)
+      .NumBeam(NumBeam),
+      .Slots  (Slots)
   ) u_step (
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
+      .cascade       (cascade),
       .ctx_write     (ctx_write),
       .ctx_slot      (ctx_slot),
       .ctx_beam      (ctx_beam),
@@ -153,17 +198,41 @@ module ndb_adapt_tail
       .sum_a_re      (sum_a_re),
       .sum_a_im      (sum_a_im),
       .d_hold        (d_hold),
+      .con_valid     (con_valid),
+      .con_e_re      (con_e_re),
+      .con_e_im      (con_e_im),
+      .con_q         (con_q),
+      .dec_valid     (dec_valid),
+      .dec_beam      (dec_beam),
+      .dec_e_re      (dec_e_re),
+      .dec_e_im      (dec_e_im),
+      .dec_q         (dec_q),
+      .dec_mu        (dec_mu),
+      .dec_smooth    (dec_smooth),
+      .dec_reload    (dec_reload),
+      .dec_delta     (dec_delta),
       .recip_valid   (recip_valid),
       .recip_mantissa(recip_mantissa),
       .recip_side    (recip_side),
       .r_valid       (r_valid),
       .r_recip       (r_recip),
       .r_side        (r_side),
-      .result_valid  (result_valid),
-      .result_slot   (result_slot),
-      .result_gain   (result_gain),
-      .result_exp    (result_exp)
+      .result_valid  (step_valid),
+      .result_slot   (step_slot),
+      .result_gain   (step_gain),
+      .result_exp    (step_exp)
   );
+
+  // In cascade roles the step stage's results are decisions, and the update
+  // stage takes the update records
+  assign dec_result_valid = cascade && step_valid;
+  assign dec_result_gain  = step_gain;
+  assign dec_result_exp   = step_exp;
+
+  assign result_valid     = cascade ? wb_valid : step_valid;
+  assign result_slot      = cascade ? SlotWidth'(wb_beam) : step_slot;
+  assign result_gain      = cascade ? wb_gain : step_gain;
+  assign result_exp       = cascade ? wb_exp : step_exp;
 
   ndb_recip #(
       .SideWidth(SideWidth)
@@ -182,7 +251,8 @@ module ndb_adapt_tail
   // Update stage
   ndb_adapt_update #(
       .NumElem(NumElem),
-      .NumBeam(NumBeam)
+      .NumBeam(NumBeam),
+      .Slots  (Slots)
   ) u_update (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -190,14 +260,18 @@ module ndb_adapt_tail
       .rst_async_n   (rst_async_n),
       .rst_sync_n    (rst_sync_n),
       .soft_rst_early(soft_rst_early),
+      .cascade       (cascade),
       .result_valid  (result_valid),
       .result_slot   (result_slot),
       .result_in_gain(result_gain),
       .result_in_exp (result_exp),
+      .result_in_leak(wb_leak),
       .slot_beam     (slot_beam),
       .slot_num_aux  (slot_num_aux),
       .slot_leak     (slot_leak),
       .slot_guard    (slot_guard),
+      .trip_valid    (trip_valid),
+      .wa_norm       (wa_norm),
       .mul_slot      (mul_slot),
       .mul_entry     (mul_entry),
       .mul_u1_wa     (mul_u1_wa),
@@ -223,7 +297,8 @@ module ndb_adapt_tail
 
   // Products and rounding of the update stage
   ndb_adapt_update_mul #(
-      .NumElem(NumElem)
+      .NumElem(NumElem),
+      .Slots  (Slots)
   ) u_update_mul (
       .clk    (clk),
       .ubuf   (ubuf),

@@ -6,14 +6,22 @@
 // u read, products and rounding of each entry are in ndb_adapt_update_mul
 // beside this stage, which issues the entries and holds wa for every beam. It
 // also answers the sequencer's wa reads.
+//
+// In cascade roles the u buffer of each beam holds its pass, the results come
+// from the update records at their apply index with their own leakage, and
+// the guard is left to the last chip's decision. The stage keeps the norm of
+// each beam's wa for the next contribution record, and a trip from a record
+// clears wa through the same report as a guard trip.
 module ndb_adapt_update
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
 #(
-    parameter  int unsigned NumElem = 16,
-    parameter  int unsigned NumBeam = 4,
-    localparam int unsigned Entries = NumElem * StTaps,
-    localparam int unsigned MaxAux  = Entries - 1
+    parameter  int unsigned NumElem   = 16,
+    parameter  int unsigned NumBeam   = 4,
+    parameter  int unsigned Slots     = 2,
+    localparam int unsigned SlotWidth = $clog2(Slots),
+    localparam int unsigned Entries   = NumElem * StTaps,
+    localparam int unsigned MaxAux    = Entries - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,30 +29,36 @@ module ndb_adapt_update
     input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
+    input logic cascade,
 
-    // g and h of a finished pass
-    input logic          result_valid,
-    input logic          result_slot,
-    input cplx24_t       result_in_gain,
-    input logic    [5:0] result_in_exp,
+    // g and h of a finished pass, and the leakage of an update record
+    input logic                    result_valid,
+    input logic    [SlotWidth-1:0] result_slot,
+    input cplx24_t                 result_in_gain,
+    input logic    [          5:0] result_in_exp,
+    input logic    [          4:0] result_in_leak,
 
     // Pass context per u buffer
-    input logic [1:0][ 1:0] slot_beam,
-    input logic [1:0][ 5:0] slot_num_aux,
-    input logic [1:0][ 4:0] slot_leak,
-    input logic [1:0][31:0] slot_guard,
+    input logic [Slots-1:0][ 1:0] slot_beam,
+    input logic [Slots-1:0][ 5:0] slot_num_aux,
+    input logic [Slots-1:0][ 4:0] slot_leak,
+    input logic [Slots-1:0][31:0] slot_guard,
+
+    // Cascade roles: trips from update records, and the norm of each wa
+    input  logic [NumBeam-1:0]       trip_valid,
+    output logic [NumBeam-1:0][55:0] wa_norm,
 
     // Products and rounding, each value in the stage that uses it
-    output logic          mul_slot,
-    output logic    [5:0] mul_entry,
-    output cplx24_t       mul_u1_wa,
-    output cplx24_t       mul_u1_gain,
-    output logic    [4:0] mul_u1_leak,
-    output logic    [4:0] mul_u2_leak,
-    output logic    [5:0] mul_u4_exp,
-    output logic    [5:0] mul_u5_exp,
-    output logic    [5:0] mul_u6_exp,
-    input  cplx24_t       mul_new_wa,
+    output logic    [SlotWidth-1:0] mul_slot,
+    output logic    [          5:0] mul_entry,
+    output cplx24_t                 mul_u1_wa,
+    output cplx24_t                 mul_u1_gain,
+    output logic    [          4:0] mul_u1_leak,
+    output logic    [          4:0] mul_u2_leak,
+    output logic    [          5:0] mul_u4_exp,
+    output logic    [          5:0] mul_u5_exp,
+    output logic    [          5:0] mul_u6_exp,
+    input  cplx24_t                 mul_new_wa,
 
     // wa read for the pass issue, data two clocks later
     input  logic    [1:0] rd_beam,
@@ -53,10 +67,10 @@ module ndb_adapt_update
 
     input logic [NumBeam-1:0] clear_wa,
 
-    output logic [1:0] slot_release,
-    output logic       done_valid,
-    output logic [1:0] done_beam,
-    output logic       done_trip,
+    output logic [Slots-1:0] slot_release,
+    output logic             done_valid,
+    output logic [      1:0] done_beam,
+    output logic             done_trip,
 
     output logic                              update_valid,
     output logic [        1:0]                update_beam,
@@ -88,14 +102,16 @@ module ndb_adapt_update
   end
 
   // Results waiting for the update stage, one per u buffer
-  logic [1:0] result_ready;
-  cplx24_t [1:0] result_gain;
-  logic [1:0][5:0] result_exp;
+  logic [Slots-1:0] result_ready;
+  cplx24_t [Slots-1:0] result_gain;
+  logic [Slots-1:0][5:0] result_exp;
+  logic [Slots-1:0][4:0] result_leak;
 
   // Update stage
   logic update_active;
-  logic update_slot;
+  logic [SlotWidth-1:0] update_slot;
   logic update_next_slot;
+  logic [SlotWidth-1:0] start_slot;
   logic [EntryWidth-1:0] update_entry;
   logic [EntryWidth-1:0] update_last;
   logic [1:0] update_beam_q;
@@ -106,7 +122,20 @@ module ndb_adapt_update
   logic [5:0] update_num_aux;
   logic update_start;
 
-  assign update_start = !update_active && result_ready[update_next_slot];
+  // Standalone results alternate between the two buffers. In cascade roles
+  // the lowest beam waiting goes first.
+  always_comb begin
+    start_slot = SlotWidth'(update_next_slot);
+    if (cascade) begin
+      for (int slot = Slots - 1; slot >= 0; slot--) begin
+        if (result_ready[slot]) begin
+          start_slot = SlotWidth'(slot);
+        end
+      end
+    end
+  end
+
+  assign update_start = !update_active && result_ready[start_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -120,10 +149,10 @@ module ndb_adapt_update
         result_ready[result_slot] <= 1'b1;
       end
       if (update_start) begin
-        result_ready[update_next_slot] <= 1'b0;
-        slot_release[update_next_slot] <= 1'b1;
+        result_ready[start_slot] <= 1'b0;
+        slot_release[start_slot] <= 1'b1;
         update_active <= 1'b1;
-        update_next_slot <= !update_next_slot;
+        update_next_slot <= cascade ? update_next_slot : !update_next_slot;
       end else if (update_active && update_entry == update_last) begin
         update_active <= 1'b0;
       end
@@ -134,17 +163,18 @@ module ndb_adapt_update
     if (result_valid) begin
       result_gain[result_slot] <= result_in_gain;
       result_exp[result_slot]  <= result_in_exp;
+      result_leak[result_slot] <= result_in_leak;
     end
     if (update_start) begin
-      update_slot    <= update_next_slot;
+      update_slot    <= start_slot;
       update_entry   <= '0;
-      update_last    <= EntryWidth'(slot_num_aux[update_next_slot] - 1'b1);
-      update_beam_q  <= slot_beam[update_next_slot];
-      update_gain    <= result_gain[update_next_slot];
-      update_exp     <= result_exp[update_next_slot];
-      update_leak    <= slot_leak[update_next_slot];
-      update_guard   <= slot_guard[update_next_slot];
-      update_num_aux <= slot_num_aux[update_next_slot];
+      update_last    <= EntryWidth'(slot_num_aux[start_slot] - 1'b1);
+      update_beam_q  <= slot_beam[start_slot];
+      update_gain    <= result_gain[start_slot];
+      update_exp     <= result_exp[start_slot];
+      update_leak    <= cascade ? result_leak[start_slot] : slot_leak[start_slot];
+      update_guard   <= slot_guard[start_slot];
+      update_num_aux <= slot_num_aux[start_slot];
     end else if (update_active) begin
       update_entry <= update_entry + 1'b1;
     end
@@ -262,19 +292,53 @@ module ndb_adapt_update
   logic [1:0] u15_beam;
   logic [5:0] u15_num_aux;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      u15_done <= 1'b0;
-    end else begin
-      u15_done <= u_valid[14] && u_tag[14].last;
+  // Trips of update records wait for a clock without a finished write-back
+  logic [NumBeam-1:0] trip_wait;
+  logic wb_done;
+  logic trip_any;
+  logic [1:0] trip_beam;
+
+  assign wb_done = u_valid[14] && u_tag[14].last;
+
+  always_comb begin
+    trip_any  = 1'b0;
+    trip_beam = '0;
+    for (int beam = NumBeam - 1; beam >= 0; beam--) begin
+      if (trip_wait[beam]) begin
+        trip_any  = 1'b1;
+        trip_beam = 2'(beam);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    u15_trip    <= 64'(norm_high) > 64'(u_tag[14].guard);
-    u15_beam    <= u_tag[14].beam;
-    u15_num_aux <= u_tag[14].num_aux;
+    if (!rst_n || flush) begin
+      u15_done  <= 1'b0;
+      trip_wait <= '0;
+    end else begin
+      u15_done <= wb_done || trip_any;
+      for (int beam = 0; beam < NumBeam; beam++) begin
+        if (trip_valid[beam]) begin
+          trip_wait[beam] <= 1'b1;
+        end else if (!wb_done && trip_any && trip_beam == 2'(beam)) begin
+          trip_wait[beam] <= 1'b0;
+        end
+      end
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (wb_done || !trip_any) begin
+      u15_trip    <= !cascade && 64'(norm_high) > 64'(u_tag[14].guard);
+      u15_beam    <= u_tag[14].beam;
+      u15_num_aux <= u_tag[14].num_aux;
+    end else begin
+      u15_trip    <= 1'b1;
+      u15_beam    <= trip_beam;
+      u15_num_aux <= '0;
+    end
+  end
+
 
   assign done_valid = u15_done;
   assign done_beam  = u15_beam;
@@ -304,6 +368,18 @@ module ndb_adapt_update
         wa_mem[beam] <= '0;
       end else if (u_valid[8] && u_tag[8].beam == 2'(beam)) begin
         wa_mem[beam][u_tag[8].entry] <= mul_new_wa;
+      end
+    end
+  end
+
+  // Norm of each beam's wa, the start norm of its next pass
+  always_ff @(posedge clk) begin
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      if (!wa_rst_n[beam] || wa_flush[beam] || clear_wa[beam]
+          || (u15_done && u15_trip && u15_beam == 2'(beam))) begin
+        wa_norm[beam] <= '0;
+      end else if (wb_done && u_tag[14].beam == 2'(beam)) begin
+        wa_norm[beam] <= {n_high, n_low};
       end
     end
   end

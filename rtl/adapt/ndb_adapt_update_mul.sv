@@ -9,16 +9,18 @@ module ndb_adapt_update_mul
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
 #(
-    parameter  int unsigned NumElem = 16,
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned Slots = 2,
+    localparam int unsigned SlotWidth = $clog2(Slots),
     localparam int unsigned Entries = NumElem * StTaps,
-    localparam int unsigned MaxAux  = Entries - 1
+    localparam int unsigned MaxAux = Entries - 1
 ) (
     input logic clk,
 
     // u buffers and the entry to read
-    input cplx24_t [1:0][MaxAux-1:0] ubuf,
-    input logic                      slot,
-    input logic    [5:0]             entry,
+    input cplx24_t [    Slots-1:0][MaxAux-1:0] ubuf,
+    input logic    [SlotWidth-1:0]             slot,
+    input logic    [          5:0]             entry,
 
     // Old wa of the entry, in U1
     input cplx24_t u1_wa,

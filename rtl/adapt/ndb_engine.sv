@@ -4,6 +4,10 @@
 // writes committed weights into the shadow banks. It also answers the staging
 // window and PAGE_CMD, and locks every page that an unfrozen beam uses or that
 // an engine-control event on its way will select.
+//
+// In a cascade role the passes end in contribution records and wait for
+// their update records, and on the last chip the engine also decides the
+// updates. The weights of a held pass wait in ndb_commit_hold.
 module ndb_engine
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -70,6 +74,21 @@ module ndb_engine
       .NumBeam(NumBeam)
   ) page_bus ();
 
+  ndb_commit_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) formed_bus ();
+
+  logic cascade;
+  logic last;
+  logic [NumBeam-1:0] commit_write;
+  logic late_update;
+  logic hold_expired;
+  adapt_stat_t status_stat;
+
+  assign cascade = role != RoleStandalone;
+  assign last = role == RoleLast;
+
   logic                                  rd_en;
   logic   [        1:0]                  rd_beam;
   logic                                  rd_page;
@@ -105,6 +124,24 @@ module ndb_engine
       .rst_async_n      (rst_async_n),
       .rst_sync_n       (rst_sync_n),
       .soft_rst_early   (soft_rst_early),
+      .cascade          (cascade),
+      .last             (last),
+      .hold_timeout     (hold_timeout),
+      .index            (index),
+      .contrib_valid    (contrib_valid),
+      .contrib          (contrib),
+      .merged_valid     (merged_valid),
+      .merged_ready     (merged_ready),
+      .merged           (merged),
+      .decided_valid    (decided_valid),
+      .decided          (decided),
+      .rec_update_valid (rec_update_valid),
+      .rec_update       (rec_update),
+      .rec_update_apply (rec_update_apply),
+      .rec_update_late  (rec_update_late),
+      .commit_write     (commit_write),
+      .late_update      (late_update),
+      .hold_expired     (hold_expired),
       .cfg              (cfg),
       .snap             (snap),
       .rd_en            (rd_en),
@@ -175,12 +212,27 @@ module ndb_engine
       .page       (page_bus.commit),
       .auto_swap  (auto_swap),
       .owned      (~frozen),
-      .commit     (commit),
+      .commit     (formed_bus),
       .done_valid (commit_done),
       .done_beam  (commit_done_beam),
       .done_commit(commit_done_commit),
       .done_guard (commit_done_guard),
       .idle       (commit_idle)
+  );
+
+  // Held commits of cascade roles
+  ndb_commit_hold #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) u_commit_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .soft_rst     (soft_rst),
+      .capture_valid(cascade && commit_done && !commit_done_guard),
+      .capture_beam (commit_done_beam),
+      .write_req    (commit_write),
+      .formed       (formed_bus),
+      .commit       (commit)
   );
 
   // Trajectory record select and status
@@ -207,29 +259,16 @@ module ndb_engine
       .update_beam       (update_beam),
       .commit_valid      (commit.valid),
       .commit_beam       (commit.beam),
-      .stat              (stat)
+      .stat              (status_stat)
   );
 
-  assign traj.weight   = commit.weight;
+  always_comb begin
+    stat              = status_stat;
+    stat.late_update  = late_update;
+    stat.hold_timeout = hold_expired;
+  end
 
-  // Cascade mode is not built yet, so every record output stays low
-  assign contrib_valid = 1'b0;
-  assign contrib       = '0;
-  assign merged_ready  = 1'b0;
-  assign decided_valid = 1'b0;
-  assign decided       = '0;
+  assign traj.weight = formed_bus.weight;
 
-  logic unused_cascade;
-  assign unused_cascade = ^{
-    role,
-    hold_timeout,
-    index,
-    merged_valid,
-    merged,
-    rec_update_valid,
-    rec_update,
-    rec_update_apply,
-    rec_update_late
-  };
 
 endmodule

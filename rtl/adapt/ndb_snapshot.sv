@@ -6,6 +6,8 @@
 // one slot per beam and leave attached to the next accepted snapshot, or alone
 // when that snapshot is dropped or snapshots are off. Descriptors go to the
 // engine in sample order, and a buffer stays busy until the engine releases it.
+// In cascade roles a dropped snapshot also goes to the engine, as a descriptor
+// without data, so that the engine can send its dropped records in order.
 module ndb_snapshot
   import ndb_pkg::*;
 #(
@@ -15,6 +17,7 @@ module ndb_snapshot
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic cascade,
 
     ndb_elem_if.sink in,
 
@@ -144,7 +147,13 @@ module ndb_snapshot
 
   assign free = ~busy | snap.release_buffer;
   assign desc_free = !snap.valid || snap.ready;
-  assign capture = hit_q && valid_q && (free != '0) && desc_free;
+  // A dropped snapshot waiting for the descriptor channel goes ahead of the
+  // next capture, which keeps the descriptors in sample order
+  logic   drop_pend;
+  index_t drop_index;
+  logic   send_drop;
+
+  assign capture = hit_q && valid_q && (free != '0) && desc_free && !drop_pend;
   assign capture_drop = hit_q && !capture;
   assign capture_buffer = !free[0];
 
@@ -222,6 +231,26 @@ module ndb_snapshot
     send_lone = !capture && desc_free && (lone_valid != '0);
   end
 
+  // Dropped snapshots, cascade roles only. A second drop while one still
+  // waits replaces it.
+  assign send_drop = drop_pend && desc_free && !send_lone;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      drop_pend <= 1'b0;
+    end else if (cascade && capture_drop) begin
+      drop_pend <= 1'b1;
+    end else if (send_drop) begin
+      drop_pend <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_drop) begin
+      drop_index <= hit_index_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
       slot_valid <= '0;
@@ -277,7 +306,7 @@ module ndb_snapshot
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
       snap.valid <= 1'b0;
-    end else if (capture || send_lone) begin
+    end else if (capture || send_lone || send_drop) begin
       snap.valid <= 1'b1;
     end else if (snap.ready) begin
       snap.valid <= 1'b0;
@@ -287,16 +316,24 @@ module ndb_snapshot
   always_ff @(posedge clk) begin
     if (capture) begin
       snap.has_data    <= 1'b1;
+      snap.dropped     <= 1'b0;
       snap.buffer      <= capture_buffer;
       snap.index       <= hit_index_q;
       snap.event_valid <= attach_valid;
       snap.event_op    <= attach_op;
     end else if (send_lone) begin
       snap.has_data    <= 1'b0;
+      snap.dropped     <= 1'b0;
       snap.buffer      <= 1'b0;
       snap.index       <= index_q;
       snap.event_valid <= lone_valid;
       snap.event_op    <= lone_op;
+    end else if (send_drop) begin
+      snap.has_data    <= 1'b0;
+      snap.dropped     <= 1'b1;
+      snap.buffer      <= 1'b0;
+      snap.index       <= drop_index;
+      snap.event_valid <= '0;
     end
   end
 

@@ -11,6 +11,7 @@ interface ndb_snap_if #(
   logic valid;
   logic ready;
   logic has_data;
+  logic dropped;  // cascade roles: a dropped snapshot, has_data low
   logic buffer;  // ping-pong buffer holding the snapshot
   index_t index;
   logic [NumBeam-1:0] event_valid;  // engine events applied before this snapshot
@@ -21,11 +22,11 @@ interface ndb_snap_if #(
   logic [1:0] release_buffer;  // one clock
 
   modport former(
-      output valid, has_data, buffer, index, event_valid, event_op, x,
+      output valid, has_data, dropped, buffer, index, event_valid, event_op, x,
       input ready, release_buffer
   );
   modport engine(
-      input valid, has_data, buffer, index, event_valid, event_op, x,
+      input valid, has_data, dropped, buffer, index, event_valid, event_op, x,
       output ready, release_buffer
   );
 endinterface

@@ -445,6 +445,7 @@ module ndb_top
       .clk          (clk),
       .rst_n        (snapshot_rst_n),
       .soft_rst     (snapshot_soft_rst),
+      .cascade      (cas_cfg.role != RoleStandalone),
       .in           (cal_stream),
       .cfg          (adapt_cfg),
       .drop         (snap_drop),

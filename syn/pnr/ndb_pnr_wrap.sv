@@ -180,6 +180,7 @@
 `define NDB_PNR_SNAP_PORTS(p, fwd, back, NE, NB) \
   fwd logic p``_valid, \
   fwd logic p``_has_data, \
+  fwd logic p``_dropped, \
   fwd logic p``_buffer, \
   fwd ndb_pkg::index_t p``_index, \
   fwd logic [NB-1:0] p``_event_valid, \
@@ -191,6 +192,7 @@
 `define NDB_PNR_SNAP_FWD(A, B) \
   assign A``valid = B``valid; \
   assign A``has_data = B``has_data; \
+  assign A``dropped = B``dropped; \
   assign A``buffer = B``buffer; \
   assign A``index = B``index; \
   assign A``event_valid = B``event_valid; \
@@ -387,6 +389,7 @@ module ndb_pnr_snapshot
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic cascade,
     `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, CalWidth),
     input adapt_cfg_t cfg,
     output logic drop,
@@ -627,6 +630,7 @@ module ndb_pnr_engine_seq
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic cascade,
     input adapt_cfg_t cfg,
     `NDB_PNR_SNAP_PORTS(snap, input, output, NumElem, NumBeam),
     output logic rd_en,
@@ -680,7 +684,22 @@ module ndb_pnr_engine_seq
     input logic [1:0] tail_slot_release,
     input logic tail_done_valid,
     input logic [1:0] tail_done_beam,
-    input logic tail_done_trip
+    input logic tail_done_trip,
+    output logic rec_push,
+    output ndb_adapt_pkg::rec_kind_e rec_kind,
+    output logic [1:0] rec_beam,
+    output logic [27:0] rec_snap,
+    output logic [7:0] rec_applied,
+    output logic rec_frozen,
+    input logic rec_ready,
+    input logic [NumBeam-1:0] hold_release,
+    input logic [NumBeam-1:0] hold_applied,
+    input logic dec_taken,
+    input logic [1:0] dec_beam,
+    input logic dec_step,
+    output logic [NumBeam-1:0] dec_reload,
+    output logic [NumBeam-1:0] dec_commit_due,
+    output logic [NumBeam-1:0] dec_acquiring
 );
   ndb_snap_if #(.NumElem(NumElem), .NumBeam(NumBeam)) snap ();
   ndb_page_if #(.NumElem(NumElem), .NumBeam(NumBeam)) page ();
@@ -817,14 +836,18 @@ module ndb_pnr_engine_update
     input logic rst_async_n,
     input logic rst_sync_n,
     input logic soft_rst_early,
+    input logic cascade,
     input logic result_valid,
     input logic result_slot,
     input cplx24_t result_in_gain,
     input logic [5:0] result_in_exp,
+    input logic [4:0] result_in_leak,
     input logic [1:0][1:0] slot_beam,
     input logic [1:0][5:0] slot_num_aux,
     input logic [1:0][4:0] slot_leak,
     input logic [1:0][31:0] slot_guard,
+    input logic [NumBeam-1:0] trip_valid,
+    output logic [NumBeam-1:0][55:0] wa_norm,
     output logic mul_slot,
     output logic [5:0] mul_entry,
     output cplx24_t mul_u1_wa,
@@ -907,6 +930,7 @@ module ndb_pnr_engine_step
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic cascade,
     input logic ctx_write,
     input logic ctx_slot,
     input logic [1:0] ctx_beam,
@@ -929,6 +953,19 @@ module ndb_pnr_engine_step
     input logic signed [55:0] sum_a_re,
     input logic signed [55:0] sum_a_im,
     input cplx24_t [1:0] d_hold,
+    output logic con_valid,
+    output logic signed [27:0] con_e_re,
+    output logic signed [27:0] con_e_im,
+    output logic [55:0] con_q,
+    input logic dec_valid,
+    input logic [1:0] dec_beam,
+    input logic signed [27:0] dec_e_re,
+    input logic signed [27:0] dec_e_im,
+    input logic [55:0] dec_q,
+    input logic [3:0] dec_mu,
+    input logic [3:0] dec_smooth,
+    input logic dec_reload,
+    input logic [31:0] dec_delta,
     output logic recip_valid,
     output logic [23:0] recip_mantissa,
     output logic [2*WaWidth+6:0] recip_side,

@@ -1,0 +1,178 @@
+// Contribution records of a cascade role, in key order
+//
+// The sequencer queues one record per snapshot and beam, already in key
+// order. A pass record takes the norm of its beam's wa when it is queued, and
+// waits at the head for its e and q, which the step stage hands over in pass
+// order. Every other kind leaves as soon as it reaches the head.
+module ndb_adapt_contrib
+  import ndb_pkg::*;
+  import ndb_adapt_pkg::*;
+  import ndb_cascade_pkg::*;
+#(
+    parameter  int unsigned NumBeam  = 4,
+    localparam int unsigned SumWidth = 28,
+    localparam int unsigned AccWidth = 56
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // Records from the sequencer
+    input  logic             rec_push,
+    input  rec_kind_e        rec_kind,
+    input  logic      [ 1:0] rec_beam,
+    input  logic      [27:0] rec_snap,
+    input  logic      [ 7:0] rec_applied,
+    input  logic             rec_frozen,
+    output logic             rec_ready,
+
+    input logic [NumBeam-1:0][AccWidth-1:0] wa_norm,
+
+    // e and q of each pass
+    input logic                       con_valid,
+    input logic signed [SumWidth-1:0] con_e_re,
+    input logic signed [SumWidth-1:0] con_e_im,
+    input logic        [AccWidth-1:0] con_q,
+
+    output logic     contrib_valid,
+    output contrib_t contrib,
+
+    // A pass record has left, its hold time starts
+    output logic       pass_end,
+    output logic [1:0] pass_end_beam
+);
+
+  localparam int unsigned Depth = 8;
+  localparam int unsigned PtrWidth = $clog2(Depth);
+  localparam int unsigned SumDepth = 4;
+  localparam int unsigned SumPtrWidth = $clog2(SumDepth);
+  localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
+
+  typedef struct packed {
+    rec_kind_e kind;
+    logic [1:0] beam;
+    logic [27:0] snap;
+    logic [7:0] applied;
+    logic frozen;
+    logic [AccWidth-1:0] norm;
+  } entry_t;
+
+  typedef struct packed {
+    logic signed [SumWidth-1:0] e_re;
+    logic signed [SumWidth-1:0] e_im;
+    logic [AccWidth-1:0] q;
+  } sums_t;
+
+  entry_t [Depth-1:0] queue;
+  logic [PtrWidth-1:0] rd_ptr;
+  logic [PtrWidth-1:0] wr_ptr;
+  logic [PtrWidth:0] count;
+
+  sums_t [SumDepth-1:0] sums;
+  logic [SumPtrWidth-1:0] sums_rd_ptr;
+  logic [SumPtrWidth-1:0] sums_wr_ptr;
+  logic [SumPtrWidth:0] sums_count;
+
+  entry_t head;
+  sums_t head_sums;
+  logic emit;
+
+  assign head = queue[rd_ptr];
+  assign head_sums = sums[sums_rd_ptr];
+  assign emit = count != '0 && (head.kind != KindPass || sums_count != '0);
+
+  // The push decided in this clock lands one clock later
+  assign rec_ready = (32'(count) + 32'(rec_push)) < Depth;
+
+  // Record queue
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rd_ptr <= '0;
+      wr_ptr <= '0;
+      count  <= '0;
+    end else begin
+      if (rec_push) begin
+        wr_ptr <= wr_ptr + 1'b1;
+      end
+      if (emit) begin
+        rd_ptr <= rd_ptr + 1'b1;
+      end
+      count <= count + (PtrWidth + 1)'(rec_push) - (PtrWidth + 1)'(emit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_push) begin
+      queue[wr_ptr] <= '{
+          kind: rec_kind,
+          beam: rec_beam,
+          snap: rec_snap,
+          applied: rec_applied,
+          frozen: rec_frozen,
+          norm: (rec_kind == KindPass) ? wa_norm[BeamIndexWidth'(rec_beam)] : '0
+      };
+    end
+  end
+
+  // Sums of the passes, in pass order
+  logic sums_pop;
+  assign sums_pop = emit && head.kind == KindPass;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      sums_rd_ptr <= '0;
+      sums_wr_ptr <= '0;
+      sums_count  <= '0;
+    end else begin
+      if (con_valid) begin
+        sums_wr_ptr <= sums_wr_ptr + 1'b1;
+      end
+      if (sums_pop) begin
+        sums_rd_ptr <= sums_rd_ptr + 1'b1;
+      end
+      sums_count <= sums_count + (SumPtrWidth + 1)'(con_valid) - (SumPtrWidth + 1)'(sums_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (con_valid) begin
+      sums[sums_wr_ptr] <= '{e_re: con_e_re, e_im: con_e_im, q: con_q};
+    end
+  end
+
+  // Record out
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      contrib_valid <= 1'b0;
+      pass_end      <= 1'b0;
+    end else begin
+      contrib_valid <= emit;
+      pass_end      <= sums_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      contrib.beam    <= head.beam;
+      contrib.is_void <= head.kind != KindPass;
+      contrib.frozen  <= head.frozen;
+      contrib.timeout <= 1'b0;
+      contrib.fault   <= head.kind == KindFault;
+      contrib.applied <= head.applied;
+      contrib.snap    <= head.snap;
+      if (head.kind == KindPass) begin
+        contrib.e_re <= head_sums.e_re;
+        contrib.e_im <= head_sums.e_im;
+        contrib.q    <= head_sums.q;
+        contrib.norm <= head.norm;
+      end else begin
+        contrib.e_re <= '0;
+        contrib.e_im <= '0;
+        contrib.q    <= '0;
+        contrib.norm <= '0;
+      end
+      pass_end_beam <= head.beam;
+    end
+  end
+
+endmodule
