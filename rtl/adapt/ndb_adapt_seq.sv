@@ -330,9 +330,9 @@ module ndb_adapt_seq
           loose_now = '0;
         end
         if (accept) begin
-          if (snap.has_data || snap.dropped) begin
+          if (snap.has_data || (cascade && snap.dropped)) begin
             item_t item;
-            item.dropped = snap.dropped;
+            item.dropped = !snap.has_data;
             item.buffer  = snap.buffer;
             item.index   = snap.index;
             for (int beam = 0; beam < NumBeam; beam++) begin
