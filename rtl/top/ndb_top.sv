@@ -429,7 +429,14 @@ module ndb_top
     end
   end
 
-  // Adaptation cluster
+  // Adaptation cluster. Its record ports wait for the record path in
+  // ndb_cascade, and until then the engine runs standalone in every role.
+  cas_role_e                                       engine_role;
+  logic                                            engine_contrib_valid;
+  contrib_t                                        engine_contrib;
+  logic                                            engine_merged_ready;
+  logic                                            engine_decided_valid;
+  update_t                                         engine_decided;
   logic                                            snap_drop;
   logic        [       NumBeam-1:0]                pending_valid;
   logic        [       NumBeam-1:0]                pending_page;
@@ -445,7 +452,7 @@ module ndb_top
       .clk          (clk),
       .rst_n        (snapshot_rst_n),
       .soft_rst     (snapshot_soft_rst),
-      .cascade      (cas_cfg.role != RoleStandalone),
+      .cascade      (engine_role != RoleStandalone),
       .in           (cal_stream),
       .cfg          (adapt_cfg),
       .drop         (snap_drop),
@@ -472,8 +479,33 @@ module ndb_top
       .mem          (mem_engine),
       .update_valid (update_valid),
       .update_beam  (update_beam),
-      .update_wa    (update_wa)
+      .update_wa    (update_wa),
+      .role            (engine_role),
+      .hold_timeout    (cas_cfg.timeout_hold),
+      .index           (ingest_stat.index),
+      .contrib_valid   (engine_contrib_valid),
+      .contrib         (engine_contrib),
+      .merged_valid    (1'b0),
+      .merged_ready    (engine_merged_ready),
+      .merged          ('0),
+      .decided_valid   (engine_decided_valid),
+      .decided         (engine_decided),
+      .rec_update_valid(1'b0),
+      .rec_update      ('0),
+      .rec_update_apply('0),
+      .rec_update_late (1'b0)
   );
+
+  assign engine_role = RoleStandalone;
+
+  logic unused_engine_records;
+  assign unused_engine_records = ^{
+    engine_contrib_valid,
+    engine_contrib,
+    engine_merged_ready,
+    engine_decided_valid,
+    engine_decided
+  };
 
   always_comb begin
     adapt_stat            = engine_stat;
