@@ -234,6 +234,10 @@ module ndb_adapt_tail
   assign result_gain      = cascade ? wb_gain : step_gain;
   assign result_exp       = cascade ? wb_exp : step_exp;
 
+  // The upper beam bit goes unused below three beams
+  logic unused_beam;
+  assign unused_beam = ^wb_beam;
+
   ndb_recip #(
       .SideWidth(SideWidth)
   ) u_recip (

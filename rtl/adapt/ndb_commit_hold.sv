@@ -82,4 +82,8 @@ module ndb_commit_hold
     commit.owned = formed.owned;
   end
 
+  // The upper beam bit goes unused below three beams
+  logic unused_beam;
+  assign unused_beam = ^capture_beam;
+
 endmodule
