@@ -4,8 +4,13 @@
 // writes committed weights into the shadow banks. It also answers the staging
 // window and PAGE_CMD, and locks every page that an unfrozen beam uses or that
 // an engine-control event on its way will select.
+//
+// In a cascade role the passes end in contribution records and wait for
+// their update records, and on the last chip the engine also decides the
+// updates. The weights of a held pass wait in ndb_commit_hold.
 module ndb_engine
   import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
 #(
     parameter int unsigned NumElem = 16,
     parameter int unsigned NumBeam = 4
@@ -29,7 +34,23 @@ module ndb_engine
 
     output logic                                     update_valid,
     output logic [               1:0]                update_beam,
-    output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa
+    output logic [NumElem*StTaps-1:0][2*WaWidth-1:0] update_wa,
+
+    // Distributed adaptation
+    input  cas_role_e        role,
+    input  logic      [15:0] hold_timeout,
+    input  index_t           index,
+    output logic             contrib_valid,
+    output contrib_t         contrib,
+    input  logic             merged_valid,
+    output logic             merged_ready,
+    input  contrib_t         merged,
+    output logic             decided_valid,
+    output update_t          decided,
+    input  logic             rec_update_valid,
+    input  update_t          rec_update,
+    input  index_t           rec_update_apply,
+    input  logic             rec_update_late
 );
 
   localparam int unsigned Entries = NumElem * StTaps;
@@ -52,6 +73,21 @@ module ndb_engine
       .NumElem(NumElem),
       .NumBeam(NumBeam)
   ) page_bus ();
+
+  ndb_commit_if #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) formed_bus ();
+
+  logic cascade;
+  logic last;
+  logic [NumBeam-1:0] commit_write;
+  logic late_update;
+  logic hold_expired;
+  adapt_stat_t status_stat;
+
+  assign cascade = role != RoleStandalone;
+  assign last = role == RoleLast;
 
   logic                                  rd_en;
   logic   [        1:0]                  rd_beam;
@@ -88,6 +124,24 @@ module ndb_engine
       .rst_async_n      (rst_async_n),
       .rst_sync_n       (rst_sync_n),
       .soft_rst_early   (soft_rst_early),
+      .cascade          (cascade),
+      .last             (last),
+      .hold_timeout     (hold_timeout),
+      .index            (index),
+      .contrib_valid    (contrib_valid),
+      .contrib          (contrib),
+      .merged_valid     (merged_valid),
+      .merged_ready     (merged_ready),
+      .merged           (merged),
+      .decided_valid    (decided_valid),
+      .decided          (decided),
+      .rec_update_valid (rec_update_valid),
+      .rec_update       (rec_update),
+      .rec_update_apply (rec_update_apply),
+      .rec_update_late  (rec_update_late),
+      .commit_write     (commit_write),
+      .late_update      (late_update),
+      .hold_expired     (hold_expired),
       .cfg              (cfg),
       .snap             (snap),
       .rd_en            (rd_en),
@@ -158,12 +212,27 @@ module ndb_engine
       .page       (page_bus.commit),
       .auto_swap  (auto_swap),
       .owned      (~frozen),
-      .commit     (commit),
+      .commit     (formed_bus),
       .done_valid (commit_done),
       .done_beam  (commit_done_beam),
       .done_commit(commit_done_commit),
       .done_guard (commit_done_guard),
       .idle       (commit_idle)
+  );
+
+  // Held commits of cascade roles
+  ndb_commit_hold #(
+      .NumElem(NumElem),
+      .NumBeam(NumBeam)
+  ) u_commit_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .soft_rst     (soft_rst),
+      .capture_valid(cascade && commit_done && !commit_done_guard),
+      .capture_beam (commit_done_beam),
+      .write_req    (commit_write),
+      .formed       (formed_bus),
+      .commit       (commit)
   );
 
   // Trajectory record select and status
@@ -190,9 +259,16 @@ module ndb_engine
       .update_beam       (update_beam),
       .commit_valid      (commit.valid),
       .commit_beam       (commit.beam),
-      .stat              (stat)
+      .stat              (status_stat)
   );
 
-  assign traj.weight = commit.weight;
+  always_comb begin
+    stat              = status_stat;
+    stat.late_update  = late_update;
+    stat.hold_timeout = hold_expired;
+  end
+
+  assign traj.weight = formed_bus.weight;
+
 
 endmodule
