@@ -370,23 +370,18 @@ module ndb_top
       .out     (partials)
   );
 
-  // Record path left open until the engine side is connected
-  logic     cas_merged_valid;
-  contrib_t cas_merged;
-  logic     cas_rec_update_valid;
-  update_t  cas_rec_update;
-  index_t   cas_rec_update_apply;
-  logic     cas_rec_update_late;
-  logic     unused_cas_records;
-
-  assign unused_cas_records = ^{
-    cas_merged_valid,
-    cas_merged,
-    cas_rec_update_valid,
-    cas_rec_update,
-    cas_rec_update_apply,
-    cas_rec_update_late
-  };
+  // Records between the engine and the cascade's record path
+  logic     rec_contrib_valid;
+  contrib_t rec_contrib;
+  logic     rec_merged_valid;
+  logic     rec_merged_ready;
+  contrib_t rec_merged;
+  logic     rec_decided_valid;
+  update_t  rec_decided;
+  logic     rec_update_valid;
+  update_t  rec_update;
+  index_t   rec_update_apply;
+  logic     rec_update_late;
 
   // Cascade links, partial-sum adder and final rounding
   ndb_cascade #(
@@ -417,18 +412,18 @@ module ndb_top
       .ret_out_valid    (ret_out_valid),
       .ret_out_rec      (ret_out_rec),
       .index            (ingest_stat.index),
-      .frame            (1'b0),
-      .contrib_valid    (1'b0),
-      .contrib          ('0),
-      .merged_valid     (cas_merged_valid),
-      .merged_ready     (1'b0),
-      .merged           (cas_merged),
-      .decided_valid    (1'b0),
-      .decided          ('0),
-      .rec_update_valid (cas_rec_update_valid),
-      .rec_update       (cas_rec_update),
-      .rec_update_apply (cas_rec_update_apply),
-      .rec_update_late  (cas_rec_update_late)
+      .frame            (raw_stream.valid && raw_stream.frame),
+      .contrib_valid    (rec_contrib_valid),
+      .contrib          (rec_contrib),
+      .merged_valid     (rec_merged_valid),
+      .merged_ready     (rec_merged_ready),
+      .merged           (rec_merged),
+      .decided_valid    (rec_decided_valid),
+      .decided          (rec_decided),
+      .rec_update_valid (rec_update_valid),
+      .rec_update       (rec_update),
+      .rec_update_apply (rec_update_apply),
+      .rec_update_late  (rec_update_late)
   );
 
   logic [NumBeam-1:0]      beam_drop;
@@ -460,14 +455,7 @@ module ndb_top
     end
   end
 
-  // Adaptation cluster. Its record ports wait for the record path in
-  // ndb_cascade, and until then the engine runs standalone in every role.
-  cas_role_e                                       engine_role;
-  logic                                            engine_contrib_valid;
-  contrib_t                                        engine_contrib;
-  logic                                            engine_merged_ready;
-  logic                                            engine_decided_valid;
-  update_t                                         engine_decided;
+  // Adaptation cluster
   logic                                            snap_drop;
   logic        [       NumBeam-1:0]                pending_valid;
   logic        [       NumBeam-1:0]                pending_page;
@@ -483,7 +471,7 @@ module ndb_top
       .clk          (clk),
       .rst_n        (snapshot_rst_n),
       .soft_rst     (snapshot_soft_rst),
-      .cascade      (engine_role != RoleStandalone),
+      .cascade      (cas_cfg.role != RoleStandalone),
       .in           (cal_stream),
       .cfg          (adapt_cfg),
       .drop         (snap_drop),
@@ -511,32 +499,21 @@ module ndb_top
       .update_valid (update_valid),
       .update_beam  (update_beam),
       .update_wa    (update_wa),
-      .role            (engine_role),
+      .role            (cas_cfg.role),
       .hold_timeout    (cas_cfg.timeout_hold),
       .index           (ingest_stat.index),
-      .contrib_valid   (engine_contrib_valid),
-      .contrib         (engine_contrib),
-      .merged_valid    (1'b0),
-      .merged_ready    (engine_merged_ready),
-      .merged          ('0),
-      .decided_valid   (engine_decided_valid),
-      .decided         (engine_decided),
-      .rec_update_valid(1'b0),
-      .rec_update      ('0),
-      .rec_update_apply('0),
-      .rec_update_late (1'b0)
+      .contrib_valid   (rec_contrib_valid),
+      .contrib         (rec_contrib),
+      .merged_valid    (rec_merged_valid),
+      .merged_ready    (rec_merged_ready),
+      .merged          (rec_merged),
+      .decided_valid   (rec_decided_valid),
+      .decided         (rec_decided),
+      .rec_update_valid(rec_update_valid),
+      .rec_update      (rec_update),
+      .rec_update_apply(rec_update_apply),
+      .rec_update_late (rec_update_late)
   );
-
-  assign engine_role = RoleStandalone;
-
-  logic unused_engine_records;
-  assign unused_engine_records = ^{
-    engine_contrib_valid,
-    engine_contrib,
-    engine_merged_ready,
-    engine_decided_valid,
-    engine_decided
-  };
 
   always_comb begin
     adapt_stat            = engine_stat;
