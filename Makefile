@@ -85,12 +85,12 @@ $(LINT_SLANG): lint-slang-%:
 	$(SLANG) $(SLANG_LINT) $(call build_files,$*) --top $(call build_top,$*) \
 	  $(addprefix -G ,$(call build_params,$*)) 2>&1 | tee $(BUILD)/lint/slang-$*.log
 
-# The firmware's register header must compile cleanly as C and as C++
+# The firmware's register header must compile cleanly as C and as C++, and
+# dv/ndb_regs_check.c fails to compile on a value that differs from the
+# specification
 lint-header:
-	printf '#include "ndb_regs.h"\nint main(void) { return NDB_ID_RESET == 0u; }\n' | \
-	  gcc -std=c99 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c -
-	printf '#include "ndb_regs.h"\nint main() { return NDB_ID_RESET == 0u; }\n' | \
-	  g++ -std=c++11 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c++ -
+	gcc -std=c99 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c dv/ndb_regs_check.c
+	g++ -std=c++11 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c++ dv/ndb_regs_check.c
 
 # Elaboration, one Yosys run per build, side by side under make -j
 ELAB := $(addprefix elab-,$(BUILDS))

@@ -1702,9 +1702,12 @@ on one chip and adapting on the other, and every merge of that beam times out
 before the frozen record arrives, so the disagreement is never seen and no
 trip follows.
 
-**Registers.** These registers are added to the register map with the RTL.
+**Registers.** The record protocol has these registers.
 Their counters behave as every counter, and each count raises
-``IRQ_STATUS.CAS_LINK_ERR``, except ``CAS_FAULT_CNT``.
+``IRQ_STATUS.CAS_LINK_ERR``, except ``CAS_FAULT_CNT``. ``CAS_APPLY_LEAD`` and
+``CAS_TIMEOUT`` can be changed only in soft reset, with the PSLVERR rule of
+``CAS_CTRL`` and ``CAS_LAG`` (see Roles), so no record is timed against two
+settings.
 
 .. list-table::
    :header-rows: 1

@@ -193,7 +193,12 @@ Tests
        ``4'b1111``, read-write field masks, covariance and capture registers
        reading zero with their windows answering PSLVERR, counters cleared by
        any write, write-one-to-clear bits, ``irq`` as the OR of enabled
-       status bits, the index advancing two samples a clock
+       status bits, the index advancing two samples a clock. The record
+       timing registers of the cascade must refuse a change outside soft
+       reset and keep a value written in it, and ``IRQ_ENABLE.CAS_FAULT``
+       must be writable. A standalone chip counts no records and never
+       raises ``CAS_FAULT``, so the record counters and that bit are only
+       seen at zero here
      - Register file
    * - ``staging_window``
      - Every word of ``WIN_STAGING`` written and read back, and a write with a
@@ -1779,14 +1784,18 @@ reading.
        standalone latency limit
    * - ``cas_roles``
      - Reset values of the cascade registers, PSLVERR and no change for a
-       ``ROLE`` or ``CAS_LAG`` write outside soft reset, no error for a
-       write of the held value or in soft reset, 0x714 and 0x718 unmapped,
-       an absent beam's counter unmapped, and zero link outputs for 1,536
-       clocks in the standalone and last roles
+       ``ROLE``, ``CAS_LAG``, ``CAS_APPLY_LEAD`` or ``CAS_TIMEOUT`` write
+       outside soft reset, no error for a write of the held value or in soft
+       reset, the record timing kept through the soft reset, the record
+       counters reading zero after a write, the word after
+       ``CAS_FAULT_CNT`` and an absent beam's counter unmapped, and zero
+       link outputs for 1,536 clocks in the standalone and last roles
    * - ``cas_first_access``
      - A ``CAS_LAG`` write back to back with the ``CTRL`` write that ends a
        soft reset (rejected), and a read started in the first clock after
-       ``rst_n`` is released (reset value)
+       ``rst_n`` is released (reset value). ``CAS_APPLY_LEAD`` and
+       ``CAS_TIMEOUT``, written in the soft reset, must read their reset
+       values after ``rst_n``
    * - ``cas_link_errors``
      - Hops of 16 clocks. On one hop (the first of two chips, the middle of
        four) a dropped beat, a beat 10 clocks late that takes the slot of a

@@ -36,9 +36,10 @@ REGS = [
         ("CAP_AXI_ERR", 13, 13, "AXI error response"),
         ("COV_READY", 14, 14, "Covariance result latched"),
         ("SNAP_DROP", 15, 15, "Snapshot dropped"),
-        ("CAS_LINK_ERR", 16, 16, "Cascade link error or incomplete beat")]),
+        ("CAS_LINK_ERR", 16, 16, "Cascade link error or incomplete beat"),
+        ("CAS_FAULT", 17, 17, "A cascade fault tripped a beam (last chip)")]),
     ("IRQ_ENABLE", 0x018, "RW", 0, "Interrupt enable, same bits as IRQ_STATUS", [
-        ("ENABLE", 16, 0, "Enable per status bit")]),
+        ("ENABLE", 17, 0, "Enable per status bit")]),
     ("INDEX_LO", 0x020, "RO", 0, "Current sample index, low word; reading it captures INDEX_HI", []),
     ("INDEX_HI", 0x024, "RO", 0, "Sample index high word captured by the last INDEX_LO read", []),
     ("FRAME_INDEX_LO", 0x028, "RO", 0, "Index of the last frame start, low word; reading it captures FRAME_INDEX_HI", []),
@@ -168,7 +169,11 @@ REGS = [
         ("ALIGNED", 0, 0, "Partial-sum link aligned"),
         ("LAG_VALID", 1, 1, "A lag has been measured since rst_n"),
         ("LAG", 15, 8, "Lag measured at the last upstream frame marker, in clocks")]),
-    # 0x714 and 0x718 stay free for the record apply lead and time-out
+    ("CAS_APPLY_LEAD", 0x714, "RW", 0x60, "Apply lead of update records, written only in soft reset", [
+        ("LEAD", 15, 0, "Clocks from a decision of the last chip to the apply index")]),
+    ("CAS_TIMEOUT", 0x718, "RW", 0x00E00070, "Record time-outs, written only in soft reset", [
+        ("MERGE", 15, 0, "Clocks a record waits at a merge for its partner"),
+        ("HOLD", 31, 16, "Clocks a pass waits for its update record")]),
 
     ("CAS_INCOMPLETE_CNT", 0x740, "CNT", 0, "Beam b at 0x740 + 4b: beats formed without the upstream partial", []),
     ("CAS_MISSING_CNT", 0x750, "CNT", 0, "Local beats that found no upstream beat while aligned", []),
@@ -178,6 +183,13 @@ REGS = [
     ("CAS_ALIGN_CNT", 0x760, "CNT", 0, "Partial-sum link alignments achieved", []),
     ("CAS_SEQ_ERR_CNT", 0x764, "CNT", 0, "Record words out of sequence on the partial-sum link", []),
     ("CAS_RET_SEQ_ERR_CNT", 0x768, "CNT", 0, "Record words out of sequence on the return link", []),
+    ("CAS_REC_DROP_CNT", 0x76C, "CNT", 0, "Records and words discarded by a receiver or at a hop", []),
+    ("CAS_STALE_CNT", 0x770, "CNT", 0, "Stale upstream records discarded at the merge", []),
+    ("CAS_DISAGREE_CNT", 0x774, "CNT", 0, "Trip requests formed at this chip's merge", []),
+    ("CAS_MERGE_TIMEOUT_CNT", 0x778, "CNT", 0, "Records popped alone by the merge time-out", []),
+    ("CAS_LATE_UPDATE_CNT", 0x77C, "CNT", 0, "Update records taken at or after their apply index", []),
+    ("CAS_HOLD_TIMEOUT_CNT", 0x780, "CNT", 0, "Passes given up for want of an update record", []),
+    ("CAS_FAULT_CNT", 0x784, "CNT", 0, "Trips decided on a trip request (last chip)", []),
 ]
 
 # (name, base, words, access, description)

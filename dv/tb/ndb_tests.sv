@@ -827,6 +827,15 @@ class ndb_tests;
     add_reg(entries, AddrCapStatus, ResetCapStatus, "CAP_STATUS");
     add_reg(entries, AddrCapErrAddrLo, ResetCapErrAddrLo, "CAP_ERR_ADDR_LO");
     add_reg(entries, AddrCapErrAddrHi, ResetCapErrAddrHi, "CAP_ERR_ADDR_HI");
+    add_reg(entries, AddrCasApplyLead, 32'd96, "CAS_APPLY_LEAD");
+    add_reg(entries, AddrCasTimeout, 32'h00E0_0070, "CAS_TIMEOUT");
+    add_reg(entries, AddrCasRecDropCnt, 0, "CAS_REC_DROP_CNT");
+    add_reg(entries, AddrCasStaleCnt, 0, "CAS_STALE_CNT");
+    add_reg(entries, AddrCasDisagreeCnt, 0, "CAS_DISAGREE_CNT");
+    add_reg(entries, AddrCasMergeTimeoutCnt, 0, "CAS_MERGE_TIMEOUT_CNT");
+    add_reg(entries, AddrCasLateUpdateCnt, 0, "CAS_LATE_UPDATE_CNT");
+    add_reg(entries, AddrCasHoldTimeoutCnt, 0, "CAS_HOLD_TIMEOUT_CNT");
+    add_reg(entries, AddrCasFaultCnt, 0, "CAS_FAULT_CNT");
   endfunction
 
   task automatic check_table(reg_value_t entries[$], string when);
@@ -837,7 +846,7 @@ class ndb_tests;
   // Field masks for a write of all ones
   function automatic void rw_table(ref reg_value_t entries[$]);
     add_reg(entries, AddrCtrl, 32'h3, "CTRL");
-    add_reg(entries, AddrIrqEnable, 32'((64'(1) << IrqEnableEnableWidth) - 1), "IRQ_ENABLE");
+    add_reg(entries, AddrIrqEnable, 32'h0003_FFFF, "IRQ_ENABLE");
     add_reg(entries, AddrIngCfg, 32'hF, "ING_CFG");
     add_reg(entries, AddrFramePeriod, 32'hFFFF, "FRAME_PERIOD");
     add_reg(entries, AddrElemMask, 32'(env.all_lanes()), "ELEM_MASK");
@@ -926,6 +935,9 @@ class ndb_tests;
         18'h004FC,
         18'h00514,
         18'h00624,
+        18'h0071C,
+        18'h0076E,
+        18'h00788,
         18'h00FFC,
         18'h01C00,
         18'h02100,
@@ -963,6 +975,8 @@ class ndb_tests;
     env.apb.wr(AddrCmdIndexHi, 0);
     env.clocks(20);
     check_table(resets, "after restoring");
+    record_regs();
+    check_table(resets, "after the record registers");
 
     // events for the sticky bits and counters: an alignment, a valid gap and
     // an overrange burst
@@ -1016,6 +1030,63 @@ class ndb_tests;
     env.apb.read(AddrStatus, data, err);
     env.check(!err && data[0], "STATUS.ALIGNED low while aligned");
     check_stream_progress(100);
+  endtask
+
+  // Record timing of the cascade changes only in soft reset, and its counters
+  // clear on any write. A standalone chip never counts records, so their
+  // counting is left to the multi-chip tests.
+  task automatic record_regs();
+    logic [17:0] counters[$];
+    bit err;
+    expect_error(1, AddrCasApplyLead, "CAS_APPLY_LEAD change outside soft reset", 32'd200);
+    expect_error(1, AddrCasTimeout, "CAS_TIMEOUT.MERGE change outside soft reset", 32'h00E0_0071);
+    expect_error(1, AddrCasTimeout, "CAS_TIMEOUT.HOLD change outside soft reset", 32'h00E1_0070);
+    expect_reg(AddrCasApplyLead, 32'd96, "CAS_APPLY_LEAD after rejected writes");
+    expect_reg(AddrCasTimeout, 32'h00E0_0070, "CAS_TIMEOUT after rejected writes");
+    env.apb.write(AddrCasApplyLead, 32'd96, err);
+    env.check(!err, "write of the CAS_APPLY_LEAD held got PSLVERR");
+    env.apb.write(AddrCasTimeout, 32'h00E0_0070, err);
+    env.check(!err, "write of the CAS_TIMEOUT held got PSLVERR");
+
+    env.apb.wr(AddrCtrl, 32'h3);
+    env.apb.wr(AddrCasApplyLead, 32'hFFFF_FFFF);
+    env.apb.wr(AddrCasTimeout, 32'hFFFF_FFFF);
+    expect_reg(AddrCasApplyLead, 32'h0000_FFFF, "CAS_APPLY_LEAD after writing ones in soft reset");
+    expect_reg(AddrCasTimeout, 32'hFFFF_FFFF, "CAS_TIMEOUT after writing ones in soft reset");
+    env.apb.wr(AddrCasApplyLead, 32'd75);
+    env.apb.wr(AddrCasTimeout, 32'h00D0_0065);
+    env.apb.wr(AddrCtrl, 32'h2);
+    expect_reg(AddrCasApplyLead, 32'd75, "CAS_APPLY_LEAD kept after the soft reset");
+    expect_reg(AddrCasTimeout, 32'h00D0_0065, "CAS_TIMEOUT kept after the soft reset");
+    expect_error(1, AddrCasApplyLead, "CAS_APPLY_LEAD back to reset outside soft reset", 32'd96);
+    env.apb.wr(AddrCtrl, 32'h3);
+    env.apb.wr(AddrCasApplyLead, 32'd96);
+    env.apb.wr(AddrCasTimeout, 32'h00E0_0070);
+    env.apb.wr(AddrCtrl, 32'h2);
+
+    counters = '{
+        AddrCasRecDropCnt,
+        AddrCasStaleCnt,
+        AddrCasDisagreeCnt,
+        AddrCasMergeTimeoutCnt,
+        AddrCasLateUpdateCnt,
+        AddrCasHoldTimeoutCnt,
+        AddrCasFaultCnt
+    };
+    foreach (counters[i]) begin
+      env.apb.write(counters[i], 32'h1234_5678, err);
+      env.check(!err, $sformatf("write of the counter at 0x%05h got PSLVERR", counters[i]));
+      expect_reg(counters[i], 0, $sformatf("counter at 0x%05h after a write", counters[i]));
+    end
+
+    // CAS_FAULT is enabled and cleared like every interrupt bit
+    env.apb.wr(AddrIrqEnable, 32'h0002_0000);
+    expect_reg(AddrIrqEnable, 32'h0002_0000, "IRQ_ENABLE with CAS_FAULT alone");
+    env.apb.wr(AddrIrqStatus, 32'h0002_0000);
+    expect_reg(AddrIrqStatus, 0, "IRQ_STATUS after clearing CAS_FAULT");
+    env.clocks(2);
+    env.check(env.apb_vif.irq == 1'b0, "irq high with CAS_FAULT enabled and clear");
+    env.apb.wr(AddrIrqEnable, 0);
   endtask
 
   // Column staging window: plain read and write while no PAGE_CMD runs

@@ -143,8 +143,18 @@ class ndb_cas_tests;
   // ROLE and CAS_LAG change only in soft reset, and the link outputs stay zero in standalone
   task automatic roles();
     int delay[MaxChips];
+    logic [17:0] record_counters[$];
     logic [31:0] data;
     bit err;
+    record_counters = '{
+        AddrCasRecDropCnt,
+        AddrCasStaleCnt,
+        AddrCasDisagreeCnt,
+        AddrCasMergeTimeoutCnt,
+        AddrCasLateUpdateCnt,
+        AddrCasHoldTimeoutCnt,
+        AddrCasFaultCnt
+    };
     foreach (delay[c]) delay[c] = 0;
     env.power_on(delay);
     for (int c = 0; c < env.num_chips; c++) begin
@@ -180,11 +190,38 @@ class ndb_cas_tests;
       chip.apb.write(AddrCasCtrl, 32'(RoleLast), err);
       env.check(!err, $sformatf("chip %0d: write of the ROLE held got PSLVERR", c));
 
-      // room for the later registers stays unmapped
-      chip.apb.read(18'h00714, data, err);
-      env.check(err, "read of 0x00714 completed without PSLVERR");
-      chip.apb.read(18'h00718, data, err);
-      env.check(err, "read of 0x00718 completed without PSLVERR");
+      // record timing, also only in soft reset, and kept through it
+      chip.apb.expect_read(AddrCasApplyLead, 96, "CAS_APPLY_LEAD at reset");
+      chip.apb.expect_read(AddrCasTimeout, 32'h00E0_0070, "CAS_TIMEOUT at reset");
+      chip.apb.write(AddrCasApplyLead, 32'd80, err);
+      env.check(err, $sformatf("chip %0d: CAS_APPLY_LEAD change outside soft reset completed without PSLVERR", c));
+      chip.apb.write(AddrCasTimeout, 32'h00E0_0068, err);
+      env.check(err, $sformatf("chip %0d: CAS_TIMEOUT change outside soft reset completed without PSLVERR", c));
+      chip.apb.expect_read(AddrCasApplyLead, 96, "CAS_APPLY_LEAD after a rejected write");
+      chip.apb.expect_read(AddrCasTimeout, 32'h00E0_0070, "CAS_TIMEOUT after a rejected write");
+      chip.soft_reset(1);
+      chip.apb.write(AddrCasApplyLead, 32'd80, err);
+      env.check(!err, $sformatf("chip %0d: CAS_APPLY_LEAD write in soft reset got PSLVERR", c));
+      chip.apb.write(AddrCasTimeout, 32'h00F0_0068, err);
+      env.check(!err, $sformatf("chip %0d: CAS_TIMEOUT write in soft reset got PSLVERR", c));
+      chip.soft_reset(0);
+      chip.apb.expect_read(AddrCasApplyLead, 80, "CAS_APPLY_LEAD after the soft reset");
+      chip.apb.expect_read(AddrCasTimeout, 32'h00F0_0068, "CAS_TIMEOUT after the soft reset");
+      chip.apb.write(AddrCasTimeout, 32'h00F0_0068, err);
+      env.check(!err, $sformatf("chip %0d: write of the CAS_TIMEOUT held got PSLVERR", c));
+
+      // record counters read zero, and a write clears them
+      foreach (record_counters[i]) begin
+        chip.apb.expect_read(record_counters[i], 0, $sformatf("record counter 0x%05h at reset",
+                                                             record_counters[i]));
+        chip.apb.write(record_counters[i], 32'hFFFF_FFFF, err);
+        env.check(!err, $sformatf("chip %0d: write of the counter at 0x%05h got PSLVERR", c,
+                                  record_counters[i]));
+        chip.apb.expect_read(record_counters[i], 0, $sformatf("record counter 0x%05h after a write",
+                                                             record_counters[i]));
+      end
+      chip.apb.read(AddrCasFaultCnt + 18'h4, data, err);
+      env.check(err, "read past CAS_FAULT_CNT completed without PSLVERR");
       if (env.num_beam < 4) begin
         chip.apb.read(AddrCasIncompleteCnt + 18'(4 * env.num_beam), data, err);
         env.check(err, "CAS_INCOMPLETE_CNT of an absent beam is mapped");
@@ -222,12 +259,16 @@ class ndb_cas_tests;
       chip.soft_reset(1);
       chip.apb.wr(AddrCasCtrl, RoleMiddle);
       chip.apb.wr(AddrCasLag, 9);
+      chip.apb.wr(AddrCasApplyLead, 120);
+      chip.apb.wr(AddrCasTimeout, 32'h0100_0090);
       chip.soft_reset(0);
 
       // back to back with the CTRL write that ended the soft reset
       chip.apb.write(AddrCasLag, 32'd10, err);
       env.check(err, $sformatf("chip %0d: CAS_LAG write in the first clock after the soft reset accepted", c));
       chip.apb.expect_read(AddrCasLag, 9, "CAS_LAG after a write in the first clock after soft reset");
+      chip.apb.expect_read(AddrCasApplyLead, 120, "CAS_APPLY_LEAD written in soft reset");
+      chip.apb.expect_read(AddrCasTimeout, 32'h0100_0090, "CAS_TIMEOUT written in soft reset");
 
       // rst_n, then a read started in the first clock after the release
       chip.lane_vif.rst_n = 1'b0;
@@ -238,6 +279,11 @@ class ndb_cas_tests;
                 "chip %0d: CAS_CTRL read in the first clock after rst_n gave %h err %0b", c, data, err));
       chip.apb.read(AddrCasLag, data, err);
       env.check(!err && data == 0, $sformatf("chip %0d: CAS_LAG after rst_n %h", c, data));
+      chip.apb.read(AddrCasApplyLead, data, err);
+      env.check(!err && data == 96, $sformatf("chip %0d: CAS_APPLY_LEAD after rst_n %h", c, data));
+      chip.apb.read(AddrCasTimeout, data, err);
+      env.check(!err && data == 32'h00E0_0070, $sformatf("chip %0d: CAS_TIMEOUT after rst_n %h", c,
+                                                         data));
     end
   endtask
 

@@ -330,7 +330,9 @@ module ndb_regs
       .wdata       (wdata_q),
       .read_data   (cascade_value),
       .cas_cfg     (cas_cfg),
-      .cas_stat    (cas_stat)
+      .cas_stat    (cas_stat),
+      .late_update (adapt_stat.late_update),
+      .hold_timeout(adapt_stat.hold_timeout)
   );
 
   // Every target is read back by exactly one of the submodules, and the

@@ -1,5 +1,5 @@
-// Cascade registers: role and lag, the hop offset with its coherent high word,
-// link status and the link error counters
+// Cascade registers: role, lag and record timing, the hop offset with its
+// coherent high word, link status and the link and record counters
 module ndb_regs_cascade
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -22,10 +22,12 @@ module ndb_regs_cascade
     input  logic      [         31:0] wdata,
     output logic      [         31:0] read_data,
     output cas_cfg_t                  cas_cfg,
-    input  cas_stat_t                 cas_stat
+    input  cas_stat_t                 cas_stat,
+    input  logic                      late_update,
+    input  logic                      hold_timeout
 );
 
-  localparam int unsigned NumWords = (32'(AddrCasRetSeqErrCnt) - 32'(AddrCasIncompleteCnt)) / 4 + 1;
+  localparam int unsigned NumWords = (32'(AddrCasFaultCnt) - 32'(AddrCasIncompleteCnt)) / 4 + 1;
   localparam int unsigned WordMissing = (32'(AddrCasMissingCnt) - 32'(AddrCasIncompleteCnt)) / 4;
   localparam int unsigned WordLate = (32'(AddrCasLateCnt) - 32'(AddrCasIncompleteCnt)) / 4;
   localparam int unsigned WordIndexErr = (32'(AddrCasIndexErrCnt) - 32'(AddrCasIncompleteCnt)) / 4;
@@ -35,21 +37,46 @@ module ndb_regs_cascade
   localparam int unsigned WordSeqErr = (32'(AddrCasSeqErrCnt) - 32'(AddrCasIncompleteCnt)) / 4;
   localparam int unsigned WordRetSeqErr =
       (32'(AddrCasRetSeqErrCnt) - 32'(AddrCasIncompleteCnt)) / 4;
+  localparam int unsigned WordRecDrop = (32'(AddrCasRecDropCnt) - 32'(AddrCasIncompleteCnt)) / 4;
+  localparam int unsigned WordStale = (32'(AddrCasStaleCnt) - 32'(AddrCasIncompleteCnt)) / 4;
+  localparam int unsigned WordDisagree = (32'(AddrCasDisagreeCnt) - 32'(AddrCasIncompleteCnt)) / 4;
+  localparam int unsigned WordMergeTimeout =
+      (32'(AddrCasMergeTimeoutCnt) - 32'(AddrCasIncompleteCnt)) / 4;
+  localparam int unsigned WordLateUpdate =
+      (32'(AddrCasLateUpdateCnt) - 32'(AddrCasIncompleteCnt)) / 4;
+  localparam int unsigned WordHoldTimeout =
+      (32'(AddrCasHoldTimeoutCnt) - 32'(AddrCasIncompleteCnt)) / 4;
+  localparam int unsigned WordFault = (32'(AddrCasFaultCnt) - 32'(AddrCasIncompleteCnt)) / 4;
   localparam int unsigned WordWidth = $clog2(NumWords);
 
-  // Role and lag. The register file rejects a changing write outside soft
-  // reset before it gets here.
-  cas_role_e                role_q;
-  logic      [LagWidth-1:0] lag_q;
+  localparam int unsigned LeadWidth = CasApplyLeadLeadWidth;
+  localparam int unsigned MergeWidth = CasTimeoutMergeWidth;
+  localparam int unsigned HoldWidth = CasTimeoutHoldWidth;
+
+  // Role, lag and record timing. The register file rejects a changing write
+  // outside soft reset before it gets here.
+  cas_role_e                  role_q;
+  logic      [  LagWidth-1:0] lag_q;
+  logic      [ LeadWidth-1:0] lead_q;
+  logic      [MergeWidth-1:0] merge_q;
+  logic      [ HoldWidth-1:0] hold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      role_q <= cas_role_e'(ResetCasCtrl[CasCtrlRoleLsb+:CasCtrlRoleWidth]);
-      lag_q  <= ResetCasLag[CasLagBeatsLsb+:CasLagBeatsWidth];
+      role_q  <= cas_role_e'(ResetCasCtrl[CasCtrlRoleLsb+:CasCtrlRoleWidth]);
+      lag_q   <= ResetCasLag[CasLagBeatsLsb+:CasLagBeatsWidth];
+      lead_q  <= ResetCasApplyLead[CasApplyLeadLeadLsb+:LeadWidth];
+      merge_q <= ResetCasTimeout[CasTimeoutMergeLsb+:MergeWidth];
+      hold_q  <= ResetCasTimeout[CasTimeoutHoldLsb+:HoldWidth];
     end else if (write && target == RegCas) begin
       case (addr)
         AddrCasCtrl: role_q <= cas_role_e'(wdata[CasCtrlRoleLsb+:CasCtrlRoleWidth]);
         AddrCasLag: lag_q <= wdata[CasLagBeatsLsb+:CasLagBeatsWidth];
+        AddrCasApplyLead: lead_q <= wdata[CasApplyLeadLeadLsb+:LeadWidth];
+        AddrCasTimeout: begin
+          merge_q <= wdata[CasTimeoutMergeLsb+:MergeWidth];
+          hold_q  <= wdata[CasTimeoutHoldLsb+:HoldWidth];
+        end
         default: ;
       endcase
     end
@@ -57,9 +84,9 @@ module ndb_regs_cascade
 
   assign cas_cfg.role          = role_q;
   assign cas_cfg.lag           = lag_q;
-  assign cas_cfg.apply_lead    = 16'd96;
-  assign cas_cfg.timeout_merge = 16'd112;
-  assign cas_cfg.timeout_hold  = 16'd224;
+  assign cas_cfg.apply_lead    = lead_q;
+  assign cas_cfg.timeout_merge = merge_q;
+  assign cas_cfg.timeout_hold  = hold_q;
 
   // Offset high word, captured by the low-word read
   logic [31:0] offset_hi_q;
@@ -85,15 +112,22 @@ module ndb_regs_cascade
   end
 
   always_comb begin
-    inc                 = '0;
-    inc[MaxBeam-1:0]    = {MaxBeam{cas_stat.incomplete}};
-    inc[WordMissing]    = cas_stat.missing;
-    inc[WordLate]       = cas_stat.late;
-    inc[WordIndexErr]   = cas_stat.index_err;
-    inc[WordMarkerLost] = cas_stat.marker_lost;
-    inc[WordAlign]      = cas_stat.align_done;
-    inc[WordSeqErr]     = cas_stat.rec_err;
-    inc[WordRetSeqErr]  = cas_stat.ret_err;
+    inc                   = '0;
+    inc[MaxBeam-1:0]      = {MaxBeam{cas_stat.incomplete}};
+    inc[WordMissing]      = cas_stat.missing;
+    inc[WordLate]         = cas_stat.late;
+    inc[WordIndexErr]     = cas_stat.index_err;
+    inc[WordMarkerLost]   = cas_stat.marker_lost;
+    inc[WordAlign]        = cas_stat.align_done;
+    inc[WordSeqErr]       = cas_stat.rec_err;
+    inc[WordRetSeqErr]    = cas_stat.ret_err;
+    inc[WordRecDrop]      = cas_stat.rec_drop;
+    inc[WordStale]        = cas_stat.stale;
+    inc[WordDisagree]     = cas_stat.disagree;
+    inc[WordMergeTimeout] = cas_stat.merge_timeout;
+    inc[WordLateUpdate]   = late_update;
+    inc[WordHoldTimeout]  = hold_timeout;
+    inc[WordFault]        = cas_stat.fault;
   end
 
   for (genvar w = 0; w < NumWords; w++) begin : g_count
@@ -122,6 +156,11 @@ module ndb_regs_cascade
       case (addr)
         AddrCasCtrl: read_data[CasCtrlRoleLsb+:CasCtrlRoleWidth] = role_q;
         AddrCasLag: read_data[CasLagBeatsLsb+:CasLagBeatsWidth] = lag_q;
+        AddrCasApplyLead: read_data[CasApplyLeadLeadLsb+:LeadWidth] = lead_q;
+        AddrCasTimeout: begin
+          read_data[CasTimeoutMergeLsb+:MergeWidth] = merge_q;
+          read_data[CasTimeoutHoldLsb+:HoldWidth]   = hold_q;
+        end
         AddrCasOffsetLo: read_data = cas_stat.offset[31:0];
         AddrCasOffsetHi: read_data = offset_hi_q;
         AddrCasStatus: begin
@@ -134,20 +173,22 @@ module ndb_regs_cascade
     end
   end
 
-  // A write that would change the role or lag outside soft reset fails in
-  // its first APB clock, so it never reaches the flops above
+  // A write that would change the role, lag or record timing outside soft
+  // reset fails in its first APB clock, so it never reaches the flops above
   always_comb begin
     refuse = 1'b0;
     if (decode_write && !soft_rst) begin
-      if (decode_addr == AddrCasCtrl) begin
-        refuse = decode_wdata[CasCtrlRoleLsb+:CasCtrlRoleWidth] != role_q;
-      end else if (decode_addr == AddrCasLag) begin
-        refuse = decode_wdata[CasLagBeatsLsb+:CasLagBeatsWidth] != lag_q;
-      end
+      case (decode_addr)
+        AddrCasCtrl: refuse = decode_wdata[CasCtrlRoleLsb+:CasCtrlRoleWidth] != role_q;
+        AddrCasLag: refuse = decode_wdata[CasLagBeatsLsb+:CasLagBeatsWidth] != lag_q;
+        AddrCasApplyLead: refuse = decode_wdata[CasApplyLeadLeadLsb+:LeadWidth] != lead_q;
+        AddrCasTimeout: begin
+          refuse = decode_wdata[CasTimeoutMergeLsb+:MergeWidth] != merge_q
+              || decode_wdata[CasTimeoutHoldLsb+:HoldWidth] != hold_q;
+        end
+        default: ;
+      endcase
     end
   end
-
-  logic unused;
-  assign unused = ^{decode_wdata[31:LagWidth], wdata[31:LagWidth]};
 
 endmodule

@@ -290,6 +290,8 @@ module ndb_regs_counters
     adapt_stat.acquiring,
     adapt_stat.swap,
     adapt_stat.swap_index,
+    adapt_stat.late_update,
+    adapt_stat.hold_timeout,
     decode_slot.slot,
     access_slot.present
   };

@@ -86,7 +86,7 @@ package ndb_regs_pkg;
   localparam int unsigned NumPorts = 5;
 
   // Interrupt sources in IRQ_STATUS and IRQ_ENABLE
-  localparam int unsigned IrqWidth = 17;
+  localparam int unsigned IrqWidth = 18;
 
   typedef struct packed {
     target_t target;
@@ -152,7 +152,7 @@ package ndb_regs_pkg;
       result.target = RegBeamCfg;
       result.beam = BeamFieldWidth'(word);
       result.mapped = 32'(word) < num_beam;
-    end else if (addr >= AddrCasIncompleteCnt && addr <= AddrCasRetSeqErrCnt) begin
+    end else if (addr >= AddrCasIncompleteCnt && addr <= AddrCasFaultCnt) begin
       word = window_word(addr, AddrCasIncompleteCnt);
       result.target = RegCasCnt;
       if (32'(word) < MaxBeam) begin
@@ -220,7 +220,8 @@ package ndb_regs_pkg;
         AddrCapAddrLo: result.target = RegCapAddrLo;
         AddrCapAddrHi: result.target = RegCapAddrHi;
         AddrCapStart: result.target = RegCapStart;
-        AddrCasCtrl, AddrCasLag, AddrCasOffsetLo, AddrCasOffsetHi, AddrCasStatus:
+        AddrCasCtrl, AddrCasLag, AddrCasOffsetLo, AddrCasOffsetHi, AddrCasStatus, AddrCasApplyLead,
+            AddrCasTimeout:
         result.target = RegCas;
         default: result.target = RegNone;
       endcase

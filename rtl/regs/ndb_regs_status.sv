@@ -86,7 +86,10 @@ module ndb_regs_status
     irq_set[IrqStatusCovReadyLsb] = cov_stat.ready;
     irq_set[IrqStatusSnapDropLsb] = adapt_stat.snap_drop;
     irq_set[IrqStatusCasLinkErrLsb] = cas_stat.incomplete || cas_stat.missing || cas_stat.late ||
-        cas_stat.index_err || cas_stat.marker_lost || cas_stat.rec_err || cas_stat.ret_err;
+        cas_stat.index_err || cas_stat.marker_lost || cas_stat.rec_err || cas_stat.ret_err ||
+        cas_stat.rec_drop || cas_stat.stale || cas_stat.disagree || cas_stat.merge_timeout ||
+        adapt_stat.late_update || adapt_stat.hold_timeout;
+    irq_set[IrqStatusCasFaultLsb] = cas_stat.fault;
   end
 
   assign irq_clear = (write && target == RegIrqStatus) ? wdata[IrqWidth-1:0] : '0;
