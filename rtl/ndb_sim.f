@@ -22,6 +22,8 @@ rtl/assert/ndb_schedule_chk.sv
 rtl/assert/ndb_covariance_chk.sv
 rtl/assert/ndb_capture_chk.sv
 rtl/assert/ndb_adapt_chk.sv
+rtl/assert/ndb_adapt_contrib_chk.sv
+rtl/assert/ndb_adapt_hold_chk.sv
 rtl/assert/ndb_snapshot_chk.sv
 rtl/assert/ndb_cover.sv
 rtl/assert/ndb_bind.sv

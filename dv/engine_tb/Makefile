@@ -22,7 +22,7 @@ COVERAGE_DATA := $(LOGS:.log=.dat)
 
 # The engine cluster and what it instantiates, with its own checkers only
 ENGINE_UNITS := ndb_engine ndb_adapt ndb_adapt_tail ndb_recip ndb_cstore ndb_commit ndb_snapshot \
-                ndb_ram_sp ndb_sat_counter
+                ndb_adapt_contrib ndb_adapt_hold ndb_ram_sp ndb_sat_counter
 RTL := $(REPO)/rtl/pkg/ndb_pkg.sv $(REPO)/rtl/pkg/ndb_regmap_pkg.sv $(REPO)/rtl/cascade/ndb_cascade_pkg.sv $(wildcard $(REPO)/rtl/if/*.sv) \
        $(wildcard $(REPO)/rtl/common/*.sv) $(REPO)/rtl/adapt/ndb_adapt_pkg.sv \
        $(filter-out %/ndb_adapt_pkg.sv,$(wildcard $(REPO)/rtl/adapt/*.sv)) \
@@ -31,7 +31,7 @@ CHECKERS := $(wildcard $(foreach unit,$(ENGINE_UNITS),$(REPO)/rtl/assert/$(unit)
 TB := $(addprefix $(REPO)/dv/engine_tb/,ndb_engine_tb_if.sv ndb_engine_tb_pkg.sv ndb_engine_env_pkg.sv \
         ndb_engine_tb.sv)
 CSRC := $(REPO)/dv/engine_tb/ndb_engine_dpi.c $(REPO)/dv/model/ndb_engine_model.c \
-        $(REPO)/dv/model/ndb_scene.c
+        $(REPO)/dv/model/ndb_cascade_adapt.c $(REPO)/dv/model/ndb_scene.c
 BIND := $(BUILD)/ndb_engine_bind.sv
 
 CLIB := $(BUILD)/c/libndb_engine_tb.a
@@ -56,7 +56,8 @@ $(BIND): $(wildcard $(REPO)/rtl/assert/ndb_bind.sv)
 	  $(REPO)/rtl/assert/ndb_bind.sv > $@
 
 # The model is C, which Verilator would compile as C++, so it goes in as a library
-$(CLIB): $(CSRC) $(REPO)/dv/model/ndb_engine_model.h $(REPO)/dv/model/ndb_scene.h
+$(CLIB): $(CSRC) $(REPO)/dv/model/ndb_engine_model.h $(REPO)/dv/model/ndb_cascade_adapt.h \
+         $(REPO)/dv/model/ndb_scene.h
 	@mkdir -p $(@D)
 	@for f in $(CSRC); do gcc $(CFLAGS) -c $$f -o $(@D)/$$(basename $$f .c).o || exit 1; done
 	@rm -f $@

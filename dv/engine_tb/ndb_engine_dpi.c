@@ -4,6 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "ndb_cascade_adapt.h"
 #include "ndb_engine_model.h"
 #include "ndb_scene.h"
 
@@ -19,9 +20,17 @@
 #define WA_ONE 1048576.0
 #define Q15 32768.0
 
-/* Engine model */
+/* Engine model, and the cascade model's chain of one chip when a test asks for it */
 static ndb_engine_model *model;
+static ndb_cascade_adapt *chain;
+static int chain_snapshots;
 static ndb_engine_record last_record;
+
+void ndb_em_chain(int on) {
+  ndb_cascade_adapt_free(chain);
+  chain = on ? ndb_cascade_adapt_new(1, BEAMS) : NULL;
+  chain_snapshots = 0;
+}
 
 int ndb_em_init(int num_elem, int num_beam) {
   ndb_engine_model_free(model);
@@ -29,7 +38,11 @@ int ndb_em_init(int num_elem, int num_beam) {
   return model ? 0 : -1;
 }
 
-void ndb_em_reset(void) { ndb_engine_model_reset(model); }
+void ndb_em_reset(void) {
+  ndb_engine_model_reset(model);
+  if (chain) ndb_cascade_adapt_reset(chain);
+  chain_snapshots = 0;
+}
 
 void ndb_em_soft_reset(void) { ndb_engine_model_soft_reset(model); }
 
@@ -53,6 +66,7 @@ void ndb_em_set_cfg(int beam, int num_aux, int commit_period, int auto_swap, int
   cfg.delta = (uint32_t)delta;
   cfg.guard = (uint32_t)guard;
   ndb_engine_model_set_cfg(model, beam, &cfg);
+  if (chain) ndb_cascade_adapt_set_cfg(chain, 0, beam, &cfg);
 }
 
 void ndb_em_set_traj_per_update(int per_update) {
@@ -66,17 +80,31 @@ int ndb_em_page_blocked(int beam, int page, int pending_valid, int pending_page)
 
 int ndb_em_write_page(int beam, int page, int word, const int *re, const int *im,
                       int pending_valid, int pending_page) {
-  return ndb_engine_model_write_page(model, beam, page, word, re, im, (unsigned)pending_valid,
-                                     (unsigned)pending_page);
+  int result = ndb_engine_model_write_page(model, beam, page, word, re, im,
+                                           (unsigned)pending_valid, (unsigned)pending_page);
+  if (chain && result == 0) ndb_cascade_adapt_write_page(chain, 0, beam, page, word, re, im);
+  return result;
 }
 
 void ndb_em_event(int beam, int run, int clear_wa, int page) {
   ndb_engine_model_event(model, beam, run, clear_wa, page);
+  if (chain) ndb_cascade_adapt_event(chain, 1u, beam, run, clear_wa, page);
 }
 
-void ndb_em_snapshot(const int *re, const int *im) { ndb_engine_model_snapshot(model, re, im); }
+void ndb_em_snapshot(const int *re, const int *im) {
+  if (chain) {
+    const int32_t *x_re[1] = {re};
+    const int32_t *x_im[1] = {im};
+    ndb_cascade_adapt_snapshot(chain, (uint64_t)chain_snapshots * 2u, x_re, x_im, NULL);
+    chain_snapshots++;
+    return;
+  }
+  ndb_engine_model_snapshot(model, re, im);
+}
 
-int ndb_em_snapshots(void) { return (int)ndb_engine_model_snapshots(model); }
+int ndb_em_snapshots(void) {
+  return chain ? chain_snapshots : (int)ndb_engine_model_snapshots(model);
+}
 
 /* Pass values of recent records, for mismatch reports */
 #define PASS_RING 65536
@@ -85,7 +113,10 @@ static ndb_engine_pass pass_ring[PASS_RING];
 int ndb_em_pop(int *kind, int *beam, int *tripped, int *guard, int *swap, int *num_aux,
                int *snapshot, int *passes, int *wa_re, int *wa_im, int *w_re, int *w_im,
                int *id) {
-  if (!ndb_engine_model_pop(model, &last_record)) return 0;
+  if (chain ? !ndb_cascade_adapt_pop(chain, 0, &last_record)
+            : !ndb_engine_model_pop(model, &last_record)) {
+    return 0;
+  }
   *snapshot = (int)last_record.snapshot;
   *passes = (int)last_record.passes;
   *kind = last_record.kind;
@@ -120,6 +151,18 @@ void ndb_em_print_pass(int id) {
 void ndb_em_status(int beam, int *frozen, int *page, int *tripped, int *acquiring, int *updates,
                    int *commits, int *trips) {
   ndb_engine_status status;
+  if (chain) {
+    ndb_cascade_status chain_status;
+    ndb_cascade_adapt_status(chain, 0, beam, &chain_status);
+    *frozen = chain_status.frozen;
+    *page = chain_status.page;
+    *tripped = chain_status.tripped;
+    *acquiring = chain_status.acquiring;
+    *updates = (int)chain_status.updates;
+    *commits = (int)chain_status.commits;
+    *trips = (int)chain_status.trips;
+    return;
+  }
   ndb_engine_model_status(model, beam, &status);
   *frozen = status.frozen;
   *page = status.page;
@@ -130,7 +173,13 @@ void ndb_em_status(int beam, int *frozen, int *page, int *tripped, int *acquirin
   *trips = (int)status.trips;
 }
 
-void ndb_em_wa(int beam, int *re, int *im) { ndb_engine_model_wa(model, beam, re, im); }
+void ndb_em_wa(int beam, int *re, int *im) {
+  if (chain) {
+    ndb_cascade_adapt_wa(chain, 0, beam, re, im);
+    return;
+  }
+  ndb_engine_model_wa(model, beam, re, im);
+}
 
 int ndb_em_selfcheck(void) { return ndb_engine_model_selfcheck(1); }
 

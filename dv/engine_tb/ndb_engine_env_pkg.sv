@@ -88,6 +88,8 @@ package ndb_engine_env_pkg;
     string test_name;
     int unsigned seed;
     bit debug;
+    bit traj_unchecked;
+    int trajs_unchecked;
 
     int update_count[NumBeam];
     int stat_update_count[NumBeam];
@@ -133,6 +135,8 @@ package ndb_engine_env_pkg;
       gap_enable = 1'b0;
       track_mode = TrackOff;
       late_descriptors = 0;
+      traj_unchecked = 1'b0;
+      trajs_unchecked = 0;
       stimulus_digest = DigestStart;
       output_digest = DigestStart;
       draws = 0;
@@ -184,7 +188,9 @@ package ndb_engine_env_pkg;
             if (track_mode != TrackOff) track_commit(int'(commit.beam));
           end
 
-          if (traj.valid) begin
+          if (traj.valid && traj_unchecked) begin
+            trajs_unchecked++;
+          end else if (traj.valid) begin
             board.check_traj(int'(traj.beam), traj.update_count, longint'(traj.index), traj.weight,
                              cycle);
             last_activity = cycle;
@@ -385,6 +391,8 @@ package ndb_engine_env_pkg;
     task reset_dut();
       tb.rst_n = 1'b0;
       tb.soft_rst = 1'b0;
+      tb.role = ndb_cascade_pkg::RoleStandalone;
+      tb.merge_delay = 20;
       tb.pending_valid = '0;
       tb.pending_page = '0;
       snap.valid = 1'b0;
@@ -826,6 +834,62 @@ package ndb_engine_env_pkg;
         $display("beam %0d: %0d updates, %0d commits, %0d trips checked", b, board.updates_seen[b],
                  board.commits_seen[b], trips);
       end
+    endtask
+
+    // One engine in the last role, looped back on itself, against the cascade
+    // model's chain of one chip. The chain model gives no trajectory records,
+    // so they are counted and not checked here.
+    task test_cascade_loop();
+      int x_re[64];
+      int x_im[64];
+      logic [NumBeam-1:0] valid;
+      ectl_t ops[NumBeam];
+      bit rejected;
+      bit with_data;
+      int phases = 6;
+      int descriptors = 60;
+
+      ndb_em_chain(1);
+      reset_dut();
+      tb.role = ndb_cascade_pkg::RoleLast;
+      traj_unchecked = 1'b1;
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int page = 0; page < 2; page++) begin
+          for (int w = 0; w < 64; w++)
+          write_random_word(b, page, w, rand_range(12, 16), 1'b1, rejected);
+        end
+      end
+
+      // A clear-wa with the thaw ends the marks that rst_n left
+      send_all(RUN_THAW, 1'b1, 1'b0);
+
+      for (int phase = 0; phase < phases; phase++) begin
+        wait_idle();
+        check_status($sformatf("phase %0d start", phase));
+        for (int b = 0; b < NumBeam; b++) apply_setting(b, random_setting(phase));
+        tb.merge_delay = rand_range(1, 40);
+        tick(2);
+
+        for (int d = 0; d < descriptors; d++) begin
+          random_events(5, valid, ops);
+          random_snapshot(x_re, x_im);
+          with_data = rand_range(0, 9) < 8;
+          send(valid == '0 || with_data, x_re, x_im, valid, ops);
+          if (rand_range(0, 2) != 0) tick(rand_range(0, 300));
+        end
+        $display("phase %0d: L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d", phase, setting[0].num_aux,
+                 setting[1].num_aux, setting[2].num_aux, setting[3].num_aux, board.updates_seen[0],
+                 board.updates_seen[1], board.updates_seen[2], board.updates_seen[3]);
+      end
+      wait_idle();
+      check_status("end");
+      for (int b = 0; b < NumBeam; b++) begin
+        int frozen, page, tripped, acquiring, updates, commits, trips;
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        $display("beam %0d: %0d updates, %0d commits, %0d trips checked", b, board.updates_seen[b],
+                 board.commits_seen[b], trips);
+      end
+      $display("%0d trajectory records not checked", trajs_unchecked);
     endtask
 
     task test_update_rate();
@@ -1949,6 +2013,7 @@ package ndb_engine_env_pkg;
         "guard_soft_reset": test_guard_soft_reset();
         "held_page_release": test_held_page_release();
         "pending_lock_edge": test_pending_lock_edge();
+        "cascade_loop": test_cascade_loop();
         default: board.error($sformatf("unknown test %s", test_name));
       endcase
       finish_test();

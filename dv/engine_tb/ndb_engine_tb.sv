@@ -39,21 +39,78 @@ module ndb_engine_tb;
       .update_valid(tb.update_valid),
       .update_beam(tb.update_beam),
       .update_wa(tb.update_wa),
-      .role(ndb_cascade_pkg::RoleStandalone),
-      .hold_timeout(16'd0),
-      .index('0),
-      .contrib_valid(),
-      .contrib(),
-      .merged_valid(1'b0),
-      .merged_ready(),
-      .merged('0),
-      .decided_valid(),
-      .decided(),
-      .rec_update_valid(1'b0),
-      .rec_update('0),
-      .rec_update_apply('0),
-      .rec_update_late(1'b0)
+      .role(tb.role),
+      .hold_timeout(HoldTimeout),
+      .index(index),
+      .contrib_valid(contrib_valid),
+      .contrib(contrib),
+      .merged_valid(merged_valid),
+      .merged_ready(merged_ready),
+      .merged(merged),
+      .decided_valid(decided_valid),
+      .decided(decided),
+      .rec_update_valid(rec_update_valid),
+      .rec_update(rec_update),
+      .rec_update_apply(rec_update_apply),
+      .rec_update_late(rec_update_late)
   );
+
+  // Cascade loopback of one chip in the last role. The engine's own records
+  // return as its merged records after tb.merge_delay clocks, and each
+  // decision returns in the next clock as an update record with
+  // A = I + 2 * ApplyLead, as the record path of a lone last chip would give.
+  localparam int ApplyLead = 96;
+  localparam logic [15:0] HoldTimeout = 16'd224;
+
+  ndb_pkg::index_t index;
+  logic contrib_valid;
+  ndb_cascade_pkg::contrib_t contrib;
+  logic merged_valid;
+  logic merged_ready;
+  ndb_cascade_pkg::contrib_t merged;
+  logic decided_valid;
+  ndb_cascade_pkg::update_t decided;
+  logic rec_update_valid;
+  ndb_cascade_pkg::update_t rec_update;
+  ndb_pkg::index_t rec_update_apply;
+  logic rec_update_late;
+
+  ndb_cascade_pkg::contrib_t loop_records[$];
+  longint loop_times[$];
+  longint loop_cycle;
+
+  initial begin
+    index = '0;
+    loop_cycle = 0;
+    merged_valid = 1'b0;
+    merged = '0;
+    rec_update_valid = 1'b0;
+    rec_update = '0;
+    rec_update_apply = '0;
+    rec_update_late = 1'b0;
+  end
+
+  always @(posedge tb.clk) begin
+    loop_cycle++;
+    index <= index + 2;
+    if (merged_valid && merged_ready) begin
+      void'(loop_records.pop_front());
+      void'(loop_times.pop_front());
+    end
+    if (contrib_valid) begin
+      loop_records.push_back(contrib);
+      loop_times.push_back(loop_cycle);
+    end
+    merged_valid <= 1'b0;
+    if (loop_records.size() != 0) begin
+      merged_valid <= loop_cycle + 1 - loop_times[0] >= longint'(tb.merge_delay);
+      merged <= loop_records[0];
+    end
+    rec_update_valid <= decided_valid;
+    rec_update <= decided;
+    rec_update_apply <= index + ndb_pkg::index_t'(2 * ApplyLead);
+    rec_update_late <= 1'b0;
+  end
 
   // The engine's reset stages release rst_n and act on the soft reset one
   // clock after its ports. Its outputs in a clock were formed in the clock

@@ -16,4 +16,8 @@ interface ndb_engine_tb_if;
   logic update_valid;
   logic [1:0] update_beam;
   logic [NumElem*StTaps-1:0][47:0] update_wa;
+
+  // Cascade role, and the delay of the loopback from records to merged records
+  ndb_cascade_pkg::cas_role_e role;
+  int merge_delay;
 endinterface

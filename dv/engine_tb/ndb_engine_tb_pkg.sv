@@ -15,6 +15,7 @@ package ndb_engine_tb_pkg;
     input int num_beam
   );
   import "DPI-C" function void ndb_em_reset();
+  import "DPI-C" function void ndb_em_chain(input int on);
   import "DPI-C" function void ndb_em_soft_reset();
   import "DPI-C" function void ndb_em_soft_reset_abort(input int aborted);
   import "DPI-C" function void ndb_em_set_cfg(

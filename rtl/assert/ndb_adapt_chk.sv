@@ -18,9 +18,12 @@ module ndb_adapt_chk
     input logic                    page_last,
     input logic                    page_do_commit,
     input logic [        1:0]      page_beam,
-    // Commit writes
+    // Commits formed by the commit path, and the writes to the shadow banks,
+    // which in cascade roles also carry the held commits
     input logic                    commit_valid,
     input logic [        1:0]      commit_beam,
+    input logic                    write_valid,
+    input logic [        1:0]      write_beam,
     input logic [NumBeam-1:0]      commit_owned,
     // Beam state
     input logic [NumBeam-1:0]      frozen,
@@ -82,8 +85,8 @@ module ndb_adapt_chk
 
   // No commit into a frozen beam's shadow
   a_commit_unfrozen :
-  assert property (commit_valid |-> !frozen[BeamIndexWidth'(commit_beam)])
-  else $error("ndb_adapt_chk: commit for frozen beam %0d", commit_beam);
+  assert property (write_valid |-> !frozen[BeamIndexWidth'(write_beam)])
+  else $error("ndb_adapt_chk: commit for frozen beam %0d", write_beam);
 
   a_owned :
   assert property (commit_owned == ~frozen)
@@ -106,7 +109,7 @@ module ndb_adapt_chk
   else $error("ndb_adapt_chk: PAGE_CMD not done within %0d clocks", PageCmdBound);
 
   c_commit :
-  cover property (commit_valid);
+  cover property (write_valid);
 
   c_page_cmd :
   cover property (page_cmd && mem_done);

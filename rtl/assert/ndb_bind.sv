@@ -350,8 +350,10 @@ bind ndb_engine ndb_adapt_chk #(
     .page_last     (page_bus.last),
     .page_do_commit(page_bus.do_commit),
     .page_beam     (page_bus.beam),
-    .commit_valid  (commit.valid),
-    .commit_beam   (commit.beam),
+    .commit_valid  (formed_bus.valid),
+    .commit_beam   (formed_bus.beam),
+    .write_valid   (commit.valid),
+    .write_beam    (commit.beam),
     .commit_owned  (commit.owned),
     .frozen        (frozen),
     .page_sel      (page_sel),
@@ -363,6 +365,32 @@ bind ndb_engine ndb_adapt_chk #(
     .mem_write     (mem.write),
     .mem_addr      (mem.addr),
     .mem_done      (mem.done)
+);
+
+bind ndb_adapt_contrib ndb_adapt_contrib_chk #(
+    .NumBeam(NumBeam)
+) u_adapt_contrib_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .contrib_valid(contrib_valid),
+    .contrib      (contrib)
+);
+
+bind ndb_adapt_hold ndb_adapt_hold_chk #(
+    .NumBeam(NumBeam)
+) u_adapt_hold_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .held        (held),
+    .fire        (fire),
+    .hold_valid  (hold_valid),
+    .hold_beam   (hold_beam),
+    .wb_valid    (wb_valid),
+    .wb_beam     (wb_beam),
+    .applied     (applied),
+    .commit_write(commit_write)
 );
 
 bind ndb_covariance ndb_covariance_chk #(
