@@ -60,6 +60,10 @@ module ndb_adapt_contrib_chk
       contrib.e_re == '0 && contrib.e_im == '0 && contrib.q == '0 && contrib.norm == '0)
   else $error("ndb_adapt_contrib_chk: void record with sums");
 
+  // The flags and the count are the sender's own and not checked here
+  logic unused_fields;
+  assign unused_fields = ^{contrib.frozen, contrib.timeout, contrib.applied};
+
   c_pass :
   cover property (contrib_valid && !contrib.is_void);
 
