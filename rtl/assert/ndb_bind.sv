@@ -233,7 +233,8 @@ bind ndb_regs ndb_regs_chk u_regs_chk (
     .irq_enable(irq_enable),
     .irq(irq),
     .soft_rst_early(soft_rst),
-    .ctrl_soft_rst(ctrl[CtrlSoftResetLsb])
+    .ctrl_soft_rst(ctrl[CtrlSoftResetLsb]),
+    .cas_cfg(cas_cfg)
 );
 
 bind ndb_top ndb_top_chk #(

@@ -1,38 +1,40 @@
 // Checks on ndb_regs: APB4 protocol, bounded PREADY, window and push handshakes
 module ndb_regs_chk
   import ndb_regmap_pkg::*;
+  import ndb_cascade_pkg::cas_cfg_t;
 #(
     localparam int unsigned NumPorts   = 5,
     localparam int unsigned EnginePort = 2
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic [           AddrWidth-1:0] paddr,
-    input logic                            psel,
-    input logic                            penable,
-    input logic                            pwrite,
-    input logic [                    31:0] pwdata,
-    input logic [                     3:0] pstrb,
-    input logic                            pready,
-    input logic                            pslverr,
-    input logic [                    31:0] prdata,
-    input logic [            NumPorts-1:0] mem_req,
-    input logic [            NumPorts-1:0] mem_done,
-    input logic [            NumPorts-1:0] mem_error,
-    input logic [           AddrWidth-1:0] mem_addr,
-    input logic                            mem_write,
-    input logic [                    31:0] mem_wdata,
-    input logic                            push,
-    input logic                            push_accept,
-    input logic                            push_reject,
-    input logic                            imm,
-    input logic                            imm_accept,
-    input logic                            imm_reject,
-    input logic [IrqEnableEnableWidth-1:0] irq_status,
-    input logic [IrqEnableEnableWidth-1:0] irq_enable,
-    input logic                            irq,
-    input logic                            soft_rst_early,
-    input logic                            ctrl_soft_rst
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic     [           AddrWidth-1:0] paddr,
+    input logic                                psel,
+    input logic                                penable,
+    input logic                                pwrite,
+    input logic     [                    31:0] pwdata,
+    input logic     [                     3:0] pstrb,
+    input logic                                pready,
+    input logic                                pslverr,
+    input logic     [                    31:0] prdata,
+    input logic     [            NumPorts-1:0] mem_req,
+    input logic     [            NumPorts-1:0] mem_done,
+    input logic     [            NumPorts-1:0] mem_error,
+    input logic     [           AddrWidth-1:0] mem_addr,
+    input logic                                mem_write,
+    input logic     [                    31:0] mem_wdata,
+    input logic                                push,
+    input logic                                push_accept,
+    input logic                                push_reject,
+    input logic                                imm,
+    input logic                                imm_accept,
+    input logic                                imm_reject,
+    input logic     [IrqEnableEnableWidth-1:0] irq_status,
+    input logic     [IrqEnableEnableWidth-1:0] irq_enable,
+    input logic                                irq,
+    input logic                                soft_rst_early,
+    input logic                                ctrl_soft_rst,
+    input cas_cfg_t                            cas_cfg
 );
 
   // Wait bounds in access-phase clocks
@@ -174,6 +176,17 @@ module ndb_regs_chk
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(|(irq_status & irq_enable)))
   else $error("ndb_regs_chk: irq does not follow IRQ_STATUS & IRQ_ENABLE");
+
+  // Cascade role, lag and record timing change only in soft reset
+  a_cas_cfg_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$stable(
+      cas_cfg
+  ) |-> $past(
+      soft_rst_early
+  ))
+  else $error("ndb_regs_chk: cascade settings changed outside soft reset");
 
   c_error :
   cover property (@(posedge clk) disable iff (!rst_n) pready && pslverr);
