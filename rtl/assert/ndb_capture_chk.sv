@@ -288,6 +288,11 @@ module ndb_capture_chk #(
   ) && !wbeat_valid |-> drain_read_all)
   else $error("ndb_capture_chk: drain ran out of read-ahead columns");
 
+  // The AXI side takes a drain beat only when one is offered
+  a_drain_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) wbeat_ready |-> wbeat_valid)
+  else $error("ndb_capture_chk: drain beat ready without a valid beat");
+
   // The ingest takes a playback beat in every clock
   a_playback_take :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,9 +33,11 @@ module ndb_capture_drain #(
   logic                head_valid_q;
   logic                ahead_valid_q;
   logic                half_q;
+  logic                take;
   logic                pop;
 
-  assign pop = beat_ready && half_q;
+  assign take = beat_valid && beat_ready;
+  assign pop = take && half_q;
   assign fetch = run && (ptr_q != total) && (!(head_valid_q && (ahead_valid_q || fetch_q)) || pop);
   assign ptr = ptr_q;
   assign arrived = fetch_q;
@@ -58,7 +60,7 @@ module ndb_capture_drain #(
       half_q        <= 1'b0;
     end else begin
       fetch_q <= fetch;
-      if (beat_ready) begin
+      if (take) begin
         half_q <= !half_q;
       end
       if (pop) begin
