@@ -50,6 +50,7 @@ rtl/adapt/ndb_adapt_update.sv
 rtl/adapt/ndb_adapt_sums.sv
 rtl/adapt/ndb_adapt_step.sv
 rtl/adapt/ndb_adapt_tail.sv
+rtl/adapt/ndb_adapt_beams.sv
 rtl/adapt/ndb_adapt_seq.sv
 rtl/adapt/ndb_adapt_contrib.sv
 rtl/adapt/ndb_adapt_hold.sv

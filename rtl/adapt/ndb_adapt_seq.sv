@@ -175,11 +175,11 @@ module ndb_adapt_seq
   logic [1:0] slot_busy;
   logic [NumBeam-1:0] busy;
   logic [NumBeam-1:0] guard_req;
-  logic [NumBeam-1:0] reload_mark;
-  logic [NumBeam-1:0][15:0] acq_count;
-  logic [NumBeam-1:0][7:0] countdown;
   logic [NumBeam-1:0] marked;
   logic [NumBeam-1:0][7:0] applied;
+  logic [NumBeam-1:0] commit_due;
+  logic [NumBeam-1:0] reload_mark;
+  logic [NumBeam-1:0] acquiring_now;
   logic [5:0] pass_last;
 
   // Issue registers, what the RAM reads this clock
@@ -283,7 +283,7 @@ module ndb_adapt_seq
   beam_adapt_cfg_t pick_cfg;
   logic pick_acquiring;
   assign pick_cfg = cfg.beam[pick_beam];
-  assign pick_acquiring = acq_count[BeamIndexWidth'(pick_beam)] < pick_cfg.acq_len;
+  assign pick_acquiring = acquiring_now[BeamIndexWidth'(pick_beam)];
 
   // A dropped snapshot, a frozen beam or a beam marked by a reset sends its
   // record without a pass
@@ -293,7 +293,8 @@ module ndb_adapt_seq
   // Snapshot timing and swap mode belong to the former and the commit path
   logic unused_cfg;
   assign unused_cfg = ^{cfg.snap_en, cfg.traj_per_update, cfg.snap_interval, cfg.snap_next,
-                        cfg.snap_next_write, pick_cfg.commit_period, pick_cfg.auto_swap};
+                        cfg.snap_next_write, pick_cfg.commit_period, pick_cfg.auto_swap,
+                        pick_cfg.acq_len};
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
@@ -463,7 +464,7 @@ module ndb_adapt_seq
           iss_slot      <= SlotWidth'(pick_beam);
           tail_ctx_slot <= SlotWidth'(pick_beam);
         end else begin
-          iss_commit           <= countdown[BeamIndexWidth'(pick_beam)] == '0;
+          iss_commit           <= commit_due[BeamIndexWidth'(pick_beam)];
           iss_slot             <= SlotWidth'(next_slot);
           tail_ctx_slot        <= SlotWidth'(next_slot);
           next_slot            <= !next_slot;
@@ -494,163 +495,57 @@ module ndb_adapt_seq
   end
 
   // Per-beam state
-  logic [NumBeam-1:0] guard_wait;
-  logic [NumBeam-1:0] guard_done;
 
-  always_comb begin
-    for (int beam = 0; beam < NumBeam; beam++) begin
-      guard_done[beam] = commit_done && commit_done_guard && commit_done_beam == 2'(beam);
-    end
-  end
+  ndb_adapt_beams #(
+      .NumBeam(NumBeam)
+  ) u_beams (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .soft_rst         (soft_rst),
+      .cascade          (cascade),
+      .cfg              (cfg),
+      .start_pass       (start_pass),
+      .pick_beam        (pick_beam),
+      .cur_index        (cur_index),
+      .start_guard      (start_guard),
+      .guard_beam       (guard_beam),
+      .apply_events     (apply_events),
+      .cur_ev_valid     (cur_ev_valid),
+      .cur_ev_op        (cur_ev_op),
+      .tail_done_valid  (tail_done_valid),
+      .tail_done_beam   (tail_done_beam),
+      .tail_done_trip   (tail_done_trip),
+      .commit_done      (commit_done),
+      .commit_done_beam (commit_done_beam),
+      .commit_done_guard(commit_done_guard),
+      .hold_release     (hold_release),
+      .hold_applied     (hold_applied),
+      .dec_taken        (dec_taken),
+      .dec_beam         (dec_beam),
+      .dec_step         (dec_step),
+      .frozen           (frozen),
+      .page_sel         (page_sel),
+      .tripped          (tripped),
+      .acquiring        (acquiring),
+      .trip_pulse       (trip_pulse),
+      .pass_index       (pass_index),
+      .pass_count       (pass_count),
+      .busy             (busy),
+      .guard_req        (guard_req),
+      .marked           (marked),
+      .applied          (applied),
+      .commit_due       (commit_due),
+      .reload_mark      (reload_mark),
+      .acquiring_now    (acquiring_now)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frozen      <= '1;
-      page_sel    <= '0;
-      tripped     <= '0;
-      busy        <= '0;
-      guard_req   <= '0;
-      guard_wait  <= '0;
-      reload_mark <= '1;
-      acq_count   <= '0;
-      countdown   <= '0;
-      trip_pulse  <= '0;
-      pass_count  <= '0;
-      marked      <= '1;
-      applied     <= '0;
-    end else if (soft_rst) begin
-      // A trip already reported outlives the soft reset. The guard commit still
-      // in flight is lost, so the guard pass is asked for again and the beam
-      // stays busy until its commit is written.
-      busy        <= guard_wait & ~guard_done;
-      guard_req   <= guard_wait & ~guard_done;
-      guard_wait  <= guard_wait & ~guard_done;
-      reload_mark <= '1;
-      acq_count   <= '0;
-      countdown   <= '0;
-      trip_pulse  <= guard_done;
-      marked      <= '1;
-      applied     <= '0;
-      for (int beam = 0; beam < NumBeam; beam++) begin
-        if (guard_done[beam]) begin
-          frozen[beam]  <= 1'b1;
-          tripped[beam] <= 1'b1;
-        end
-      end
-    end else begin
-      trip_pulse <= '0;
-      for (int beam = 0; beam < NumBeam; beam++) begin
-        // Pass start
-        if (start_pass && pick_beam == 2'(beam)) begin
-          busy[beam] <= 1'b1;
-          if (!cascade) begin
-            reload_mark[beam] <= 1'b0;
-            if (acq_count[beam] != '1) begin
-              acq_count[beam] <= acq_count[beam] + 1'b1;
-            end
-            countdown[beam] <= (countdown[beam] == '0) ? cfg.beam[beam].commit_period
-                                                       : countdown[beam] - 1'b1;
-          end
-          pass_count[beam] <= pass_count[beam] + 1'b1;
-          pass_index[beam] <= cur_index;
-        end
-
-        // Cascade roles: the last chip's decisions move p and the countdown,
-        // and the applied updates move the acquisition count
-        if (dec_taken && dec_beam == 2'(beam)) begin
-          reload_mark[beam] <= 1'b0;
-          if (dec_step) begin
-            countdown[beam] <= (countdown[beam] == '0) ? cfg.beam[beam].commit_period
-                                                       : countdown[beam] - 1'b1;
-          end
-        end
-
-        if (hold_applied[beam]) begin
-          applied[beam] <= applied[beam] + 1'b1;
-          if (acq_count[beam] != '1) begin
-            acq_count[beam] <= acq_count[beam] + 1'b1;
-          end
-        end
-
-        if (hold_release[beam]) begin
-          busy[beam] <= 1'b0;
-        end
-
-        // Tail finished; a trip clears wa there and asks for a guard pass
-        // here. In cascade roles a trip may come for a beam without a pass.
-        if (tail_done_valid && tail_done_beam == 2'(beam)) begin
-          if (tail_done_trip) begin
-            busy[beam]       <= 1'b1;
-            guard_req[beam]  <= 1'b1;
-            guard_wait[beam] <= 1'b1;
-            acq_count[beam]  <= '0;
-            countdown[beam]  <= '0;
-            marked[beam]     <= 1'b0;
-            applied[beam]    <= '0;
-          end else begin
-            busy[beam] <= 1'b0;
-          end
-        end
-
-        if (start_guard && guard_beam == 2'(beam)) begin
-          guard_req[beam] <= 1'b0;
-        end
-
-        // Guard commit written, the beam now belongs to firmware
-        if (guard_done[beam]) begin
-          busy[beam] <= 1'b0;
-          guard_wait[beam] <= 1'b0;
-          frozen[beam] <= 1'b1;
-          tripped[beam] <= 1'b1;
-          trip_pulse[beam] <= 1'b1;
-        end
-
-        // Engine-control events
-        if (apply_events && cur_ev_valid[beam]) begin
-          page_sel[beam] <= cur_ev_op[beam].page;
-          if (cur_ev_op[beam].clear_wa) begin
-            acq_count[beam]   <= '0;
-            countdown[beam]   <= '0;
-            reload_mark[beam] <= 1'b1;
-            marked[beam]      <= 1'b0;
-            applied[beam]     <= '0;
-          end
-          unique case (cur_ev_op[beam].run)
-            RUN_FREEZE: frozen[beam] <= 1'b1;
-            RUN_THAW: begin
-              frozen[beam] <= 1'b0;
-              tripped[beam] <= 1'b0;
-              reload_mark[beam] <= 1'b1;
-            end
-            RUN_RSVD: begin
-              frozen[beam] <= 1'b1;
-              tripped[beam] <= 1'b0;
-              reload_mark[beam] <= 1'b1;
-            end
-            default: ;
-          endcase
-        end
-      end
-    end
-  end
+  assign dec_reload     = reload_mark;
+  assign dec_commit_due = commit_due;
+  assign dec_acquiring  = acquiring_now;
 
   always_comb begin
     for (int beam = 0; beam < NumBeam; beam++) begin
       tail_clear_wa[beam] = apply_events && cur_ev_valid[beam] && cur_ev_op[beam].clear_wa;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int beam = 0; beam < NumBeam; beam++) begin
-      acquiring[beam] <= acq_count[beam] < cfg.beam[beam].acq_len;
-    end
-  end
-
-  always_comb begin
-    for (int beam = 0; beam < NumBeam; beam++) begin
-      dec_reload[beam]     = reload_mark[beam];
-      dec_commit_due[beam] = countdown[beam] == '0;
-      dec_acquiring[beam]  = acq_count[beam] < cfg.beam[beam].acq_len;
     end
   end
 
