@@ -133,7 +133,7 @@ module ndb_adapt
   logic signed [ SumWidth-1:0]                  con_e_re;
   logic signed [ SumWidth-1:0]                  con_e_im;
   logic        [ AccWidth-1:0]                  con_q;
-  logic        [  NumBeam-1:0][   AccWidth-1:0] wa_norm;
+  logic        [ AccWidth-1:0]                  con_norm;
   logic                                         pass_end;
   logic        [          1:0]                  pass_end_beam;
 
@@ -279,7 +279,7 @@ module ndb_adapt
       .con_e_re        (con_e_re),
       .con_e_im        (con_e_im),
       .con_q           (con_q),
-      .wa_norm         (wa_norm),
+      .con_norm        (con_norm),
       .launch          (launch),
       .dec_valid       (dec_valid),
       .dec_beam        (dec_beam),
@@ -343,11 +343,11 @@ module ndb_adapt
       .rec_applied  (rec_applied),
       .rec_frozen   (rec_frozen),
       .rec_ready    (rec_ready),
-      .wa_norm      (wa_norm),
       .con_valid    (con_valid),
       .con_e_re     (con_e_re),
       .con_e_im     (con_e_im),
       .con_q        (con_q),
+      .con_norm     (con_norm),
       .contrib_valid(contrib_valid),
       .contrib      (contrib),
       .pass_end     (pass_end),

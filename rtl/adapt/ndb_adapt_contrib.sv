@@ -1,9 +1,9 @@
 // Contribution records of a cascade role, in key order
 //
 // The sequencer queues one record per snapshot and beam, already in key
-// order. A pass record takes the norm of its beam's wa when it is queued, and
-// waits at the head for its e and q, which the step stage hands over in pass
-// order. Every other kind leaves as soon as it reaches the head.
+// order. A pass record waits at the head for its e, q and start norm, which
+// the step stage hands over in pass order. Every other kind leaves as soon as
+// it reaches the head.
 module ndb_adapt_contrib
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
@@ -26,13 +26,12 @@ module ndb_adapt_contrib
     input  logic             rec_frozen,
     output logic             rec_ready,
 
-    input logic [NumBeam-1:0][AccWidth-1:0] wa_norm,
-
     // e and q of each pass
     input logic                       con_valid,
     input logic signed [SumWidth-1:0] con_e_re,
     input logic signed [SumWidth-1:0] con_e_im,
     input logic        [AccWidth-1:0] con_q,
+    input logic        [AccWidth-1:0] con_norm,
 
     output logic     contrib_valid,
     output contrib_t contrib,
@@ -46,7 +45,6 @@ module ndb_adapt_contrib
   localparam int unsigned PtrWidth = $clog2(Depth);
   localparam int unsigned SumDepth = 4;
   localparam int unsigned SumPtrWidth = $clog2(SumDepth);
-  localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
 
   typedef struct packed {
     rec_kind_e kind;
@@ -54,13 +52,13 @@ module ndb_adapt_contrib
     logic [27:0] snap;
     logic [7:0] applied;
     logic frozen;
-    logic [AccWidth-1:0] norm;
   } entry_t;
 
   typedef struct packed {
     logic signed [SumWidth-1:0] e_re;
     logic signed [SumWidth-1:0] e_im;
     logic [AccWidth-1:0] q;
+    logic [AccWidth-1:0] norm;
   } sums_t;
 
   entry_t [Depth-1:0] queue;
@@ -108,8 +106,7 @@ module ndb_adapt_contrib
           beam: rec_beam,
           snap: rec_snap,
           applied: rec_applied,
-          frozen: rec_frozen,
-          norm: (rec_kind == KindPass) ? wa_norm[BeamIndexWidth'(rec_beam)] : '0
+          frozen: rec_frozen
       };
     end
   end
@@ -136,7 +133,7 @@ module ndb_adapt_contrib
 
   always_ff @(posedge clk) begin
     if (con_valid) begin
-      sums[sums_wr_ptr] <= '{e_re: con_e_re, e_im: con_e_im, q: con_q};
+      sums[sums_wr_ptr] <= '{e_re: con_e_re, e_im: con_e_im, q: con_q, norm: con_norm};
     end
   end
 
@@ -164,7 +161,7 @@ module ndb_adapt_contrib
         contrib.e_re <= head_sums.e_re;
         contrib.e_im <= head_sums.e_im;
         contrib.q    <= head_sums.q;
-        contrib.norm <= head.norm;
+        contrib.norm <= head_sums.norm;
       end else begin
         contrib.e_re <= '0;
         contrib.e_im <= '0;

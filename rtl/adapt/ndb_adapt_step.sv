@@ -52,13 +52,16 @@ module ndb_adapt_step
     input logic        [SlotWidth-1:0] launch_slot,
     input logic signed [ AccWidth-1:0] sum_a_re,
     input logic signed [ AccWidth-1:0] sum_a_im,
+    input logic        [ AccWidth-1:0] sum_n,
     input cplx24_t     [    Slots-1:0] d_hold,
 
-    // Cascade roles: e and q of a pass for its contribution record
+    // Cascade roles: e, q and the start norm of a pass for its contribution
+    // record
     output logic                       con_valid,
     output logic signed [SumWidth-1:0] con_e_re,
     output logic signed [SumWidth-1:0] con_e_im,
     output logic        [AccWidth-1:0] con_q,
+    output logic        [AccWidth-1:0] con_norm,
 
     // Last chip: a decision on a merged pass record, never with launch
     input logic                       dec_valid,
@@ -247,6 +250,10 @@ module ndb_adapt_step
   logic [PWidth-1:0] c2_q;
   logic [PWidth-1:0] c2_p;
 
+  logic [AccWidth-1:0] c1_norm;
+  logic [AccWidth-1:0] c2_norm;
+  logic [AccWidth-1:0] c3_norm;
+
   cplx24_t c3_e;
   logic signed [SumWidth-1:0] c3_e_re;
   logic signed [SumWidth-1:0] c3_e_im;
@@ -337,6 +344,11 @@ module ndb_adapt_step
       c1_p <= p_old;
       c1_diff_low <= {1'b0, q_in[PLow-1:0]} - {1'b0, p_old[PLow-1:0]};
     end
+
+    // Start norm, for the contribution record only
+    c1_norm <= sum_n;
+    c2_norm <= c1_norm;
+    c3_norm <= c2_norm;
 
     // Stage 2, d - rnd(A, 20), q - p high half
     c2_e_re <= (RoundedWidth + 1)'(c1_d_re) - (RoundedWidth + 1)'(c1_ar_re >>> 1);
@@ -432,6 +444,7 @@ module ndb_adapt_step
   assign con_e_re       = c3_e_re;
   assign con_e_im       = c3_e_im;
   assign con_q          = c3_q;
+  assign con_norm       = c3_norm;
 
   assign recip_valid    = c_valid[ChainStages] && !c_con[ChainStages];
   assign recip_mantissa = c12_mantissa;

@@ -70,11 +70,11 @@ module ndb_adapt_tail
     output logic [Entries-1:0][2*WaWidth-1:0] update_wa,
 
     // Cascade roles: e and q of each pass, and the norm of each beam's wa
-    output logic                             con_valid,
-    output logic signed [SumWidth-1:0]       con_e_re,
-    output logic signed [SumWidth-1:0]       con_e_im,
-    output logic        [AccWidth-1:0]       con_q,
-    output logic        [ NumBeam-1:0][55:0] wa_norm,
+    output logic                       con_valid,
+    output logic signed [SumWidth-1:0] con_e_re,
+    output logic signed [SumWidth-1:0] con_e_im,
+    output logic        [AccWidth-1:0] con_q,
+    output logic        [AccWidth-1:0] con_norm,
 
     // Last chip's decisions through the step stage
     output logic                       launch,
@@ -109,6 +109,7 @@ module ndb_adapt_tail
   logic        [SlotWidth-1:0]             launch_slot;
   logic signed [ AccWidth-1:0]             sum_a_re;
   logic signed [ AccWidth-1:0]             sum_a_im;
+  logic        [ AccWidth-1:0]             sum_n;
 
   // Pass context of each u buffer
   logic        [    Slots-1:0][       1:0] slot_beam;
@@ -165,7 +166,8 @@ module ndb_adapt_tail
       .launch     (launch),
       .launch_slot(launch_slot),
       .sum_a_re   (sum_a_re),
-      .sum_a_im   (sum_a_im)
+      .sum_a_im   (sum_a_im),
+      .sum_n      (sum_n)
   );
 
   ndb_adapt_step #(
@@ -197,11 +199,13 @@ module ndb_adapt_tail
       .launch_slot   (launch_slot),
       .sum_a_re      (sum_a_re),
       .sum_a_im      (sum_a_im),
+      .sum_n         (sum_n),
       .d_hold        (d_hold),
       .con_valid     (con_valid),
       .con_e_re      (con_e_re),
       .con_e_im      (con_e_im),
       .con_q         (con_q),
+      .con_norm      (con_norm),
       .dec_valid     (dec_valid),
       .dec_beam      (dec_beam),
       .dec_e_re      (dec_e_re),
@@ -275,7 +279,6 @@ module ndb_adapt_tail
       .slot_leak     (slot_leak),
       .slot_guard    (slot_guard),
       .trip_valid    (trip_valid),
-      .wa_norm       (wa_norm),
       .mul_slot      (mul_slot),
       .mul_entry     (mul_entry),
       .mul_u1_wa     (mul_u1_wa),

@@ -9,9 +9,8 @@
 //
 // In cascade roles the u buffer of each beam holds its pass, the results come
 // from the update records at their apply index with their own leakage, and
-// the guard is left to the last chip's decision. The stage keeps the norm of
-// each beam's wa for the next contribution record, and a trip from a record
-// clears wa through the same report as a guard trip.
+// the guard is left to the last chip's decision. A trip from a record clears
+// wa through the same report as a guard trip.
 module ndb_adapt_update
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
@@ -44,9 +43,8 @@ module ndb_adapt_update
     input logic [Slots-1:0][ 4:0] slot_leak,
     input logic [Slots-1:0][31:0] slot_guard,
 
-    // Cascade roles: trips from update records, and the norm of each wa
-    input  logic [NumBeam-1:0]       trip_valid,
-    output logic [NumBeam-1:0][55:0] wa_norm,
+    // Cascade roles: trips from update records
+    input logic [NumBeam-1:0] trip_valid,
 
     // Products and rounding, each value in the stage that uses it
     output logic    [SlotWidth-1:0] mul_slot,
@@ -368,18 +366,6 @@ module ndb_adapt_update
         wa_mem[beam] <= '0;
       end else if (u_valid[8] && u_tag[8].beam == 2'(beam)) begin
         wa_mem[beam][u_tag[8].entry] <= mul_new_wa;
-      end
-    end
-  end
-
-  // Norm of each beam's wa, the start norm of its next pass
-  always_ff @(posedge clk) begin
-    for (int beam = 0; beam < NumBeam; beam++) begin
-      if (!wa_rst_n[beam] || wa_flush[beam] || clear_wa[beam]
-          || (u15_done && u15_trip && u15_beam == 2'(beam))) begin
-        wa_norm[beam] <= '0;
-      end else if (wb_done && u_tag[14].beam == 2'(beam)) begin
-        wa_norm[beam] <= {n_high, n_low};
       end
     end
   end

@@ -14,10 +14,10 @@ module ndb_engine_status
     input index_t [NumBeam-1:0]       pass_index,
     input logic   [NumBeam-1:0][31:0] pass_count,
 
-    output logic        traj_valid,
-    output logic [ 1:0] traj_beam,
-    output logic [31:0] traj_update_count,
-    output index_t      traj_index,
+    output logic          traj_valid,
+    output logic   [ 1:0] traj_beam,
+    output logic   [31:0] traj_update_count,
+    output index_t        traj_index,
 
     input logic [NumBeam-1:0] frozen,
     input logic [NumBeam-1:0] page_sel,

@@ -847,7 +847,6 @@ module ndb_pnr_engine_update
     input logic [1:0][4:0] slot_leak,
     input logic [1:0][31:0] slot_guard,
     input logic [NumBeam-1:0] trip_valid,
-    output logic [NumBeam-1:0][55:0] wa_norm,
     output logic mul_slot,
     output logic [5:0] mul_entry,
     output cplx24_t mul_u1_wa,
@@ -916,7 +915,8 @@ module ndb_pnr_engine_sums
     output logic launch,
     output logic launch_slot,
     output logic signed [55:0] sum_a_re,
-    output logic signed [55:0] sum_a_im
+    output logic signed [55:0] sum_a_im,
+    output logic [55:0] sum_n
 );
   ndb_adapt_sums #(.NumElem(NumElem)) u_unit (.*);
 endmodule
@@ -952,11 +952,13 @@ module ndb_pnr_engine_step
     input logic launch_slot,
     input logic signed [55:0] sum_a_re,
     input logic signed [55:0] sum_a_im,
+    input logic [55:0] sum_n,
     input cplx24_t [1:0] d_hold,
     output logic con_valid,
     output logic signed [27:0] con_e_re,
     output logic signed [27:0] con_e_im,
     output logic [55:0] con_q,
+    output logic [55:0] con_norm,
     input logic dec_valid,
     input logic [1:0] dec_beam,
     input logic signed [27:0] dec_e_re,
