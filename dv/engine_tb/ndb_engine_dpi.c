@@ -102,6 +102,46 @@ void ndb_em_snapshot(const int *re, const int *im) {
   ndb_engine_model_snapshot(model, re, im);
 }
 
+/*
+ * Faults of the cascade loopback: a snapshot dropped by the former, and
+ * update records taken late or lost, which the chain model sees as late
+ */
+#define LOOP_KEYS 4096
+#define LOOP_KEY_SHIFT 9
+static int loop_fault[LOOP_KEYS][BEAMS];
+
+static int loop_key(int snap) { return (int)(((uint32_t)snap >> LOOP_KEY_SHIFT) % LOOP_KEYS); }
+
+void ndb_em_loop_fault_set(int snap, int beam, int kind) {
+  loop_fault[loop_key(snap)][beam & (BEAMS - 1)] = kind;
+}
+
+int ndb_em_loop_fault(int snap, int beam) {
+  int *slot = &loop_fault[loop_key(snap)][beam & (BEAMS - 1)];
+  int kind = *slot;
+  *slot = 0;
+  return kind;
+}
+
+void ndb_em_chain_snapshot(const int *re, const int *im, int dropped, int late_beams) {
+  ndb_cascade_faults faults;
+  const int32_t *x_re[1] = {re};
+  const int32_t *x_im[1] = {im};
+  if (!chain) return;
+  memset(&faults, 0, sizeof faults);
+  faults.dropped = dropped ? 1u : 0u;
+  for (int b = 0; b < BEAMS; b++) faults.late[b] = ((unsigned)late_beams >> b) & 1u;
+  ndb_cascade_adapt_snapshot(chain, (uint64_t)chain_snapshots * 2u, x_re, x_im, &faults);
+  chain_snapshots++;
+}
+
+int ndb_em_chain_held(int beam) {
+  ndb_cascade_trace trace;
+  if (!chain) return 0;
+  ndb_cascade_adapt_trace(chain, beam, &trace);
+  return !trace.own[0].is_void;
+}
+
 int ndb_em_snapshots(void) {
   return chain ? chain_snapshots : (int)ndb_engine_model_snapshots(model);
 }

@@ -90,6 +90,10 @@ package ndb_engine_env_pkg;
     bit debug;
     bit traj_unchecked;
     int trajs_unchecked;
+    int late_pulses;
+    int timeout_pulses;
+    bit send_dropped;
+    int send_late_beams;
 
     int update_count[NumBeam];
     int stat_update_count[NumBeam];
@@ -137,6 +141,10 @@ package ndb_engine_env_pkg;
       late_descriptors = 0;
       traj_unchecked = 1'b0;
       trajs_unchecked = 0;
+      late_pulses = 0;
+      timeout_pulses = 0;
+      send_dropped = 1'b0;
+      send_late_beams = 0;
       stimulus_digest = DigestStart;
       output_digest = DigestStart;
       draws = 0;
@@ -145,6 +153,11 @@ package ndb_engine_env_pkg;
       if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 64'd40_000_000;
       seed = 32'h5EED_0000;
       for (int i = 0; i < test_name.len(); i++) seed = seed * 31 + 32'(test_name[i]);
+      // Another stimulus seed for a test run by hand
+      begin
+        int unsigned extra;
+        if ($value$plusargs("STIMULUS_SEED=%d", extra)) seed = seed ^ (extra * 32'h9E37_79B9);
+      end
     endfunction
 
     // Inputs are driven at the falling edge and outputs are sampled there
@@ -198,6 +211,8 @@ package ndb_engine_env_pkg;
 
           digest_outputs();
 
+          if (tb.stat.late_update) late_pulses++;
+          if (tb.stat.hold_timeout) timeout_pulses++;
           for (int b = 0; b < NumBeam; b++) begin
             if (tb.stat.update[b]) stat_update_count[b]++;
             if (tb.stat.commit[b]) stat_commit_count[b]++;
@@ -397,6 +412,7 @@ package ndb_engine_env_pkg;
       tb.pending_page = '0;
       snap.valid = 1'b0;
       snap.has_data = 1'b0;
+      snap.dropped = 1'b0;
       snap.buffer = 1'b0;
       snap.index = '0;
       snap.event_valid = '0;
@@ -571,7 +587,10 @@ package ndb_engine_env_pkg;
       end
       if (has_data) begin
         board.snapshot_index[ndb_em_snapshots()] = index_next;
-        ndb_em_snapshot(x_re, x_im);
+        if (send_late_beams != 0) ndb_em_chain_snapshot(x_re, x_im, 0, send_late_beams);
+        else ndb_em_snapshot(x_re, x_im);
+      end else if (send_dropped) begin
+        ndb_em_chain_snapshot(x_re, x_im, 1, 0);
       end
       board.collect();
 
@@ -581,6 +600,7 @@ package ndb_engine_env_pkg;
       end
       snap.valid = 1'b1;
       snap.has_data = has_data;
+      snap.dropped = !has_data && send_dropped;
       snap.buffer = chosen[0];
       snap.index = index_t'(index_next);
       snap.event_valid = event_valid;
@@ -596,6 +616,7 @@ package ndb_engine_env_pkg;
       end
       @(negedge tb.clk);
       snap.valid = 1'b0;
+      snap.dropped = 1'b0;
       snap.event_valid = '0;
       if (cycle - offered > longint'(SnapshotClocks)) late_descriptors++;
       last_activity = cycle;
@@ -837,8 +858,10 @@ package ndb_engine_env_pkg;
     endtask
 
     // One engine in the last role, looped back on itself, against the cascade
-    // model's chain of one chip. The chain model gives no trajectory records,
-    // so they are counted and not checked here.
+    // model's chain of one chip. Some snapshots are dropped, and some update
+    // records are taken late or lost, only on beams whose guard never trips,
+    // because the model does not act on a late trip. The chain model gives no
+    // trajectory records, so they are counted and not checked here.
     task test_cascade_loop();
       int x_re[64];
       int x_im[64];
@@ -848,6 +871,10 @@ package ndb_engine_env_pkg;
       bit with_data;
       int phases = 6;
       int descriptors = 60;
+      int expect_late = 0;
+      int expect_timeouts = 0;
+      int dropped_snapshots = 0;
+      int lost[NumBeam];
 
       ndb_em_chain(1);
       reset_dut();
@@ -874,7 +901,35 @@ package ndb_engine_env_pkg;
           random_events(5, valid, ops);
           random_snapshot(x_re, x_im);
           with_data = rand_range(0, 9) < 8;
-          send(valid == '0 || with_data, x_re, x_im, valid, ops);
+          send_dropped = 1'b0;
+          send_late_beams = 0;
+          for (int b = 0; b < NumBeam; b++) lost[b] = 0;
+          if (rand_range(0, 29) == 0) begin
+            send_dropped = 1'b1;
+            with_data = 1'b0;
+            dropped_snapshots++;
+          end else if (valid == '0 || with_data) begin
+            with_data = 1'b1;
+            for (int b = 0; b < NumBeam; b++) begin
+              int pick = rand_range(0, 99);
+              if (setting[b].guard != -1) continue;
+              if (pick < 4) begin
+                ndb_em_loop_fault_set(int'(index_next), b, LoopLate);
+                send_late_beams |= 1 << b;
+                expect_late++;
+              end else if (pick < 7) begin
+                ndb_em_loop_fault_set(int'(index_next), b, LoopLost);
+                send_late_beams |= 1 << b;
+                lost[b] = 1;
+              end
+            end
+          end
+          send(with_data, x_re, x_im, valid, ops);
+          for (int b = 0; b < NumBeam; b++) begin
+            if (lost[b] != 0 && ndb_em_chain_held(b) != 0) expect_timeouts++;
+          end
+          send_dropped = 1'b0;
+          send_late_beams = 0;
           if (rand_range(0, 2) != 0) tick(rand_range(0, 300));
         end
         $display("phase %0d: L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d", phase, setting[0].num_aux,
@@ -890,6 +945,15 @@ package ndb_engine_env_pkg;
                  board.commits_seen[b], trips);
       end
       $display("%0d trajectory records not checked", trajs_unchecked);
+      $display("%0d dropped snapshots, %0d late update records, %0d held passes given up",
+               dropped_snapshots, late_pulses, timeout_pulses);
+      if (late_pulses != expect_late) begin
+        board.error($sformatf("%0d late-update pulses, expected %0d", late_pulses, expect_late));
+      end
+      if (timeout_pulses != expect_timeouts) begin
+        board.error($sformatf(
+                    "%0d hold time-out pulses, expected %0d", timeout_pulses, expect_timeouts));
+      end
     endtask
 
     task test_update_rate();

@@ -17,8 +17,6 @@ module ndb_engine_tb;
   ) traj_bus ();
   ndb_mem_if mem_bus ();
 
-  // The testbench forms no dropped-snapshot descriptors
-  assign snap_bus.dropped = 1'b0;
 
   ndb_engine #(
       .NumElem(NumElem),
@@ -106,10 +104,19 @@ module ndb_engine_tb;
       merged_valid <= loop_cycle + 1 - loop_times[0] >= longint'(tb.merge_delay);
       merged <= loop_records[0];
     end
-    rec_update_valid <= decided_valid;
-    rec_update <= decided;
-    rec_update_apply <= index + ndb_pkg::index_t'(2 * ApplyLead);
+    // A record the test marks late is taken after its A, and a lost one
+    // never arrives
+    rec_update_valid <= 1'b0;
     rec_update_late <= 1'b0;
+    if (decided_valid) begin
+      int fault;
+      fault = ndb_engine_tb_pkg::ndb_em_loop_fault(int'(decided.snap), int'(decided.beam));
+      rec_update_valid <= fault != ndb_engine_tb_pkg::LoopLost;
+      rec_update_late <= fault == ndb_engine_tb_pkg::LoopLate;
+      rec_update_apply <= (fault == ndb_engine_tb_pkg::LoopLate) ? index
+          : index + ndb_pkg::index_t'(2 * ApplyLead);
+    end
+    rec_update <= decided;
   end
 
   // The engine's reset stages release rst_n and act on the soft reset one

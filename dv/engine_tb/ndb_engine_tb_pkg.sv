@@ -16,6 +16,26 @@ package ndb_engine_tb_pkg;
   );
   import "DPI-C" function void ndb_em_reset();
   import "DPI-C" function void ndb_em_chain(input int on);
+  import "DPI-C" function void ndb_em_loop_fault_set(
+    input int snap,
+    input int beam,
+    input int kind
+  );
+  import "DPI-C" function int ndb_em_loop_fault(
+    input int snap,
+    input int beam
+  );
+  import "DPI-C" function void ndb_em_chain_snapshot(
+    input int re[64],
+    input int im[64],
+    input int dropped,
+    input int late_beams
+  );
+  import "DPI-C" function int ndb_em_chain_held(input int beam);
+
+  localparam int LoopNormal = 0;
+  localparam int LoopLate = 1;
+  localparam int LoopLost = 2;
   import "DPI-C" function void ndb_em_soft_reset();
   import "DPI-C" function void ndb_em_soft_reset_abort(input int aborted);
   import "DPI-C" function void ndb_em_set_cfg(
