@@ -94,6 +94,7 @@ package ndb_engine_env_pkg;
     int timeout_pulses;
     bit send_dropped;
     int send_late_beams;
+    int trip_extra[NumBeam];
 
     int update_count[NumBeam];
     int stat_update_count[NumBeam];
@@ -439,6 +440,7 @@ package ndb_engine_env_pkg;
         stat_update_count[b] = 0;
         stat_commit_count[b] = 0;
         stat_trip_count[b] = 0;
+        trip_extra[b] = 0;
         last_update_cycle[b] = -1;
         update_gap_max[b] = 0;
       end
@@ -688,13 +690,13 @@ package ndb_engine_env_pkg;
                       "%s: beam %0d owned %0d, expected %0d", where, b, commit.owned[b], !frozen[0]
                       ));
         end
-        if (stat_trip_count[b] != trips) begin
+        if (stat_trip_count[b] != trips + trip_extra[b]) begin
           board.error($sformatf(
                       "%s: beam %0d shows %0d trip pulses, expected %0d",
                       where,
                       b,
                       stat_trip_count[b],
-                      trips
+                      trips + trip_extra[b]
                       ));
         end
         if (stat_commit_count[b] != board.commits_seen[b]) begin
@@ -955,6 +957,149 @@ package ndb_engine_env_pkg;
                     "%0d hold time-out pulses, expected %0d", timeout_pulses, expect_timeouts));
       end
     endtask
+
+    // A soft reset of a chip in the last role marks every beam, and a marked
+    // beam that adapts sends a trip request for its next snapshot, which trips
+    // it. The chain model has no marks. The test gives it the soft reset's
+    // clears as clear-wa events and freezes the marked beams there, and it
+    // expects each trip's update (wa = 0) and guard commit (w = word 0 of the
+    // beam's page, as the test wrote it) itself.
+    task test_cascade_mark();
+      int x_re[64];
+      int x_im[64];
+      int word0_re[NumBeam][2][64];
+      int word0_im[NumBeam][2][64];
+      int re[64];
+      int im[64];
+      bit rejected;
+      bit marked_run[NumBeam];
+      setting_t s;
+
+      ndb_em_chain(1);
+      reset_dut();
+      tb.role = ndb_cascade_pkg::RoleLast;
+      traj_unchecked = 1'b1;
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int page = 0; page < 2; page++) begin
+          for (int w = 0; w < 64; w++) begin
+            int bits = rand_range(12, 16);
+            for (int k = 0; k < Entries; k++) begin
+              re[k] = rand_signed(bits);
+              im[k] = rand_signed(bits);
+            end
+            if (w == 0) begin
+              word0_re[b][page] = re;
+              word0_im[b][page] = im;
+            end
+            write_page_word(b, page, w, re, im, 1'b1, rejected);
+          end
+        end
+        s = default_setting();
+        s.num_aux = rand_range(1, 63);
+        s.commit_period = rand_range(0, 3);
+        s.guard = -1;
+        apply_setting(b, s);
+      end
+      tick(2);
+
+      // Beam 3 stays frozen through the soft reset and keeps its mark
+      send_all(RUN_THAW, 1'b1, 1'b0);
+      begin
+        ectl_t ops[NumBeam];
+        for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+        ops[3] = make_op(RUN_FREEZE, 1'b0, 1'b1);
+        send_events(4'b1000, ops);
+      end
+      for (int n = 0; n < 24; n++) begin
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        tick(rand_range(0, 300));
+      end
+      wait_idle();
+      check_status("before the soft reset");
+
+      // Soft reset, and its clears in the model
+      soft_reset();
+      for (int b = 0; b < NumBeam; b++) begin
+        int frozen, page, tripped, acquiring, updates, commits, trips;
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        ndb_em_event(b, int'(RUN_KEEP), 1, page);
+        marked_run[b] = frozen == 0;
+        if (marked_run[b]) begin
+          expect_mark_trip(b, page, word0_re[b][page], word0_im[b][page]);
+          ndb_em_event(b, int'(RUN_FREEZE), 0, page);
+        end
+      end
+
+      // The marked beams trip on this snapshot
+      random_snapshot(x_re, x_im);
+      send_snapshot(x_re, x_im);
+      wait_idle();
+      for (int b = 0; b < NumBeam; b++) begin
+        if (marked_run[b] && !(tb.stat.frozen[b] && tb.stat.tripped[b])) begin
+          board.error($sformatf("beam %0d not frozen and tripped after its trip request", b));
+        end
+      end
+
+      // Beams 0 to 2 thaw with a clear-wa. Beam 3 thaws without one and is
+      // still marked, so it trips on the next snapshot.
+      begin
+        ectl_t ops[NumBeam];
+        for (int b = 0; b < 3; b++) ops[b] = make_op(RUN_THAW, 1'b1, 1'b0);
+        ops[3] = make_op(RUN_THAW, 1'b0, 1'b1);
+        send_events('1, ops);
+        expect_mark_trip(3, 1, word0_re[3][1], word0_im[3][1]);
+        ndb_em_event(3, int'(RUN_FREEZE), 0, 1);
+      end
+      random_snapshot(x_re, x_im);
+      send_snapshot(x_re, x_im);
+      wait_idle();
+      if (!(tb.stat.frozen[3] && tb.stat.tripped[3])) begin
+        board.error("beam 3 not frozen and tripped after its trip request");
+      end
+
+      // A thaw with a clear-wa ends the mark of beam 3, and all beams adapt
+      begin
+        ectl_t ops[NumBeam];
+        for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+        ops[3] = make_op(RUN_THAW, 1'b1, 1'b1);
+        send_events(4'b1000, ops);
+      end
+      for (int n = 0; n < 24; n++) begin
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        tick(rand_range(0, 300));
+      end
+      wait_idle();
+      check_status("end");
+      for (int b = 0; b < NumBeam; b++) begin
+        $display("beam %0d: %0d updates, %0d commits, %0d trips from marks", b,
+                 board.updates_seen[b], board.commits_seen[b], trip_extra[b]);
+      end
+    endtask
+
+    // A trip the chain model does not give: an update with wa = 0 and the
+    // guard commit of word 0, swapped
+    function void expect_mark_trip(input int beam, input int page, input int w_re[64],
+                                   input int w_im[64]);
+      record_t update;
+      record_t guard;
+      update = '{default: 0};
+      guard = '{default: 0};
+      update.kind = KindUpdate;
+      update.beam = beam;
+      update.tripped = 1;
+      update.num_aux = setting[beam].num_aux;
+      guard.kind = KindCommit;
+      guard.beam = beam;
+      guard.guard = 1;
+      guard.swap = 1;
+      guard.w_re = w_re;
+      guard.w_im = w_im;
+      board.update_queue[beam].push_back(update);
+      board.commit_queue[beam].push_back(guard);
+      trip_extra[beam]++;
+    endfunction
 
     task test_update_rate();
       int x_re[64];
@@ -2078,6 +2223,7 @@ package ndb_engine_env_pkg;
         "held_page_release": test_held_page_release();
         "pending_lock_edge": test_pending_lock_edge();
         "cascade_loop": test_cascade_loop();
+        "cascade_mark": test_cascade_mark();
         default: board.error($sformatf("unknown test %s", test_name));
       endcase
       finish_test();
