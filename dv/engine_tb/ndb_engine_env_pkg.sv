@@ -90,6 +90,11 @@ package ndb_engine_env_pkg;
     bit debug;
     bit traj_unchecked;
     int trajs_unchecked;
+    int late_pulses;
+    int timeout_pulses;
+    bit send_dropped;
+    int send_late_beams;
+    int trip_extra[NumBeam];
 
     int update_count[NumBeam];
     int stat_update_count[NumBeam];
@@ -137,6 +142,10 @@ package ndb_engine_env_pkg;
       late_descriptors = 0;
       traj_unchecked = 1'b0;
       trajs_unchecked = 0;
+      late_pulses = 0;
+      timeout_pulses = 0;
+      send_dropped = 1'b0;
+      send_late_beams = 0;
       stimulus_digest = DigestStart;
       output_digest = DigestStart;
       draws = 0;
@@ -145,6 +154,11 @@ package ndb_engine_env_pkg;
       if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 64'd40_000_000;
       seed = 32'h5EED_0000;
       for (int i = 0; i < test_name.len(); i++) seed = seed * 31 + 32'(test_name[i]);
+      // Another stimulus seed for a test run by hand
+      begin
+        int unsigned extra;
+        if ($value$plusargs("STIMULUS_SEED=%d", extra)) seed = seed ^ (extra * 32'h9E37_79B9);
+      end
     endfunction
 
     // Inputs are driven at the falling edge and outputs are sampled there
@@ -198,6 +212,8 @@ package ndb_engine_env_pkg;
 
           digest_outputs();
 
+          if (tb.stat.late_update) late_pulses++;
+          if (tb.stat.hold_timeout) timeout_pulses++;
           for (int b = 0; b < NumBeam; b++) begin
             if (tb.stat.update[b]) stat_update_count[b]++;
             if (tb.stat.commit[b]) stat_commit_count[b]++;
@@ -397,6 +413,7 @@ package ndb_engine_env_pkg;
       tb.pending_page = '0;
       snap.valid = 1'b0;
       snap.has_data = 1'b0;
+      snap.dropped = 1'b0;
       snap.buffer = 1'b0;
       snap.index = '0;
       snap.event_valid = '0;
@@ -423,6 +440,7 @@ package ndb_engine_env_pkg;
         stat_update_count[b] = 0;
         stat_commit_count[b] = 0;
         stat_trip_count[b] = 0;
+        trip_extra[b] = 0;
         last_update_cycle[b] = -1;
         update_gap_max[b] = 0;
       end
@@ -571,7 +589,10 @@ package ndb_engine_env_pkg;
       end
       if (has_data) begin
         board.snapshot_index[ndb_em_snapshots()] = index_next;
-        ndb_em_snapshot(x_re, x_im);
+        if (send_late_beams != 0) ndb_em_chain_snapshot(x_re, x_im, 0, send_late_beams);
+        else ndb_em_snapshot(x_re, x_im);
+      end else if (send_dropped) begin
+        ndb_em_chain_snapshot(x_re, x_im, 1, 0);
       end
       board.collect();
 
@@ -581,6 +602,7 @@ package ndb_engine_env_pkg;
       end
       snap.valid = 1'b1;
       snap.has_data = has_data;
+      snap.dropped = !has_data && send_dropped;
       snap.buffer = chosen[0];
       snap.index = index_t'(index_next);
       snap.event_valid = event_valid;
@@ -596,6 +618,7 @@ package ndb_engine_env_pkg;
       end
       @(negedge tb.clk);
       snap.valid = 1'b0;
+      snap.dropped = 1'b0;
       snap.event_valid = '0;
       if (cycle - offered > longint'(SnapshotClocks)) late_descriptors++;
       last_activity = cycle;
@@ -667,13 +690,13 @@ package ndb_engine_env_pkg;
                       "%s: beam %0d owned %0d, expected %0d", where, b, commit.owned[b], !frozen[0]
                       ));
         end
-        if (stat_trip_count[b] != trips) begin
+        if (stat_trip_count[b] != trips + trip_extra[b]) begin
           board.error($sformatf(
                       "%s: beam %0d shows %0d trip pulses, expected %0d",
                       where,
                       b,
                       stat_trip_count[b],
-                      trips
+                      trips + trip_extra[b]
                       ));
         end
         if (stat_commit_count[b] != board.commits_seen[b]) begin
@@ -837,8 +860,10 @@ package ndb_engine_env_pkg;
     endtask
 
     // One engine in the last role, looped back on itself, against the cascade
-    // model's chain of one chip. The chain model gives no trajectory records,
-    // so they are counted and not checked here.
+    // model's chain of one chip. Some snapshots are dropped, and some update
+    // records are taken late or lost, only on beams whose guard never trips,
+    // because the model does not act on a late trip. The chain model gives no
+    // trajectory records, so they are counted and not checked here.
     task test_cascade_loop();
       int x_re[64];
       int x_im[64];
@@ -848,6 +873,10 @@ package ndb_engine_env_pkg;
       bit with_data;
       int phases = 6;
       int descriptors = 60;
+      int expect_late = 0;
+      int expect_timeouts = 0;
+      int dropped_snapshots = 0;
+      int lost[NumBeam];
 
       ndb_em_chain(1);
       reset_dut();
@@ -874,7 +903,35 @@ package ndb_engine_env_pkg;
           random_events(5, valid, ops);
           random_snapshot(x_re, x_im);
           with_data = rand_range(0, 9) < 8;
-          send(valid == '0 || with_data, x_re, x_im, valid, ops);
+          send_dropped = 1'b0;
+          send_late_beams = 0;
+          for (int b = 0; b < NumBeam; b++) lost[b] = 0;
+          if (rand_range(0, 29) == 0) begin
+            send_dropped = 1'b1;
+            with_data = 1'b0;
+            dropped_snapshots++;
+          end else if (valid == '0 || with_data) begin
+            with_data = 1'b1;
+            for (int b = 0; b < NumBeam; b++) begin
+              int pick = rand_range(0, 99);
+              if (setting[b].guard != -1) continue;
+              if (pick < 4) begin
+                ndb_em_loop_fault_set(int'(index_next), b, LoopLate);
+                send_late_beams |= 1 << b;
+                expect_late++;
+              end else if (pick < 7) begin
+                ndb_em_loop_fault_set(int'(index_next), b, LoopLost);
+                send_late_beams |= 1 << b;
+                lost[b] = 1;
+              end
+            end
+          end
+          send(with_data, x_re, x_im, valid, ops);
+          for (int b = 0; b < NumBeam; b++) begin
+            if (lost[b] != 0 && ndb_em_chain_held(b) != 0) expect_timeouts++;
+          end
+          send_dropped = 1'b0;
+          send_late_beams = 0;
           if (rand_range(0, 2) != 0) tick(rand_range(0, 300));
         end
         $display("phase %0d: L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d", phase, setting[0].num_aux,
@@ -890,7 +947,159 @@ package ndb_engine_env_pkg;
                  board.commits_seen[b], trips);
       end
       $display("%0d trajectory records not checked", trajs_unchecked);
+      $display("%0d dropped snapshots, %0d late update records, %0d held passes given up",
+               dropped_snapshots, late_pulses, timeout_pulses);
+      if (late_pulses != expect_late) begin
+        board.error($sformatf("%0d late-update pulses, expected %0d", late_pulses, expect_late));
+      end
+      if (timeout_pulses != expect_timeouts) begin
+        board.error($sformatf(
+                    "%0d hold time-out pulses, expected %0d", timeout_pulses, expect_timeouts));
+      end
     endtask
+
+    // A soft reset of a chip in the last role marks every beam, and a marked
+    // beam that adapts sends a trip request for its next snapshot, which trips
+    // it. The chain model has no marks. The test gives it the soft reset's
+    // clears as clear-wa events and freezes the marked beams there, and it
+    // expects each trip's update (wa = 0) and guard commit (w = word 0 of the
+    // beam's page, as the test wrote it) itself.
+    task test_cascade_mark();
+      int x_re[64];
+      int x_im[64];
+      int word0_re[NumBeam][2][64];
+      int word0_im[NumBeam][2][64];
+      int re[64];
+      int im[64];
+      bit rejected;
+      bit marked_run[NumBeam];
+      setting_t s;
+
+      ndb_em_chain(1);
+      reset_dut();
+      tb.role = ndb_cascade_pkg::RoleLast;
+      traj_unchecked = 1'b1;
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int page = 0; page < 2; page++) begin
+          for (int w = 0; w < 64; w++) begin
+            int bits = rand_range(12, 16);
+            for (int k = 0; k < Entries; k++) begin
+              re[k] = rand_signed(bits);
+              im[k] = rand_signed(bits);
+            end
+            if (w == 0) begin
+              word0_re[b][page] = re;
+              word0_im[b][page] = im;
+            end
+            write_page_word(b, page, w, re, im, 1'b1, rejected);
+          end
+        end
+        s = default_setting();
+        s.num_aux = rand_range(1, 63);
+        s.commit_period = rand_range(0, 3);
+        s.guard = -1;
+        apply_setting(b, s);
+      end
+      tick(2);
+
+      // Beam 3 stays frozen through the soft reset and keeps its mark
+      send_all(RUN_THAW, 1'b1, 1'b0);
+      begin
+        ectl_t ops[NumBeam];
+        for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+        ops[3] = make_op(RUN_FREEZE, 1'b0, 1'b1);
+        send_events(4'b1000, ops);
+      end
+      for (int n = 0; n < 24; n++) begin
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        tick(rand_range(0, 300));
+      end
+      wait_idle();
+      check_status("before the soft reset");
+
+      // Soft reset, and its clears in the model
+      soft_reset();
+      for (int b = 0; b < NumBeam; b++) begin
+        int frozen, page, tripped, acquiring, updates, commits, trips;
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        ndb_em_event(b, int'(RUN_KEEP), 1, page);
+        marked_run[b] = frozen == 0;
+        if (marked_run[b]) begin
+          expect_mark_trip(b, page, word0_re[b][page], word0_im[b][page]);
+          ndb_em_event(b, int'(RUN_FREEZE), 0, page);
+        end
+      end
+
+      // The marked beams trip on this snapshot
+      random_snapshot(x_re, x_im);
+      send_snapshot(x_re, x_im);
+      wait_idle();
+      for (int b = 0; b < NumBeam; b++) begin
+        if (marked_run[b] && !(tb.stat.frozen[b] && tb.stat.tripped[b])) begin
+          board.error($sformatf("beam %0d not frozen and tripped after its trip request", b));
+        end
+      end
+
+      // Beams 0 to 2 thaw with a clear-wa. Beam 3 thaws without one and is
+      // still marked, so it trips on the next snapshot.
+      begin
+        ectl_t ops[NumBeam];
+        for (int b = 0; b < 3; b++) ops[b] = make_op(RUN_THAW, 1'b1, 1'b0);
+        ops[3] = make_op(RUN_THAW, 1'b0, 1'b1);
+        send_events('1, ops);
+        expect_mark_trip(3, 1, word0_re[3][1], word0_im[3][1]);
+        ndb_em_event(3, int'(RUN_FREEZE), 0, 1);
+      end
+      random_snapshot(x_re, x_im);
+      send_snapshot(x_re, x_im);
+      wait_idle();
+      if (!(tb.stat.frozen[3] && tb.stat.tripped[3])) begin
+        board.error("beam 3 not frozen and tripped after its trip request");
+      end
+
+      // A thaw with a clear-wa ends the mark of beam 3, and all beams adapt
+      begin
+        ectl_t ops[NumBeam];
+        for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+        ops[3] = make_op(RUN_THAW, 1'b1, 1'b1);
+        send_events(4'b1000, ops);
+      end
+      for (int n = 0; n < 24; n++) begin
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        tick(rand_range(0, 300));
+      end
+      wait_idle();
+      check_status("end");
+      for (int b = 0; b < NumBeam; b++) begin
+        $display("beam %0d: %0d updates, %0d commits, %0d trips from marks", b,
+                 board.updates_seen[b], board.commits_seen[b], trip_extra[b]);
+      end
+    endtask
+
+    // A trip the chain model does not give: an update with wa = 0 and the
+    // guard commit of word 0, swapped
+    function void expect_mark_trip(input int beam, input int page, input int w_re[64],
+                                   input int w_im[64]);
+      record_t update;
+      record_t guard;
+      update = '{default: 0};
+      guard = '{default: 0};
+      update.kind = KindUpdate;
+      update.beam = beam;
+      update.tripped = 1;
+      update.num_aux = setting[beam].num_aux;
+      guard.kind = KindCommit;
+      guard.beam = beam;
+      guard.guard = 1;
+      guard.swap = 1;
+      guard.w_re = w_re;
+      guard.w_im = w_im;
+      board.update_queue[beam].push_back(update);
+      board.commit_queue[beam].push_back(guard);
+      trip_extra[beam]++;
+    endfunction
 
     task test_update_rate();
       int x_re[64];
@@ -2014,6 +2223,7 @@ package ndb_engine_env_pkg;
         "held_page_release": test_held_page_release();
         "pending_lock_edge": test_pending_lock_edge();
         "cascade_loop": test_cascade_loop();
+        "cascade_mark": test_cascade_mark();
         default: board.error($sformatf("unknown test %s", test_name));
       endcase
       finish_test();
