@@ -557,3 +557,38 @@ bind ndb_cascade_elastic ndb_cascade_elastic_chk #(
     .read_hit (read_hit),
     .full     (full_q)
 );
+
+bind ndb_cascade_records ndb_cascade_records_chk #(
+    .FifoDepth(FifoDepth)
+) u_cascade_records_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .soft_rst     (soft_rst),
+    .role         (role),
+    .timeout_merge(timeout_merge),
+    .out_valid    (out_valid),
+    .out_rec      (out_rec),
+    .ret_out_valid(ret_out_valid),
+    .ret_out_rec  (ret_out_rec),
+    .merged_valid (merged_valid),
+    .merged_ready (merged_ready),
+    .merged       (merged),
+    .decided_valid(decided_valid),
+    .update_valid (update_valid),
+    .received     (u_ret.received_q),
+    .own_fill     (own_fill),
+    .up_fill      (up_fill),
+    .own_valid    (u_merge.own_valid),
+    .up_valid     (u_merge.up_valid),
+    .own_age      (u_merge.own_age),
+    .up_age       (u_merge.up_age),
+    .own_pop      (u_merge.own_pop),
+    .up_pop       (u_merge.up_pop),
+    .out_free     (u_merge.out_free),
+    .popped       (u_merge.pair || u_merge.own_alone || u_merge.up_alone),
+    .popped_snap  (u_merge.merged.snap),
+    .popped_beam  (u_merge.merged.beam),
+    .last_valid   (u_merge.last_valid_q),
+    .last_snap    (u_merge.last_snap_q),
+    .last_beam    (u_merge.last_beam_q)
+);

@@ -81,32 +81,21 @@ module ndb_cascade_link_chk
   ) + IndexWidth'(SamplesPerClk))
   else $error("ndb_cascade_link_chk: sent index does not step by one beat per clock");
 
-  // Record words
-  a_rec_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) role == RoleMiddle && !soft_rst && $past(
-      role == RoleMiddle && !soft_rst && rst_n
-  ) |-> cas_out_rec_valid == $past(
-      cas_in_rec_valid
-  ) && (!cas_out_rec_valid || cas_out_rec == $past(
-      cas_in_rec
-  )))
-  else $error("ndb_cascade_link_chk: middle chip record word not forwarded unchanged");
-
-  a_rec_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) role != RoleMiddle |-> !cas_out_rec_valid)
-  else $error("ndb_cascade_link_chk: record word sent by a chip that is not middle");
+  // Record words. A middle chip forwards return-link words one clock later
+  // with their sequence number and START unchanged.
+  a_rec_senders :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      role == RoleStandalone || role == RoleLast |-> !cas_out_rec_valid)
+  else $error("ndb_cascade_link_chk: record word sent by a chip that is not first or middle");
 
   a_ret_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (role == RoleMiddle || role == RoleLast) && !soft_rst &&
+  assert property (@(posedge clk) disable iff (!rst_n) role == RoleMiddle && ret_out_valid |->
       $past(
-      (role == RoleMiddle || role == RoleLast) && !soft_rst && rst_n
-  ) |-> ret_out_valid == $past(
       ret_in_valid
-  ) && (!ret_out_valid || ret_out_rec == $past(
-      ret_in_rec
-  )))
-  else $error("ndb_cascade_link_chk: return-link word not forwarded unchanged");
+  ) && ret_out_rec[RecWidth-1:RecStartBit] == $past(
+      ret_in_rec[RecWidth-1:RecStartBit]
+  ))
+  else $error("ndb_cascade_link_chk: return-link word sent by a middle chip without its input");
 
   a_ret_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,8 +135,12 @@ module ndb_cascade_link_chk
   c_first_ret_err :
   cover property (@(posedge clk) disable iff (!rst_n) role == RoleFirst && stat.ret_err);
 
+  // Record words are checked by ndb_cascade_records_chk
   logic unused_stat;
   assign unused_stat = ^{
+    cas_in_rec_valid,
+    cas_in_rec,
+    ret_in_rec[RecPayloadWidth-1:0],
     stat.aligned,
     stat.lag_valid,
     stat.lag,
