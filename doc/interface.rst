@@ -1621,6 +1621,15 @@ clock of ``A`` is abandoned, and its snapshot gets a frozen record, because
 the chips that held the tripped pass start no pass of the beam before ``A``
 and are frozen from ``A`` on.
 
+On a chip where the beam is already frozen in the clock of ``A`` (firmware
+froze it, or it has been frozen since ``rst_n``), the shadow bank belongs to
+firmware. The ``TRIP`` then clears ``wa_c`` and ``APPLIED``, sets
+``AD_STATUS.TRIPPED`` and counts ``AD_TRIP_CNT`` with the interrupt, but runs
+no commit-only pass, so nothing is written to the shadow and nothing swaps.
+For example, a chip that comes out of ``rst_n`` with every beam frozen while
+the others adapt makes every adapting beam trip, and only the chips that were
+adapting put ``w = wd_c`` live.
+
 A ``TRIP`` record that is not on time acts at once, at the first free pass
 slot, and counts in ``CAS_LATE_UPDATE_CNT``. Any other update record that is
 not on time leaves the pass unapplied and counts in ``CAS_LATE_UPDATE_CNT``.

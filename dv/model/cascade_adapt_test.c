@@ -710,9 +710,13 @@ static int test_voids(char *detail, size_t size) {
   return failures == before;
 }
 
-/* After a trip every chip of the beams in a mask is cleared, frozen and holds wd_c */
+/*
+ * After a trip every chip of the beams in a mask is cleared and frozen, and
+ * holds wd_c unless the beam was frozen there before (chips in frozen_chips),
+ * whose shadow the trip leaves to firmware.
+ */
 static void check_tripped(const char *name, ndb_cascade_adapt *model, int chips, unsigned beams,
-                          int32_t wd[][BEAMS][2][ENTRIES]) {
+                          int32_t wd[][BEAMS][2][ENTRIES], unsigned frozen_chips) {
   for (int c = 0; c < chips; c++) {
     int guard_commits[BEAMS] = {0};
     ndb_engine_record record;
@@ -736,7 +740,7 @@ static void check_tripped(const char *name, ndb_cascade_adapt *model, int chips,
       check(name, "frozen", status.frozen, 1);
       check(name, "applied count cleared", status.applied, 0);
       check(name, "wa cleared", (long long)norm_of(wa_re, wa_im, 63), 0);
-      check(name, "one guard commit per chip", guard_commits[b], 1);
+      check(name, "guard commits of the chip", guard_commits[b], ((frozen_chips >> c) & 1u) ? 0 : 1);
     }
   }
 }
@@ -784,7 +788,7 @@ static int test_disagreement(char *detail, size_t size) {
     check(name, "drop on one chip trips", trace.update.trip && trace.update.fault, 1);
     fault_trips += trace.update.fault;
   }
-  check_tripped(name, model, chips, 0xFu, wd);
+  check_tripped(name, model, chips, 0xFu, wd, 0);
   for (int b = 0; b < BEAMS; b++) ndb_cascade_adapt_event(model, ALL_CHIPS, b, NDB_RUN_THAW, 0, 0);
   for (int n = 0; n < 10; n++) check(name, "after the thaw", run_snapshot(model, chips, &index, NULL, 0), 0);
   drain(model, chips);
@@ -802,7 +806,7 @@ static int test_disagreement(char *detail, size_t size) {
   check(name, "count disagreement trips", run_snapshot(model, chips, &index, NULL, 2), 1);
   ndb_cascade_adapt_trace(model, 2, &trace);
   fault_trips += trace.update.fault;
-  check_tripped(name, model, chips, 1u << 2, wd);
+  check_tripped(name, model, chips, 1u << 2, wd, 0);
   ndb_cascade_adapt_trace(model, 0, &trace);
   check(name, "other beams keep running", trace.update.trip, 0);
   ndb_cascade_adapt_event(model, ALL_CHIPS, 2, NDB_RUN_THAW, 0, 0);
@@ -812,7 +816,7 @@ static int test_disagreement(char *detail, size_t size) {
   ndb_cascade_adapt_event(model, 1u << 2, 1, NDB_RUN_FREEZE, 0, 0);
   check(name, "frozen disagreement trips", run_snapshot(model, chips, &index, NULL, 1), 1);
   fault_trips++;
-  check_tripped(name, model, chips, 1u << 1, wd);
+  check_tripped(name, model, chips, 1u << 1, wd, 1u << 2);
   ndb_cascade_adapt_event(model, ALL_CHIPS, 1, NDB_RUN_THAW, 0, 0);
   drain(model, chips);
 
@@ -824,7 +828,7 @@ static int test_disagreement(char *detail, size_t size) {
   ndb_cascade_adapt_trace(model, 0, &trace);
   check(name, "middle chip marks the fault", trace.merged[1].fault, 1);
   check(name, "last chip sees it", trace.merged[2].fault, 1);
-  check_tripped(name, model, chips, 1u, wd);
+  check_tripped(name, model, chips, 1u, wd, 0);
   ndb_cascade_adapt_event(model, ALL_CHIPS, 0, NDB_RUN_THAW, 0, 0);
 
   /* and all beams run again with equal counts */

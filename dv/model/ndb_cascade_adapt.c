@@ -383,6 +383,22 @@ static void apply(ndb_cascade_adapt *model, int c, int b, const ndb_update *upda
   pass.d_re = state->d_re;
   pass.d_im = state->d_im;
 
+  if (update->trip && state->frozen) {
+    /* a frozen beam's shadow is firmware's: clear and count, no guard commit */
+    ndb_engine_record *record = push_record(model, c);
+    record->kind = NDB_ENGINE_UPDATE;
+    record->beam = b;
+    record->num_aux = aux;
+    record->tripped = 1;
+    record->passes = state->passes;
+    record->pass = pass;
+    clear_wa(state);
+    state->updates++;
+    state->trips++;
+    state->tripped = 1;
+    return;
+  }
+
   if (update->trip) {
     /* clear, commit wd_c and swap it live, then freeze */
     ndb_engine_record *record = push_record(model, c);
