@@ -1948,11 +1948,15 @@ The thaw that follows reloads it in either case.
        its next record disagrees and trips the beam. A late trip acts at
        once (Record protocol, Apply)
 
-A chain of one chip in the last role gives bit for bit the ``wa``, ``e``,
-``p``, ``g``, ``h`` and commits of a standalone engine on the same snapshots,
-a snapshot dropped on every chip acting as one that never came. It differs in
-three ways only: the guard tests the norm one update later, every commit
-swaps, and a trip writes only the guard commit.
+An engine in the last role whose own contribution records come back to it
+unchanged as its merged records (a chain of one, which the engine testbench
+builds by looping the engine's record ports) gives bit for bit the ``wa``,
+``e``, ``p``, ``g``, ``h`` and commits of a standalone engine on the same
+snapshots, a snapshot dropped on every chip acting as one that never came. It
+differs in three ways only: the guard tests the norm one update later, every
+commit swaps, and a trip writes only the guard commit. A real chain has at
+least two chips, because the merge of a last chip pops a record that has no
+upstream partner only by the time-out, as a void.
 
 For example, take two chips at ``APPLIED = 17`` and reset settings, with
 ``p`` marked for reload. The first chip sends ``E = (1200, −340)``, ``Q =
