@@ -8,7 +8,6 @@ import sys
 
 UNIT_LIST = os.path.join(os.path.dirname(os.path.abspath(__file__)), "pnr", "units.txt")
 CHECKS = [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]
-PATH_COUNT = 10
 
 INTRO = """\
 Layout results
@@ -52,81 +51,18 @@ optimistic.
 """
 
 
-class Missing(Exception):
-    pass
-
-
 def read(path):
-    if not os.path.isfile(path):
-        raise Missing(f"missing {path}")
     try:
         with open(path) as handle:
             return handle.read()
     except (OSError, UnicodeDecodeError) as error:
-        raise Missing(f"cannot read {path}: {error}") from None
+        sys.exit(f"pnr_report: cannot read {path}: {error}")
 
 
-def metric(path, key):
-    try:
-        return json.loads(read(path))[key]
-    except (ValueError, KeyError, TypeError):
-        raise Missing(f"no {key} in {path}") from None
-
-
-def unit_figures(directory, unit):
-    logs = os.path.join(directory, "flow", "logs", "asap7", unit, "base")
-    reports = os.path.join(directory, "flow", "reports", "asap7", unit, "base")
-    final = os.path.join(logs, "6_report.json")
-    figures = {
-        "cells": metric(final, "finish__design__instance__count__stdcell"),
-        "area": metric(final, "finish__design__instance__area"),
-        "macros": metric(final, "finish__design__instance__count__macros"),
-        "utilization": metric(os.path.join(logs, "2_1_floorplan.json"),
-                              "floorplan__design__instance__utilization"),
-        "drc": metric(os.path.join(logs, "5_2_route.json"), "detailedroute__route__drc_errors"),
-        "minutes": int(read(os.path.join(directory, "wall_seconds"))) / 60,
-        "memory": None,
-    }
-
-    # Ten worst paths per corner and check, one a line
-    path = os.path.join(reports, "6_corner_paths.rpt")
-    figures["paths"] = {key: [] for key in CHECKS}
-    for number, line in enumerate(read(path).splitlines(), 1):
-        fields = line.split()
-        if len(fields) != 5 or tuple(fields[:2]) not in figures["paths"]:
-            raise Missing(f"{path} line {number} not understood: {line!r}")
-        figures["paths"][tuple(fields[:2])].append((float(fields[2]), fields[3], fields[4]))
-    for (corner, check), found in figures["paths"].items():
-        if not found:
-            raise Missing(f"no {check} paths at {corner} in {path}")
-
-    # Unrouted count, then one net a line
-    path = os.path.join(reports, "6_unrouted.rpt")
-    lines = read(path).splitlines()
-    count = re.fullmatch(r"unrouted (\d+)", lines[0] if lines else "")
-    if not count or len(lines) != int(count.group(1)) + 1:
-        raise Missing(f"no unrouted count, or not that many nets, in {path}")
-    figures["unrouted"] = int(count.group(1))
-
-    # Yosys check problems and latches of the flow's synthesis
-    path = os.path.join(reports, "synth_check.txt")
-    problems = re.search(r"Found and reported (\d+) problems", read(path))
-    if not problems:
-        raise Missing(f"no problem count in {path}")
-    figures["check"] = int(problems.group(1))
-    figures["latches"] = sum(
-        int(count) for count in re.findall(r"^\s*(\d+)\s+\S+\s+D[HL]Lx\w+$",
-                                           read(os.path.join(reports, "synth_stat.txt")),
-                                           re.MULTILINE))
-
-    # Peak resident set in kB from /usr/bin/time -f %M, kept by runs that record it
-    path = os.path.join(directory, "peak_kbytes")
-    if os.path.exists(path):
-        text = read(path).strip()
-        if not text.isdigit() or int(text) == 0:
-            raise Missing(f"no peak memory in {path}: {text!r}")
-        figures["memory"] = int(text) * 1024 / 1e9
-    return figures
+def need(value, message):
+    if not value:
+        sys.exit(f"pnr_report: {message}")
+    return value
 
 
 def table(header, body, widths):
@@ -134,6 +70,59 @@ def table(header, body, widths):
     for row in [header] + body:
         lines += [f"   * - {row[0]}"] + [f"     - {cell}" for cell in row[1:]]
     return lines + [""]
+
+
+def unit_figures(directory, unit):
+    logs, reports = (os.path.join(directory, "flow", kind, "asap7", unit, "base")
+                     for kind in ("logs", "reports"))
+    figures = {"minutes": int(read(os.path.join(directory, "wall_seconds"))) / 60}
+    for name, step, key in [
+            ("cells", "6_report", "finish__design__instance__count__stdcell"),
+            ("area", "6_report", "finish__design__instance__area"),
+            ("macros", "6_report", "finish__design__instance__count__macros"),
+            ("utilization", "2_1_floorplan", "floorplan__design__instance__utilization"),
+            ("drc", "5_2_route", "detailedroute__route__drc_errors")]:
+        path = os.path.join(logs, step + ".json")
+        try:
+            figures[name] = json.loads(read(path))[key]
+        except (ValueError, KeyError, TypeError):
+            need(False, f"no {key} in {path}")
+
+    # Ten worst paths per corner and check, one a line
+    path = os.path.join(reports, "6_corner_paths.rpt")
+    paths = figures["paths"] = {key: [] for key in CHECKS}
+    for number, line in enumerate(read(path).splitlines(), 1):
+        try:
+            corner, check, slack, start, end = line.split()
+            paths[corner, check].append((float(slack), start, end))
+        except (ValueError, KeyError):
+            need(False, f"{path} line {number} not understood: {line!r}")
+    for corner, check in CHECKS:
+        need(paths[corner, check], f"no {check} paths at {corner} in {path}")
+
+    # Unrouted count, then one net a line
+    path = os.path.join(reports, "6_unrouted.rpt")
+    lines = read(path).splitlines()
+    count = re.fullmatch(r"unrouted (\d+)", lines[0] if lines else "")
+    need(count and len(lines) == int(count[1]) + 1,
+         f"no unrouted count, or not that many nets, in {path}")
+    figures["unrouted"] = int(count[1])
+
+    # Yosys check problems and latches of the flow's synthesis
+    path = os.path.join(reports, "synth_check.txt")
+    problems = re.search(r"Found and reported (\d+) problems", read(path))
+    figures["check"] = int(need(problems, f"no problem count in {path}")[1])
+    stat = read(os.path.join(reports, "synth_stat.txt"))
+    figures["latches"] = sum(map(int, re.findall(r"^\s*(\d+)\s+\S+\s+D[HL]Lx\w+$", stat, re.M)))
+
+    # Peak resident set in kB from /usr/bin/time -f %M, kept by runs that record it
+    path = os.path.join(directory, "peak_kbytes")
+    figures["memory"] = "not recorded"
+    if os.path.exists(path):
+        text = read(path).strip()
+        need(text.isdigit() and int(text) > 0, f"no peak memory in {path}: {text!r}")
+        figures["memory"] = f"{int(text) * 1024 / 1e9:.1f}"
+    return figures
 
 
 def main():
@@ -145,48 +134,41 @@ def main():
         fields = line.split()
         if not fields or fields[0].startswith("#"):
             continue
-        if len(fields) != 3:
-            raise Missing(f"{UNIT_LIST} line not understood: {line!r}")
+        need(len(fields) == 3, f"{UNIT_LIST} line not understood: {line!r}")
         unit, directory = fields[0], os.path.join(build, fields[0])
         if not os.path.isdir(directory):
             sizes.append([unit, f"``ndb_pnr_{unit}``", fields[1].replace(",", ", "), "not run"])
             unfinished.append((unit, "not run"))
             continue
         params = read(os.path.join(directory, "params.txt")).split()
-        revision = read(os.path.join(directory, "revision")).strip()
         pairs = ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2]))
+        revision = read(os.path.join(directory, "revision")).strip()
         sizes.append([unit, f"``ndb_pnr_{unit}``", pairs, f"``{revision}``"])
 
         # The flow's logs are named by step, and their names sort in flow order
         logs = glob.glob(os.path.join(directory, "flow", "logs", "asap7", unit, "base", "*.log"))
         step = max((os.path.basename(log).split(".")[0] for log in logs), default="none")
-        status_file = os.path.join(directory, "status")
-        status = read(status_file).strip() if os.path.isfile(status_file) else None
-        if status is None:
-            unfinished.append((unit, f"no exit status, last step reached: {step}"))
-        elif status != "0":
-            unfinished.append((unit, f"flow stopped with status {status} in {step}"))
-        else:
+        status = os.path.join(directory, "status")
+        status = read(status).strip() if os.path.isfile(status) else None
+        if status == "0":
             finished.append((unit, unit_figures(directory, unit)))
+        else:
+            unfinished.append((unit, f"no exit status, last step reached: {step}" if status is None
+                               else f"flow stopped with status {status} in {step}"))
 
     # Sizes and results
     out = INTRO.splitlines() + [""]
     out += table(["Unit", "Top module", "Parameters", "Revision"], sizes, "18 26 36 20")
     out += ["Results", "-------", ""]
-    body = []
-    for unit, figures in finished:
-        memory = figures["memory"]
-        body.append(
-            [unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}", str(figures["macros"]),
+    body = [[unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}", str(figures["macros"]),
              f"{100 * figures['utilization']:.0f}"]
             + [f"{min(path[0] for path in figures['paths'][key]):.0f}" for key in CHECKS]
             + [str(figures["drc"]), str(figures["unrouted"]), f"{figures['minutes']:.0f}",
-               "not recorded" if memory is None else f"{memory:.1f}"])
-    out += table(
-        ["Unit", "Cells", "Area (µm²)", "RAM macros", "Utilization (%)",
-         "WC setup (ps)", "WC hold (ps)", "BC setup (ps)", "BC hold (ps)", "DRC",
-         "Unrouted nets", "Wall time (min)", "Peak memory (GB)"],
-        body, "10 8 8 7 8 7 7 7 7 6 7 9 9")
+               figures["memory"]] for unit, figures in finished]
+    out += table(["Unit", "Cells", "Area (µm²)", "RAM macros", "Utilization (%)",
+                  "WC setup (ps)", "WC hold (ps)", "BC setup (ps)", "BC hold (ps)", "DRC",
+                  "Unrouted nets", "Wall time (min)", "Peak memory (GB)"],
+                 body, "10 8 8 7 8 7 7 7 7 6 7 9 9")
     out += RESULTS_NOTES.splitlines() + [""]
 
     # Targets missed
@@ -194,20 +176,20 @@ def main():
     for unit, figures in finished:
         failing = [[f"{corner} {check}", f"{slack:.0f}", f"``{start}``", f"``{end}``"]
                    for corner, check in CHECKS
-                   for slack, start, end in figures["paths"][(corner, check)] if slack < 0]
-        if failing or any(figures[key] for key in ("drc", "unrouted", "check", "latches")):
-            missed.append(unit)
-            out += ["Targets missed", "--------------", ""] if len(missed) == 1 else []
-            out += [unit, "~" * len(unit), ""]
-            if figures["drc"] or figures["unrouted"]:
-                out += [f"The router left {figures['drc']} DRC violations and "
-                        f"{figures['unrouted']} unrouted nets.", ""]
-            if figures["check"] or figures["latches"]:
-                out += [f"Synthesis reported {figures['check']} problems (Yosys check, such as "
-                        f"combinational loops) and mapped {figures['latches']} latches.", ""]
-            if failing:
-                out += table(["Check", "Slack (ps)", "Start", "End"], failing[:PATH_COUNT * 4],
-                             "14 10 38 38")
+                   for slack, start, end in figures["paths"][corner, check] if slack < 0]
+        if not failing and not any(figures[key] for key in ("drc", "unrouted", "check", "latches")):
+            continue
+        missed.append(unit)
+        out += ["Targets missed", "--------------", ""] if len(missed) == 1 else []
+        out += [unit, "~" * len(unit), ""]
+        if figures["drc"] or figures["unrouted"]:
+            out += [f"The router left {figures['drc']} DRC violations and "
+                    f"{figures['unrouted']} unrouted nets.", ""]
+        if figures["check"] or figures["latches"]:
+            out += [f"Synthesis reported {figures['check']} problems (Yosys check, such as "
+                    f"combinational loops) and mapped {figures['latches']} latches.", ""]
+        if failing:
+            out += table(["Check", "Slack (ps)", "Start", "End"], failing[:40], "14 10 38 38")
 
     out += ["Not finished", "------------", ""]
     out += [f"* {unit}: {reason}." for unit, reason in unfinished] or ["Every unit finished."]
@@ -222,8 +204,4 @@ def main():
 
 
 if __name__ == "__main__":
-    try:
-        sys.exit(main())
-    except Missing as error:
-        print(f"pnr_report: {error}", file=sys.stderr)
-        sys.exit(1)
+    sys.exit(main())
