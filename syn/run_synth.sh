@@ -105,7 +105,6 @@ run_unit() {
   local name=$1 module=$2 blackboxes=$3 input=${4:-}
   local dir=$BUILD/$name
   rm -rf "$dir"
-  mkdir -p "$dir"
 
   echo "synth: $name"
   synth "$dir" "$module" "" "$blackboxes" "$input" || return 1
@@ -144,11 +143,7 @@ top_copies() {
     sed -e "s/\\b$block\\b/${block}_$name/g" "$dir/$block/model.lib" \
       > "$dir/$block/top_model.lib"
   done < "$dir/blackboxes.txt"
-  if (( ${#renames[@]} > 0 )); then
-    sed "${renames[@]}" "$dir/netlist.v" > "$dir/top_netlist.v"
-  else
-    cp "$dir/netlist.v" "$dir/top_netlist.v"
-  fi
+  sed -e '' "${renames[@]}" "$dir/netlist.v" > "$dir/top_netlist.v"
 }
 
 # Units as the top elaborates them, and the top with units as black boxes
