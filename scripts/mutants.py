@@ -76,18 +76,20 @@ def fail(message):
     sys.exit(2)
 
 
-def first_words(path):
+def lines(path):
     if not path.is_file():
         fail(f"{path.relative_to(ROOT)} is missing")
-    lines = (text.split("#", 1)[0].split() for text in path.read_text().splitlines())
-    return [fields[0] for fields in lines if fields]
+    return path.read_text().splitlines()
+
+
+def first_words(path):
+    fields = (text.split("#", 1)[0].split() for text in lines(path))
+    return [words[0] for words in fields if words]
 
 
 def read_table():
-    if not TABLE.exists():
-        fail(f"{TABLE.relative_to(ROOT)} is missing")
     rows = []
-    for number, text in enumerate(TABLE.read_text().splitlines(), 1):
+    for number, text in enumerate(lines(TABLE), 1):
         if text.strip() and not text.startswith("#") and not text.startswith("id\t"):
             if not ROW_RE.fullmatch(text):
                 fail(f"{TABLE.name}:{number}: row does not follow the header")
@@ -199,61 +201,46 @@ def draw(count, units):
     # Half the rows on control lines
     control = shuf(list(pool["control"]), (count + 1) // 2, "control")
     data = shuf(list(pool["data"]), count - len(control), "data")
+    drawn = [("control", key) for key in control] + [("data", key) for key in data]
 
-    next_id = max((int(row["id"][1:]) for row in rows if re.fullmatch(r"M\d+", row["id"])),
-                  default=0) + 1
+    first = max((int(row["id"][1:]) for row in rows if re.fullmatch(r"M\d+", row["id"])),
+                default=0) + 1
+    order = [operator[0] for operator in OPERATORS]
     with TABLE.open("a") as handle:
-        for kind, key in [("control", key) for key in control] + [("data", key) for key in data]:
-            unit, relative, number, old, options = pool[kind][key]
+        for number, (kind, key) in enumerate(drawn, first):
+            unit, relative, line, old, options = pool[kind][key]
 
             # One operator, then one of its places on the line, both from the seed
-            digest = hashlib.sha256(f"{SEED}/{relative}/{number}/{old}".encode()).hexdigest()
-            names = sorted({name for name, _ in options},
-                           key=[operator[0] for operator in OPERATORS].index)
+            digest = hashlib.sha256(f"{SEED}/{relative}/{line}/{old}".encode()).hexdigest()
+            names = sorted({name for name, _ in options}, key=order.index)
             name = names[int(digest[:16], 16) % len(names)]
             places = [new for option, new in options if option == name]
             new = places[int(digest[16:32], 16) % len(places)]
 
-            row = [f"M{next_id:03d}", unit, relative, str(number), old, new, "-", "", "-"]
+            row = [f"M{number:03d}", unit, relative, str(line), old, new, "-", "", "-"]
             if any("\t" in cell for cell in row):
-                fail(f"{relative}:{number}: tab in the line")
+                fail(f"{relative}:{line}: tab in the line")
             handle.write("\t".join(row) + "\n")
-            print(f"{row[0]} {relative}:{number} {kind}, {name}")
-            next_id += 1
-    print(f"mutants: {len(control) + len(data)} of {count} rows appended to {TABLE.name}")
+            print(f"{row[0]} {relative}:{line} {kind}, {name}")
+    print(f"mutants: {len(drawn)} of {count} rows appended to {TABLE.name}")
     return 0
 
 
 # Copies, builds and tests
 
-def locate(row, root):
+def locate(row):
     """Returns (line number or None, note)."""
-    path = root / row["file"]
+    path = ROOT / row["file"]
     if not path.is_file():
         return None, f"{row['file']} does not exist"
-    lines = [text.strip() for text in path.read_text().splitlines()]
+    text = [line.strip() for line in path.read_text().splitlines()]
     wanted = int(row["line"])
-    if 1 <= wanted <= len(lines) and lines[wanted - 1] == row["old"]:
+    if 1 <= wanted <= len(text) and text[wanted - 1] == row["old"]:
         return wanted, ""
-    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    matches = [index + 1 for index, line in enumerate(text) if line == row["old"]]
     if len(matches) == 1:
         return matches[0], f"moved from line {wanted} to {matches[0]}"
     return None, f"not at line {wanted}, {len(matches)} matches elsewhere in {row['file']}"
-
-
-def make_copy(destination, row=None):
-    shutil.rmtree(destination, ignore_errors=True)
-    shutil.copytree(ROOT, destination, ignore=lambda folder, names: [
-        name for name in names if name in ("build", "obj_dir", "__pycache__")
-        or (Path(folder) == ROOT and name not in COPIED)])
-    if row:
-        number, _ = locate(row, destination)
-        path = destination / row["file"]
-        lines = path.read_text().splitlines(keepends=True)
-        text = lines[number - 1]
-        indent = text[:len(text) - len(text.lstrip())]
-        lines[number - 1] = indent + row["new"] + ("\n" if text.endswith("\n") else "")
-        path.write_text("".join(lines))
 
 
 def run_step(command, cwd, log, timeout):
@@ -278,28 +265,23 @@ def run_step(command, cwd, log, timeout):
 
 def run_copy(copy, directory, build, tests, jobs, reduced, timeout, row=None):
     """Returns {test: 'passed', 'failed', 'build error', 'timeout' or 'no result'}."""
-    make_copy(copy, row)
-
     # The testbench's own wall-clock limit sits above ours, so a hang ends here as a
     # time-out and never as a FAIL line. A mutant's test runs for seconds, so its C++
     # is compiled without optimization and without coverage counters.
     variables = [f"JOBS={jobs}", f"TIMEOUT={TIMEOUT + 60}", "OPT_FAST=-O0", "COVERAGE="]
     names = {test: test for test in tests}
-    build_variables = []
     if directory == "dv/tb_cascade":
         # Its tests.txt gives each test's build, small being the chips of the reduced build
         size = "small" if build == "reduced" else "full"
         names = {test: f"{test}.{size}" for test in tests}
-        build_variables = ["TESTS=" + " ".join(names.values())]
         variables.append("PARAMS=--output-groups 0")
     elif re.search(r"^PARAMS\s*\?=", (ROOT / directory / "Makefile").read_text(), re.MULTILINE):
         # One object per generated file, so a mutant recompiles only what it changed
-        params = ["--output-groups", "0"]
-        if build == "reduced":
-            params = ["-G" + value for value in reduced.split()] + params
-        variables.append("PARAMS=" + " ".join(params))
+        params = ["-G" + value for value in reduced.split()] if build == "reduced" else []
+        variables.append("PARAMS=" + " ".join(params + ["--output-groups", "0"]))
     elif build == "reduced":
         return {test: "no reduced build" for test in tests}
+    selection = "TESTS=" + " ".join(names.values())
 
     # Testbench sources are taken from the repository rather than the copy. Verilator
     # writes their absolute paths into the generated C++, so one path lets ccache reuse
@@ -307,19 +289,30 @@ def run_copy(copy, directory, build, tests, jobs, reduced, timeout, row=None):
     if directory == "dv/tb":
         variables += [f"TB_DIR={ROOT}/dv/tb", f"MODEL_DIR={ROOT}/dv/model"]
 
+    # Copy, then apply the row
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=lambda folder, names: [
+        name for name in names if name in ("build", "obj_dir", "__pycache__")
+        or (Path(folder) == ROOT and name not in COPIED)])
+    if row:
+        path = copy / row["file"]
+        text = path.read_text().splitlines(keepends=True)
+        index = row["number"] - 1
+        indent = text[index][:len(text[index]) - len(text[index].lstrip())]
+        text[index] = indent + row["new"] + ("\n" if text[index].endswith("\n") else "")
+        path.write_text("".join(text))
+
+    # Build, then test
     log = copy / "mutant.log"
-    step = run_step(["make", "-C", directory, "build"] + variables + build_variables, copy, log,
-                    timeout)
+    build_variables = variables + ([selection] if directory == "dv/tb_cascade" else [])
+    step = run_step(["make", "-C", directory, "build"] + build_variables, copy, log, timeout)
     if step != "ok":
         return {test: "timeout" if step == "timeout" else "build error" for test in tests}
     offset = log.stat().st_size
-    step = run_step(["make", "-C", directory, "test", "TESTS=" + " ".join(names.values())] + variables,
-                    copy, log, timeout)
+    step = run_step(["make", "-C", directory, "test", selection] + variables, copy, log, timeout)
     if step == "timeout":
         return {test: "timeout" for test in tests}
-    with open(log, errors="replace") as handle:
-        handle.seek(offset)
-        output = handle.read()
+    output = log.read_bytes()[offset:].decode(errors="replace")
 
     # Only a test run that got to its closing count has a result
     outcomes = {test: "no result" for test in tests}
@@ -359,29 +352,28 @@ def run(args):
     if not selected:
         fail("no rows selected")
     problems = [f"unit {unit} has no rows in {TABLE.name}"
-                for unit in units if not any(row["unit"] == unit for row in rows)]
+                for unit in units if unit not in {row["unit"] for row in rows}]
     if not os.environ.get("OBJCACHE") and shutil.which("ccache"):
         os.environ["OBJCACHE"] = "ccache"
 
     # Rows that need no simulation
-    results = {}
     groups = {}
     for row in selected:
-        number, row["note"] = locate(row, ROOT)
+        row["number"], row["note"] = locate(row)
         row["run_build"] = "-" if row["test"] == "-" else (
             "reduced" if row["build"] == "reduced" else "full")
         directory, _, test = row["test"].partition(":")
         proof = row["waived"].partition(":")[2].strip()
-        if number is None:
-            results[row["id"]] = ("line not found", 0.0)
+        if row["number"] is None:
+            row["result"] = "line not found", 0.0
         elif row["test"] == "-":
-            results[row["id"]] = ("no test yet", 0.0)
+            row["result"] = "no test yet", 0.0
         elif row["waived"].startswith("equivalent:"):
             found = proof.startswith("formal/") and (ROOT / proof).is_file()
-            results[row["id"]] = ("proved equivalent" if found else "proof missing", 0.0)
+            row["result"] = "proved equivalent" if found else "proof missing", 0.0
             row["note"] = proof if found else f"{proof} not found under formal/"
         elif test not in first_words(ROOT / directory / "tests.txt"):
-            results[row["id"]] = ("no such test", 0.0)
+            row["result"] = "no such test", 0.0
             row["note"] = f"not in {directory}/tests.txt"
         else:
             groups.setdefault((directory, row["run_build"]), []).append(row)
@@ -393,31 +385,29 @@ def run(args):
         for (directory, build), members in groups.items():
             tests = sorted({row["test"].split(":", 1)[1] for row in members})
             copy = WORK / "base" / f"{directory.replace('/', '_')}-{build}"
-            baselines[pool.submit(run_copy, copy, directory, build, tests, args.jobs,
-                                  args.reduced, BASELINE_TIMEOUT)] = (directory, build)
-        mutants = {}
-        for future in concurrent.futures.as_completed(baselines):
-            directory, build = baselines[future]
+            baselines[directory, build] = pool.submit(run_copy, copy, directory, build, tests,
+                                                      args.jobs, args.reduced, BASELINE_TIMEOUT)
+        mutants = []
+        for (directory, build), future in baselines.items():
             outcomes = future.result()
             for test, outcome in sorted(outcomes.items()):
                 print(f"baseline {directory}:{test} ({build}): {outcome}", flush=True)
-            for row in groups[(directory, build)]:
+            for row in groups[directory, build]:
                 outcome = outcomes[row["test"].split(":", 1)[1]]
                 if outcome == "passed":
-                    mutants[pool.submit(run_mutant, row, build, args)] = row
+                    mutants.append((row, pool.submit(run_mutant, row, build, args)))
                 else:
-                    results[row["id"]] = ("baseline fails", 0.0)
+                    row["result"] = "baseline fails", 0.0
                     row["note"] = f"test {outcome} unmutated"
-        for future in concurrent.futures.as_completed(mutants):
-            row = mutants[future]
-            results[row["id"]] = future.result()
-            print(f"{row['id']}: {results[row['id']][0]}", flush=True)
+        for row, future in mutants:
+            row["result"] = future.result()
+            print(f"{row['id']}: {row['result'][0]}", flush=True)
 
     # Table and verdict
     print(f"\n{'id':5}  {'unit':12}  {'test':28}  {'build':8}  {'result':18}  time    note")
     counts = {}
     for row in selected:
-        status, seconds = results[row["id"]]
+        status, seconds = row["result"]
         counts[status] = counts.get(status, 0) + 1
         spent = f"{seconds:.0f} s" if seconds else "-"
         print(f"{row['id']:5}  {row['unit']:12}  {row['test']:28}  {row['run_build']:8}  "
@@ -436,16 +426,15 @@ def run(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
-    draw_parser = commands.add_parser("draw", help="append COUNT drawn mutants of the units")
-    draw_parser.add_argument("count", type=int)
-    draw_parser.add_argument("units", nargs="+")
-    run_parser = commands.add_parser("run", help="run the mutants on copies")
-    run_parser.add_argument("--ci", action="store_true",
-                            help="only the units listed in dv/mutants_ci.txt")
-    run_parser.add_argument("--id", action="append", help="only this row, for example M003")
-    run_parser.add_argument("--jobs", type=int, default=1)
-    run_parser.add_argument("--reduced", default="NumElem=4 NumBeam=1",
-                            help="parameters of the reduced build, as NAME=VALUE words")
+    drawing = commands.add_parser("draw", help="append COUNT drawn mutants of the units")
+    drawing.add_argument("count", type=int)
+    drawing.add_argument("units", nargs="+")
+    running = commands.add_parser("run", help="run the mutants on copies")
+    running.add_argument("--ci", action="store_true", help="only the units of dv/mutants_ci.txt")
+    running.add_argument("--id", action="append", help="only this row, for example M003")
+    running.add_argument("--jobs", type=int, default=1)
+    running.add_argument("--reduced", default="NumElem=4 NumBeam=1",
+                         help="parameters of the reduced build, as NAME=VALUE words")
     args = parser.parse_args()
     return draw(args.count, args.units) if args.command == "draw" else run(args)
 
