@@ -52,6 +52,8 @@ optimistic.
 
 
 def read(path):
+    if not os.path.isfile(path):
+        sys.exit(f"pnr_report: missing {path}")
     try:
         with open(path) as handle:
             return handle.read()
