@@ -20,8 +20,11 @@ class CoverageError(Exception):
     pass
 
 
-def strip_comment(text):
-    return text.split("#", 1)[0].strip()
+def listed(path):
+    """(number, text) of the lines of a list file that hold more than a comment."""
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if line.split("#", 1)[0].strip():
+            yield number, line.split("#", 1)[0].strip()
 
 
 def read_tests(path, build=None):
@@ -30,16 +33,11 @@ def read_tests(path, build=None):
     if not path.is_file():
         raise CoverageError(f"{path}: test list not found")
     names = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        text = strip_comment(line)
-        if not text:
-            continue
+    for number, text in listed(path):
         words = text.split()
-        if build is None:
-            names.append(words[0])
-        elif len(words) != 3:
+        if build is not None and len(words) != 3:
             raise CoverageError(f"{path}:{number}: expected 'name seed build'")
-        elif words[2] == build:
+        if build is None or words[2] == build:
             names.append(words[0])
     if not names:
         raise CoverageError(f"{path}: no tests listed" + (f" for build {build}" if build else ""))
@@ -49,16 +47,11 @@ def read_tests(path, build=None):
 def read_reasons(path, what):
     """Lines of 'key reason', the reason required."""
     reasons = {}
-    if not path.is_file():
-        return reasons
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        text = strip_comment(line)
-        if not text:
-            continue
-        parts = text.split(None, 1)
-        if len(parts) < 2:
-            raise CoverageError(f"{path}:{number}: {what} {parts[0]} has no reason")
-        reasons[parts[0]] = parts[1]
+    for number, text in listed(path) if path.is_file() else []:
+        words = text.split(None, 1)
+        if len(words) < 2:
+            raise CoverageError(f"{path}:{number}: {what} {words[0]} has no reason")
+        reasons[words[0]] = words[1]
     return reasons
 
 
@@ -67,27 +60,23 @@ def plan_cover_points(path):
     if not path.is_file():
         raise CoverageError(f"{path}: test plan not found")
     lines = path.read_text().splitlines()
-    try:
-        start = lines.index("Cover points")
-    except ValueError as err:
-        raise CoverageError(f"{path}: no 'Cover points' section") from err
+    if "Cover points" not in lines:
+        raise CoverageError(f"{path}: no 'Cover points' section")
     names = []
     column = None
     table = False
-    for line in lines[start + 2:]:
+    for line in lines[lines.index("Cover points") + 2:]:
         if line.startswith(".. list-table::"):
             table = True
-            continue
-        if not table:
-            continue
-        if line and not line.startswith(" "):
+        elif table and line and not line.startswith(" "):
             break
-        if line.startswith("   * - "):
-            column = 1
-        elif line.startswith("     - "):
-            column = 2
-        if column == 1:
-            names += re.findall(r"``([a-z0-9_]+)``", line)
+        elif table:
+            if line.startswith("   * - "):
+                column = 1
+            elif line.startswith("     - "):
+                column = 2
+            if column == 1:
+                names += re.findall(r"``([a-z0-9_]+)``", line)
     if not names:
         raise CoverageError(f"{path}: cover point table not understood")
     if len(set(names)) != len(names):
@@ -97,9 +86,7 @@ def plan_cover_points(path):
 
 def parse_point(key, path, number):
     fields = {}
-    for item in key.split("\x01"):
-        if not item:
-            continue
+    for item in filter(None, key.split("\x01")):
         if "\x02" not in item:
             raise CoverageError(f"{path}:{number}: field without a value: {item!r}")
         name, value = item.split("\x02", 1)
@@ -114,28 +101,14 @@ def parse_point(key, path, number):
 
 def span_lines(fields, path, number):
     """Source lines of a point, from its S field ('12', '12-14,20')."""
-    span = fields.get("S")
-    if span is None:
-        return [int(fields["l"])]
+    span = fields.get("S", fields["l"])
     result = []
     for part in span.split(","):
         bounds = part.split("-")
         if not all(b.isdigit() for b in bounds) or len(bounds) > 2:
             raise CoverageError(f"{path}:{number}: line span {span!r}")
-        first, last = int(bounds[0]), int(bounds[-1])
-        result += range(first, last + 1)
+        result += range(int(bounds[0]), int(bounds[-1]) + 1)
     return result
-
-
-def relative(file_name, root):
-    """Source path relative to the repository root, as the RTL file lists give it."""
-    path = Path(file_name)
-    if path.is_absolute():
-        try:
-            return str(path.relative_to(root))
-        except ValueError:
-            return file_name
-    return file_name
 
 
 def read_data(path, root):
@@ -152,7 +125,12 @@ def read_data(path, root):
             raise CoverageError(f"{path}:{number}: line not understood: {line[:80]!r}")
         fields = parse_point(match.group(1), path, number)
         count = int(match.group(2))
-        key = (relative(fields["f"], root), int(fields["l"]), fields.get("n", ""), fields["t"], fields["o"],
+
+        # Source paths relative to the repository root, as the RTL file lists give them
+        source = fields["f"]
+        if Path(source).is_absolute() and Path(source).is_relative_to(root):
+            source = str(Path(source).relative_to(root))
+        key = (source, int(fields["l"]), fields.get("n", ""), fields["t"], fields["o"],
                fields["page"] if fields["t"] == "user" else "")
         if key in points:
             points[key][2] += count
@@ -165,25 +143,20 @@ def read_data(path, root):
 
 def shipped(file_name):
     """RTL that ships: under rtl/, without checkers, interfaces and packages."""
-    if not file_name.startswith("rtl/"):
-        return False
-    if file_name.startswith(("rtl/assert/", "rtl/if/", "rtl/pkg/")):
-        return False
-    return not file_name.endswith("_pkg.sv")
+    return (file_name.startswith("rtl/") and not file_name.endswith("_pkg.sv")
+            and not file_name.startswith(("rtl/assert/", "rtl/if/", "rtl/pkg/")))
 
 
 def find_line(source, fragment, where):
     """Line of a fragment, 'anchor >> fragment' meaning the first one after the anchor."""
     lines = source.read_text().splitlines()
-    start = 0
     if " >> " in fragment:
         anchor, fragment = fragment.split(" >> ", 1)
         anchors = [n for n, text in enumerate(lines, 1) if anchor in text]
         if len(anchors) != 1:
             raise CoverageError(f"{where}: anchor {anchor!r} is on {len(anchors)} lines, "
                                 f"expected exactly one")
-        start = anchors[0]
-        after = [n for n, text in enumerate(lines[start:], start + 1) if fragment in text]
+        after = [n for n, text in enumerate(lines[anchors[0]:], anchors[0] + 1) if fragment in text]
         if not after:
             raise CoverageError(f"{where}: fragment {fragment!r} not found after the anchor")
         return after[0]
@@ -210,34 +183,20 @@ def read_exclusions(path, root):
         kind, _, comment = kind.partition(":")
         if kind not in KINDS:
             raise CoverageError(f"{where}: kind {kind!r} is not line or branch")
-        source = root / file_name
-        if not source.is_file():
+        if not (root / file_name).is_file():
             raise CoverageError(f"{where}: {file_name} not found")
         excluded.append({"file": file_name, "kind": kind, "comment": comment,
-                         "line": find_line(source, fragment, where), "fragment": fragment,
-                         "reason": reason, "points": 0, "hit": 0})
+                         "line": find_line(root / file_name, fragment, where),
+                         "fragment": fragment, "reason": reason, "points": 0, "hit": 0})
     return excluded
 
 
-def merge(data_files, merged, verilator_coverage):
-    command = [verilator_coverage, "--write", str(merged)] + [str(f) for f in data_files]
-    result = subprocess.run(command, capture_output=True, text=True, check=False)
+def verilator_coverage(*arguments, cwd=None):
+    result = subprocess.run(["verilator_coverage", *map(str, arguments)], capture_output=True,
+                            text=True, check=False, cwd=cwd)
     if result.returncode != 0:
-        raise CoverageError(f"verilator_coverage exited {result.returncode}: "
+        raise CoverageError(f"verilator_coverage {arguments[0]} exited {result.returncode}: "
                             f"{result.stderr.strip()[:400]}")
-
-
-def annotate(merged, directory, root, verilator_coverage):
-    command = [verilator_coverage, "--annotate", str(directory), "--annotate-min", "1",
-               str(merged)]
-    result = subprocess.run(command, capture_output=True, text=True, check=False, cwd=root)
-    if result.returncode != 0:
-        raise CoverageError(f"verilator_coverage --annotate exited {result.returncode}: "
-                            f"{result.stderr.strip()[:400]}")
-
-
-def percent(hit, total):
-    return 100.0 * hit / total if total else 0.0
 
 
 def figures(points, excluded):
@@ -260,16 +219,13 @@ def figures(points, excluded):
         if kind == "line":
             for number in lines:
                 line_state[file_name][number] = line_state[file_name].get(number, True) and count > 0
-            if count == 0:
-                missed[file_name].append(f"{line} line ({comment})")
         else:
             branches[file_name][1] += 1
             branches[file_name][0] += count > 0
-            if count == 0:
-                missed[file_name].append(f"{line} branch ({comment})")
-    files = sorted(set(line_state) | set(branches))
+        if count == 0:
+            missed[file_name].append(f"{line} {kind} ({comment})")
     table = {}
-    for file_name in files:
+    for file_name in sorted(set(line_state) | set(branches)):
         states = line_state[file_name].values()
         table[file_name] = (sum(states), len(states), branches[file_name][0], branches[file_name][1])
     return table, missed
@@ -284,10 +240,7 @@ def cover_points(points, names):
     missing = [n for n in names if n not in counts]
     if missing:
         raise CoverageError(f"no cover property for plan cover points: {', '.join(missing)}")
-    extra = sorted(set(counts) - set(names))
-    return counts, extra
-
-
+    return counts, sorted(set(counts) - set(names))
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", type=Path, default=Path("."))
@@ -295,7 +248,6 @@ def main():
                         help="testbench directory and its log directory, dir=logs, or "
                              "dir:build=logs for the tests of one build")
     parser.add_argument("--out", type=Path, required=True)
-    parser.add_argument("--verilator-coverage", default="verilator_coverage")
     args = parser.parse_args()
 
     root = args.root.resolve()
@@ -330,7 +282,7 @@ def main():
                                         f"with a testbench built with coverage")
         args.out.mkdir(parents=True, exist_ok=True)
         merged = args.out / "merged.dat"
-        merge(data_files, merged, args.verilator_coverage)
+        verilator_coverage("--write", merged, *data_files)
         points = read_data(merged, root)
         excluded = read_exclusions(coverage_dir / "exclusions.txt", root)
         known_issues = read_reasons(coverage_dir / "known_issues.txt", "known issue")
@@ -346,7 +298,8 @@ def main():
                                     f"reached ({entry['hit']} of {entry['points']} points), "
                                     f"so it is not unreachable")
         counts, extra = cover_points(points, names)
-        annotate(merged, args.out / "annotate", root, args.verilator_coverage)
+        verilator_coverage("--annotate", args.out / "annotate", "--annotate-min", "1", merged,
+                           cwd=root)
 
         say(f"{len(data_files)} data files merged into {merged}")
         say()
@@ -364,7 +317,7 @@ def main():
 
         results = [("lines", totals[0], totals[1]), ("branches", totals[2], totals[3])]
         for what, hit, total in results:
-            value = percent(hit, total)
+            value = 100.0 * hit / total if total else 0.0
             if total == 0:
                 say(f"FAIL {what}: no points found")
                 status = 1
