@@ -4,6 +4,7 @@ seed each, and fails unless every run of a test prints the same digests."""
 
 import argparse
 import concurrent.futures
+import itertools
 import re
 import subprocess
 import sys
@@ -16,6 +17,7 @@ TB = ROOT / "dv" / "tb"
 # X seeds are the stimulus seed plus these offsets. Offset 0 is the seed of
 # the ordinary test run.
 X_OFFSETS = (0, 1000, 2000)
+TIMEOUT = 300
 
 DIGEST = re.compile(r"^DIGEST (outputs|stimulus|power_up) ([0-9a-f]{16})(.*)$")
 COUNTS = re.compile(r"(\w+) (\d+)")
@@ -90,29 +92,23 @@ def parse(test, log, status):
 
 
 def first_difference(first, second):
-    lines_a = first.read_text().splitlines() if first.is_file() else []
-    lines_b = second.read_text().splitlines() if second.is_file() else []
-    for a, b in zip(lines_a, lines_b):
+    traces = [path.read_text().splitlines() if path.is_file() else [] for path in (first, second)]
+    for a, b in itertools.zip_longest(*traces, fillvalue="(end)"):
         if a != b:
             return a[:160], b[:160]
-    if len(lines_a) != len(lines_b):
-        shorter = min(len(lines_a), len(lines_b))
-        return (lines_a[shorter][:160] if len(lines_a) > shorter else "(end)",
-                lines_b[shorter][:160] if len(lines_b) > shorter else "(end)")
     return None
 
 
 # Reruns two runs with traces and prints the first line of each digest that differs
 def explain(args, logs, test, seed, x_base, x_other):
-    runs = [run(args.sim, logs, test, seed, x, args.timeout, trace=True) for x in (x_base, x_other)]
+    runs = [run(args.sim, logs, test, seed, x, TIMEOUT, trace=True) for x in (x_base, x_other)]
     for (log, status, _), x in zip(runs, (x_base, x_other)):
         if status != 0:
             print(f"  traced rerun with X seed {x} ended with status {status}")
             return
     for kind, suffix in (("output", ".out"), ("stimulus", ".stim")):
-        a = logs / f"{test}.s{seed}.x{x_base}{suffix}"
-        b = logs / f"{test}.s{seed}.x{x_other}{suffix}"
-        difference = first_difference(a, b)
+        difference = first_difference(*(logs / f"{test}.s{seed}.x{x}{suffix}"
+                                        for x in (x_base, x_other)))
         if difference:
             print(f"  first {kind} difference (clock first):")
             print(f"    X seed {x_base}: {difference[0]}")
@@ -125,10 +121,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", type=Path, required=True, help="testbench binary")
     parser.add_argument("--logs", type=Path, required=True, help="log folder")
-    parser.add_argument("--tests", type=Path, default=TB / "xinit_tests.txt")
-    parser.add_argument("--known", type=Path, default=TB / "xinit_known.txt")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=300, help="seconds per run")
     args = parser.parse_args()
 
     if not args.sim.is_file():
@@ -141,16 +134,16 @@ def main():
 
     seeds = stimulus_seeds()
     tests = []
-    for number, words in read_list(args.tests, 1):
+    for number, words in read_list(TB / "xinit_tests.txt", 1):
         if words[0] not in seeds:
-            fail(f"{args.tests.name}:{number}: {words[0]} is not in tests.txt")
+            fail(f"xinit_tests.txt:{number}: {words[0]} is not in tests.txt")
         tests.append(words[0])
     if not tests:
-        fail(f"{args.tests} names no test")
+        fail(f"{TB / 'xinit_tests.txt'} names no test")
     known = {}
-    for number, words in read_list(args.known, 2):
+    for number, words in read_list(TB / "xinit_known.txt", 2):
         if len(words) != 2:
-            fail(f"{args.known.name}:{number}: {words[0]} has no reason")
+            fail(f"xinit_known.txt:{number}: {words[0]} has no reason")
         known[words[0]] = words[1]
 
     # Every test with each X seed, and the first test once more with the next
@@ -160,7 +153,7 @@ def main():
     jobs.append((probe, seeds[probe] + 1, seeds[probe]))
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {job: pool.submit(run, args.sim, logs, *job, args.timeout) for job in jobs}
+        futures = {job: pool.submit(run, args.sim, logs, *job, TIMEOUT) for job in jobs}
         results = {job: future.result() for job, future in futures.items()}
 
     passed = failed = blocking = 0
