@@ -291,8 +291,8 @@ def run_copy(copy, directory, build, tests, jobs, reduced, timeout, row=None):
 
     # Copy, then apply the row
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=lambda folder, names: [
-        name for name in names if name in ("build", "obj_dir", "__pycache__")
+    shutil.copytree(ROOT, copy, ignore=lambda folder, entries: [
+        name for name in entries if name in ("build", "obj_dir", "__pycache__")
         or (Path(folder) == ROOT and name not in COPIED)])
     if row:
         path = copy / row["file"]
