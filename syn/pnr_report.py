@@ -88,7 +88,7 @@ def unit_figures(directory, unit):
         try:
             figures[name] = json.loads(read(path))[key]
         except (ValueError, KeyError, TypeError):
-            need(False, f"no {key} in {path}")
+            sys.exit(f"pnr_report: no {key} in {path}")
 
     # Ten worst paths per corner and check, one a line
     path = os.path.join(reports, "6_corner_paths.rpt")
@@ -98,7 +98,7 @@ def unit_figures(directory, unit):
             corner, check, slack, start, end = line.split()
             paths[corner, check].append((float(slack), start, end))
         except (ValueError, KeyError):
-            need(False, f"{path} line {number} not understood: {line!r}")
+            sys.exit(f"pnr_report: {path} line {number} not understood: {line!r}")
     for corner, check in CHECKS:
         need(paths[corner, check], f"no {check} paths at {corner} in {path}")
 
