@@ -63,7 +63,7 @@ build_waivers = $(if $(filter pnr-%,$1),syn/pnr/lint_waivers.vlt)
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-TEST_DIRS := model tb engine_tb tb_cascade
+TEST_DIRS := model tb engine_tb tb_cascade records_tb
 TESTS := $(addprefix test-,$(TEST_DIRS))
 
 .PHONY: all lint elab test formal model synth synth-reduced gates mutants mutants-ci clean
@@ -134,10 +134,11 @@ xinit:
 # data files that the test runs leave beside their logs. Of the multi-chip
 # tests only the small build carries counters.
 .PHONY: coverage
-coverage: test-tb test-engine_tb test-tb_cascade
+coverage: test-tb test-engine_tb test-tb_cascade test-records_tb
 	$(PYTHON) dv/coverage/coverage.py --root . --suite dv/tb=build/tb/logs \
 	  --suite dv/engine_tb=build/engine_tb/logs \
-	  --suite dv/tb_cascade:small=build/tb_cascade_small/logs --out $(BUILD)/coverage
+	  --suite dv/tb_cascade:small=build/tb_cascade_small/logs \
+	  --suite dv/records_tb=build/records_tb/logs --out $(BUILD)/coverage
 
 # Full-size synthesis and slow-corner timing, writes syn/results.rst
 synth:

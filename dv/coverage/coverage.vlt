@@ -3,4 +3,5 @@
 coverage_off -file "*/dv/tb/*"
 coverage_off -file "*/dv/engine_tb/*"
 coverage_off -file "*/dv/tb_cascade/*"
+coverage_off -file "*/dv/records_tb/*"
 coverage_off -file "*/dv/models/*"
