@@ -13,15 +13,20 @@ LOGS := $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TESTS)))
 
 COVERAGE ?= --coverage-line --coverage-user $(REPO)/dv/coverage/coverage.vlt
 
-# The record unit and whatever it instantiates, with their own checkers only
-RECORD_RTL ?= $(wildcard $(REPO)/rtl/cascade/ndb_cascade_rec*.sv)
-RECORD_UNITS := $(basename $(notdir $(RECORD_RTL))) ndb_sat_counter ndb_ram_sp ndb_ram_2p
-RTL := $(REPO)/rtl/pkg/ndb_pkg.sv $(REPO)/rtl/cascade/ndb_cascade_pkg.sv \
-       $(wildcard $(REPO)/rtl/common/*.sv) $(RECORD_RTL)
+# The record unit and the cascade's other units, of which only those that it
+# instantiates are built. Checkers are bound to the record units only, the
+# beam path units have their own testbench.
+BEAM_PATH := ndb_cascade ndb_cascade_pkg ndb_cascade_rx ndb_cascade_delay ndb_cascade_elastic \
+             ndb_cascade_sum
+CASCADE_RTL := $(filter-out $(REPO)/rtl/cascade/ndb_cascade_pkg.sv,$(wildcard $(REPO)/rtl/cascade/*.sv))
+RECORD_UNITS := $(filter-out $(BEAM_PATH),$(basename $(notdir $(CASCADE_RTL)))) ndb_sat_counter \
+                ndb_ram_sp ndb_ram_2p
+RTL := $(REPO)/rtl/pkg/ndb_pkg.sv $(REPO)/rtl/pkg/ndb_regmap_pkg.sv $(REPO)/rtl/cascade/ndb_cascade_pkg.sv \
+       $(wildcard $(REPO)/rtl/if/*.sv) $(wildcard $(REPO)/rtl/common/*.sv) $(CASCADE_RTL)
 CHECKERS := $(wildcard $(foreach unit,$(RECORD_UNITS),$(REPO)/rtl/assert/$(unit)_chk.sv))
 TB_DIR := $(REPO)/dv/records_tb
-TB := $(TB_DIR)/ndb_records_tb_pkg.sv $(TB_DIR)/ndb_records_tb.sv
-TB_INCLUDES := $(TB_DIR)/ndb_records_env.svh $(TB_DIR)/ndb_records_tests.svh
+TB := $(addprefix $(TB_DIR)/,ndb_records_tb_pkg.sv ndb_records_tb_if.sv ndb_records_env_pkg.sv \
+        ndb_records_tb.sv)
 CSRC := $(TB_DIR)/ndb_records_dpi.c $(REPO)/dv/model/ndb_cascade_adapt.c \
         $(REPO)/dv/model/ndb_engine_model.c
 BIND := $(BUILD)/ndb_records_bind.sv
@@ -30,7 +35,7 @@ CLIB := $(BUILD)/c/libndb_records_tb.a
 CFLAGS := -O2 -std=c11 -Wall -Wextra -I$(REPO)/dv/model
 
 VFLAGS := --binary --timing --timescale 1ns/1ps --assert -O2 -j $(JOBS) -Wno-fatal \
-          --x-assign unique --x-initial unique --top-module ndb_records_tb -I$(TB_DIR) \
+          --x-assign unique --x-initial unique --top-module ndb_records_tb \
           -Wno-lint -Wno-style -GNumBeam=$(NUM_BEAM) -Mdir $(BUILD)/obj -o $(SIM) -LDFLAGS -lm $(COVERAGE)
 
 .PHONY: build test clean
@@ -56,10 +61,11 @@ $(CLIB): $(CSRC) $(wildcard $(REPO)/dv/model/*.h)
 
 # Verilator's makefile links the library without depending on it, so the old
 # binary is removed to have a changed model linked in
-$(SIM): $(RTL) $(CHECKERS) $(TB) $(TB_INCLUDES) $(BIND) $(CLIB)
+$(SIM): $(RTL) $(CHECKERS) $(TB) $(BIND) $(CLIB)
 	@mkdir -p $(BUILD)
 	@rm -f $@
-	@test -n "$(RECORD_RTL)" || { echo "records_tb: rtl/cascade/ndb_cascade_records.sv not found"; exit 1; }
+	@test -f $(REPO)/rtl/cascade/ndb_cascade_records.sv || \
+	  { echo "records_tb: rtl/cascade/ndb_cascade_records.sv not found"; exit 1; }
 	@echo "verilator, log in $(BUILD)/build.log"
 	@verilator $(VFLAGS) $(RTL) $(CHECKERS) $(BIND) $(TB) $(CLIB) > $(BUILD)/build.log 2>&1 || \
 	  { grep -E '%Error' $(BUILD)/build.log | head -20; tail -5 $(BUILD)/build.log; exit 1; }

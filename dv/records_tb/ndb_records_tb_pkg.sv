@@ -6,6 +6,19 @@ package ndb_records_tb_pkg;
   typedef logic [ContribWords-1:0][RecWidth-1:0] cwords_t;
   typedef logic [UpdateWords-1:0][RecWidth-1:0] uwords_t;
 
+  // Count pulses of the unit
+  localparam int PulseSeq = 0;
+  localparam int PulseRetSeq = 1;
+  localparam int PulseDrop = 2;
+  localparam int PulseStale = 3;
+  localparam int PulseDisagree = 4;
+  localparam int PulseTimeout = 5;
+  localparam int PulseFault = 6;
+  localparam int Pulses = 7;
+  localparam string PulseName[Pulses] = '{
+      "seq_err", "ret_seq_err", "rec_drop", "stale", "disagree", "merge_timeout", "fault"
+  };
+
   import "DPI-C" function void ndb_rt_pack_contribution(
     input  int     beam,
     input  int     is_void,
@@ -225,16 +238,20 @@ package ndb_records_tb_pkg;
   endfunction
 
   function automatic string contrib_text(input contrib_t r);
+    int e_re = {{(32 - RecPayloadWidth) {r.e_re[RecPayloadWidth-1]}}, r.e_re};
+    int e_im = {{(32 - RecPayloadWidth) {r.e_im[RecPayloadWidth-1]}}, r.e_im};
     return $sformatf(
         "beam %0d snap %07h void %0d frozen %0d timeout %0d fault %0d applied %0d e (%0d, %0d) q %0h norm %0h",
-        r.beam, r.snap, r.is_void, r.frozen, r.timeout, r.fault, r.applied, r.e_re, r.e_im, r.q,
+        r.beam, r.snap, r.is_void, r.frozen, r.timeout, r.fault, r.applied, e_re, e_im, r.q,
         r.norm);
   endfunction
 
   function automatic string update_text(input update_t r);
+    int g_re = {{(32 - GainWidth) {r.g_re[GainWidth-1]}}, r.g_re};
+    int g_im = {{(32 - GainWidth) {r.g_im[GainWidth-1]}}, r.g_im};
     return $sformatf(
         "beam %0d snap %07h void %0d trip %0d commit %0d leak %0d h %0d g (%0d, %0d)", r.beam,
-        r.snap, r.is_void, r.trip, r.commit, r.leak, r.shift, r.g_re, r.g_im);
+        r.snap, r.is_void, r.trip, r.commit, r.leak, r.shift, g_re, g_im);
   endfunction
 
 endpackage
