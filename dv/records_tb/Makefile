@@ -38,9 +38,17 @@ VFLAGS := --binary --timing --timescale 1ns/1ps --assert -O2 -j $(JOBS) -Wno-fat
           --x-assign unique --x-initial unique --top-module ndb_records_tb \
           -Wno-lint -Wno-style -GNumBeam=$(NUM_BEAM) -Mdir $(BUILD)/obj -o $(SIM) -LDFLAGS -lm $(COVERAGE)
 
-.PHONY: build test clean
+.PHONY: build test suite clean
 
 build: $(SIM)
+
+# Every test at NumBeam = 4 with coverage, then again at NumBeam = 2
+test:
+	@status=0; \
+	$(MAKE) --no-print-directory suite || status=1; \
+	echo "NumBeam = 2:"; \
+	$(MAKE) --no-print-directory suite NUM_BEAM=2 BUILD=$(BUILD)_nb2 COVERAGE= || status=1; \
+	exit $$status
 
 $(SIM): $(REPO)/dv/coverage/coverage.vlt
 
@@ -70,7 +78,7 @@ $(SIM): $(RTL) $(CHECKERS) $(TB) $(BIND) $(CLIB)
 	@verilator $(VFLAGS) $(RTL) $(CHECKERS) $(BIND) $(TB) $(CLIB) > $(BUILD)/build.log 2>&1 || \
 	  { grep -E '%Error' $(BUILD)/build.log | head -20; tail -5 $(BUILD)/build.log; exit 1; }
 
-test: build
+suite: build
 	@rm -f $(LOGS) $(LOGS:.log=.dat)
 	@$(MAKE) --no-print-directory -j$(JOBS) $(LOGS)
 	@passed=0; failed=0; blocking=0; \

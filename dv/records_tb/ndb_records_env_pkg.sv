@@ -117,6 +117,7 @@ package ndb_records_env_pkg;
     int ready_percent;
     bit auto_decide;
     int decide_delay;
+    int decide_spacing;
     longint decide_next;
     int decide_draws;
 
@@ -239,7 +240,7 @@ package ndb_records_env_pkg;
           longint clock = cycle + longint'(decide_delay);
           if (clock < decide_next) clock = decide_next;
           decisions[clock] = decide(tb.merged);
-          decide_next = clock + 1;
+          decide_next = clock + longint'(decide_spacing);
         end
       end else begin
         merged_waiting = 1'b1;
@@ -1948,6 +1949,138 @@ package ndb_records_env_pkg;
       expect_counts("after the return discard");
     endtask
 
+    // Both FIFOs filled to their 16 records before the partners come
+    task automatic test_merge_depth();
+      contrib_t own[$];
+      contrib_t up[$];
+      contrib_t expected[$];
+      rec_index_t base = 28'h1300000;
+      longint t;
+      start(RoleLast, 1'b1, 64'h0000_0000_0000_0800);
+      tb.timeout_merge = 400;
+
+      // The update queue holds NumBeam records, and the specification's timing
+      // keeps it from overflowing. The engine here decides at most once per
+      // record time, so that the pairs can merge back to back.
+      decide_spacing = UpdateWords;
+      in_seq = 0;
+      for (int j = 0; j < 2 * RecFifoDepth; j++) begin
+        own.push_back(random_pass(key_beam(j), key_snap(base, j), 50));
+        up.push_back(random_pass(key_beam(j), key_snap(base, j), 50));
+        expected.push_back(model_merge(up[j], own[j]));
+      end
+
+      // upstream records first, then the own ones in consecutive clocks
+      t = cycle + 4;
+      for (int j = 0; j < RecFifoDepth; j++) void'(put_up(t + ContribWords * j, up[j]));
+      t += ContribWords * RecFifoDepth + 10;
+      for (int j = 0; j < RecFifoDepth; j++) contribs[t+j] = own[j];
+
+      // own records first
+      t += RecFifoDepth + 40;
+      for (int j = RecFifoDepth; j < 2 * RecFifoDepth; j++) contribs[t+j-RecFifoDepth] = own[j];
+      t += RecFifoDepth + 2;
+      for (int j = RecFifoDepth; j < 2 * RecFifoDepth; j++) begin
+        void'(put_up(t + ContribWords * (j - RecFifoDepth), up[j]));
+      end
+      run_until(t + ContribWords * RecFifoDepth + 60);
+      run_clocks(UpdateWords * 2 * RecFifoDepth);
+      expect_taken(expected, "full FIFOs");
+      expect_decisions("full FIFOs");
+      expect_counts("full FIFOs");
+    endtask
+
+    // Sequence checks of both links of a middle chip, in one clock
+    task automatic test_middle_seq();
+      contrib_t expected[$];
+      update_seen_t updates[$];
+      uwords_t forwarded[$];
+      rec_index_t base = 28'h1400000;
+      longint t;
+      start(RoleMiddle, 1'b1, 64'h0000_0000_0000_0010);
+      in_seq = 2;
+      ret_seq = 6;
+      t = cycle + 4;
+
+      // in sequence, then both links skip numbers in the same clock
+      for (int slot = 0; slot < 2; slot++) begin
+        contrib_t own = own_at(t, slot, base);
+        contrib_t up = random_pass(key_beam(slot), key_snap(base, slot), 33);
+        update_t record = random_update(slot, base);
+        rec_index_t apply = rec_index_t'(index_of(t + 6) + 192);
+        int seq;
+        longint last;
+        uwords_t words;
+        update_t sent;
+        if (slot == 1) begin
+          in_seq += 3;
+          ret_seq += 2;
+        end
+        seq = ret_seq;
+        void'(put_up(t + 2, up));
+        last = put_ret(t + 2, record, apply);
+        expected.push_back(model_merge(up, own));
+        updates.push_back(expected_update(last, record, apply));
+        sent = record;
+        sent.snap = record.snap + hop_low();
+        words = update_words(sent, apply + hop_low());
+        for (int w = 0; w < UpdateWords; w++) words[w] = link_word(seq + w, words[w]);
+        forwarded.push_back(words);
+        t += 30;
+      end
+      run_until(t + 60);
+      expect_sent(expected, "sequence errors of a middle chip");
+      expect_updates(updates, "sequence errors of a middle chip");
+      expect_returned(forwarded, "sequence errors of a middle chip", 1'b1);
+      expect_counts("sequence errors of a middle chip", .seq_errs(1), .ret_seq_errs(1));
+      if (pulse_clocks[PulseSeq].size() == 1 && pulse_clocks[PulseRetSeq].size() == 1 &&
+          pulse_clocks[PulseSeq][0] != pulse_clocks[PulseRetSeq][0]) begin
+        error($sformatf("sequence errors of one clock counted in clocks %0d and %0d",
+                        pulse_clocks[PulseSeq][0], pulse_clocks[PulseRetSeq][0]));
+      end
+    endtask
+
+    // A last chip's soft reset drops its queued update records and the key
+    // of the last pop; after the rejoin it numbers its words from 0 again
+    task automatic test_rejoin_last();
+      contrib_t expected[$];
+      rec_index_t base = 28'h1500000;
+      longint t;
+      longint rejoin_at;
+      start(RoleLast, 1'b1, 64'h0000_0000_0000_0C00);
+      tb.timeout_merge = 40;
+      in_seq = 0;
+      decide_delay = 1;
+      t = cycle + 4;
+      for (int j = 0; j < num_beam; j++) begin
+        contrib_t own = random_pass(key_beam(j), key_snap(base, j + num_beam), 7);
+        contribs[t+j] = own;
+        void'(put_up(t + 1 + ContribWords * j, random_pass(key_beam(j), own.snap, 7)));
+      end
+      run_until(t + ContribWords * num_beam + 3);
+      if (ret_monitor.done_first.size() + int'(ret_monitor.pos != 0) == 0) begin
+        error("no update record on ret_out before the soft reset");
+      end
+      soft_reset(6);
+      clear_seen();
+
+      // no words until the rejoin point; the first word after it is taken as given
+      rejoin_at = cycle + 30;
+      frames[rejoin_at] = 1'b1;
+      begin
+        contrib_t own = random_pass(0, base, 7);
+        contrib_t up = random_pass(0, base, 7);
+        in_seq += 5;
+        void'(put_up(rejoin_at + 1, up));
+        contribs[rejoin_at + 3] = own;
+        expected.push_back(model_merge(up, own));
+      end
+      run_until(rejoin_at + 60);
+      expect_taken(expected, "last chip after a soft reset");
+      expect_decisions("last chip after a soft reset");
+      expect_counts("last chip after a soft reset");
+    endtask
+
     task automatic run_test();
       case (test_name)
         "first_words": test_first_words();
@@ -1973,6 +2106,9 @@ package ndb_records_env_pkg;
         "rejoin_reset": test_rejoin_reset();
         "rejoin_soft": test_rejoin_soft();
         "rejoin_middle": test_rejoin_middle();
+        "merge_depth": test_merge_depth();
+        "middle_seq": test_middle_seq();
+        "rejoin_last": test_rejoin_last();
         default: error($sformatf("unknown test %s", test_name));
       endcase
     endtask
@@ -1991,6 +2127,7 @@ package ndb_records_env_pkg;
       ready_percent = 100;
       auto_decide = 1'b1;
       decide_delay = 3;
+      decide_spacing = 1;
       decide_next = 0;
       decide_draws = 0;
       merged_waiting = 1'b0;
