@@ -1003,10 +1003,11 @@ chips share ``clk``, the frame pulse and the lane frame markers, so one
 instant reaches the ingest of every chip in the same clock, but each chip
 counts its own sample index from its own ``rst_n`` release.
 
-The block carries the full-rate half of the cascade: the partial-sum links,
-their alignment, the cascaded beam path and the link errors. The distributed
-adaptation is not built yet. Its record words already travel on the links,
-where they are only forwarded and checked (see Record words).
+The block carries the full-rate half of the cascade (the partial-sum links,
+their alignment, the cascaded beam path and the link errors) and the record
+path of the distributed adaptation, which carries contribution records down
+the chain and update records back up it (see Record words and Record
+protocol).
 
 Roles
 ~~~~~
@@ -1031,21 +1032,21 @@ Roles
    * - 1
      - First
      - Ignored
-     - Own partial beams
-     - Checked, then dropped
+     - Own partial beams and own contribution records
+     - Update records taken
      - Zero
    * - 2
      - Middle
-     - Aligned and added
-     - Sum of own and upstream partials
-     - Checked and forwarded
-     - Forwarded words
+     - Aligned and added, contribution records merged
+     - Sum of own and upstream partials, merged records
+     - Update records taken and forwarded
+     - Forwarded update records
    * - 3
      - Last
-     - Aligned and added
+     - Aligned and added, contribution records merged
      - Zero
-     - Checked and forwarded
-     - Forwarded words
+     - Checked, then dropped
+     - Own update records
 
 Standalone is the single chip of the rest of this page, and every result
 given for it holds unchanged. ``ROLE`` and ``CAS_LAG`` can be changed only
@@ -1297,10 +1298,10 @@ chip flags every beam sample that lacks any chip's partial.
      - Unaligned until the next marker beat
    * - Record word out of sequence on the partial-sum link
      - ``CAS_SEQ_ERR_CNT``
-     - Word forwarded or dropped as without the error
+     - The record it belongs to is discarded (see Record protocol)
    * - Record word out of sequence on the return link
      - ``CAS_RET_SEQ_ERR_CNT``
-     - Word forwarded or dropped as without the error
+     - As on the partial-sum link. A middle chip still forwards the word
 
 Every count in these counters and in ``CAS_INCOMPLETE_CNT`` raises
 ``IRQ_STATUS.CAS_LINK_ERR``. For example, one beat dropped on the first hop
@@ -1346,15 +1347,15 @@ its numbering counts once too, unless its new numbers happen to follow on.
 Because ``SEQ`` has 3 bits, a run of exactly 8 lost words, or of any multiple
 of 8, leaves the next word in sequence, and the check does not see it.
 
-No chip forms records yet. A middle or last chip forwards every
-return-link word to ``ret_out``, and a middle chip forwards every partial-sum
-link word to ``cas_out_rec``, unchanged and in order after a fixed delay of
-at most 4 clocks, checking the sequence as above. A first chip checks and
-drops return-link words, and a last chip checks and drops partial-sum link
-words. Because words are forwarded with their numbers, a word lost on one hop
-is counted on that hop and again on every later one.
+The sequence check runs on every word that arrives in a cascade role that
+receives on the link (middle and last on the partial-sum link, every cascade
+role on the return link), whether or not the word is then taken into a
+record. A middle chip sends merged records with its own numbers, so a word
+lost on the partial-sum link is counted on that hop only. It forwards
+return-link words with their numbers, so a word lost there is counted on that
+hop and again on every later one.
 
-The records of the distributed adaptation will have these payloads. A record's indices are
+The records of the distributed adaptation have these payloads. A record's indices are
 the low 28 bits of a sample index in the receiving chip's own index, so each
 hop subtracts the low 28 bits of its ``CAS_OFFSET`` (for update records going up,
 adds them) modulo ``2^28``. Records are outstanding for far fewer than
@@ -1430,12 +1431,13 @@ carries, in the same clock on every chip, and the last chip applies its own
 update at ``A`` as well. In standalone ``A`` is the current index and nothing
 of this section applies.
 
-The merge and the engine that follow these rules are not in the RTL yet. The
-rules were model-checked in Murphi first (see the formal page, section
-Cascade record protocol), and several of them are there because the model,
-run without them, ends with two chips holding different weights and no
-error. The numbers that the records carry are defined in Distributed
-adaptation arithmetic.
+The record unit of ``ndb_cascade`` receives, merges, sends and forwards the
+records, and the engine forms the contribution records, decides on the last
+chip and applies the updates. The rules were model-checked in Murphi first
+(see the formal page, section Cascade record protocol), and several of them
+are there because the model, run without them, ends with two chips holding
+different weights and no error. The numbers that the records carry are
+defined in Distributed adaptation arithmetic.
 
 **Record kinds.** Each chip in a cascade role sends exactly one contribution
 record per snapshot and beam, in snapshot order and within a snapshot in beam
@@ -1526,14 +1528,26 @@ from ``SNAP_INDEX``. A middle or last chip sends update records, its own or
 forwarded, only while its partial-sum link is aligned, and adds the low 28
 bits of ``CAS_OFFSET`` to ``SNAP_INDEX`` and ``APPLY`` before it sends them. A
 record that cannot cross a hop is discarded and counted in
-``CAS_REC_DROP_CNT``.
+``CAS_REC_DROP_CNT``. While a receiver takes no words (the partial-sum link
+unaligned, before the rejoin point, or in the return-link discard after it,
+see Reset of one chip), each ``START`` word that arrives counts one record
+there, and the other words are discarded without a count. A middle chip
+forwards every return-link word that it takes, also one of a broken record,
+one clock after it arrives. It adds the offset to the words in positions 1
+and 2 of the record being received and leaves ``SEQ`` and ``START`` as they
+came.
 
 **Merge.** A middle or last chip keeps two record FIFOs of 16 records each,
-one for its own records and one for the records taken from ``cas_in``. An
-upstream head whose key is not after the key of the last pop is stale,
-because its partner has already left by a time-out. In every clock the merge
-first discards stale heads, counting each in ``CAS_STALE_CNT``, and then pops
-at most once, by the first of these rules that applies:
+one for its own records and one for the records taken from ``cas_in``. A
+record that arrives at a full FIFO is discarded and counted in
+``CAS_REC_DROP_CNT``. An upstream head whose key is not after the key of the
+last pop is stale, because its partner has already left by a time-out. An
+own head can be stale too, when an upstream record timed out while the own
+FIFO was empty and the own record of an earlier key came later, and it is
+treated the same way. The merge decides in two clocks: in the first it
+compares the heads, and in the second, if the heads are still those it
+compared, it discards one stale head, counting it in ``CAS_STALE_CNT``, or
+else pops at most once, by the first of these rules that applies:
 
 #. When both heads have the same key, both are popped and merged.
 #. When both heads have different keys, the head with the earlier key is
@@ -1545,8 +1559,22 @@ at most once, by the first of these rules that applies:
    void, unless it is a trip request, which stays one.
    ``CAS_MERGE_TIMEOUT_CNT`` counts.
 
-A merged record goes out on ``cas_out_rec`` of a middle chip at most 4 clocks
-after both parts are complete. Two records with the same key merge as follows,
+A record that arrives in clock ``t`` (its last word on ``cas_in_rec``, or
+the engine's handing over of an own record) has been in the FIFO for ``k``
+clocks in clock ``t + k``. A head alone is popped in the first clock in which
+it has waited ``CAS_TIMEOUT.MERGE`` clocks, provided the other FIFO was
+already empty in the clock before and the merged record can leave. So a merge
+pops at most every other clock, and each stale head discarded first delays a
+pop by two clocks. Popped records wait in one output register for the link
+or, on a last chip, for the engine, and the merge holds its pops while that
+register is full.
+
+A merged record goes out on ``cas_out_rec`` of a middle chip 4 clocks after
+both parts are complete, when the merge and the link are idle: the first word
+is on ``cas_out_rec`` in clock ``t + 4`` when the later part arrived in clock
+``t``. A first chip sends its own records through the same FIFO and output
+register, so its first word also leaves 4 clocks after the engine hands the
+record over. Two records with the same key merge as follows,
 the first row that applies deciding:
 
 .. list-table::
@@ -1599,10 +1627,24 @@ Update records leave in the order of the decisions. The commit countdowns,
 ``p`` and the acquisition counts are kept by the last chip alone and move
 only on pass decisions.
 
+The engine of the last chip takes merged records one at a time with a
+valid/ready handshake and returns one decision for each, in the same order.
+The decision clock is the clock in which it presents the decision, and the
+record unit stamps ``A`` in that clock, hands the update record back to the
+own engine in the next clock and puts it into a queue of ``NumBeam`` records
+for ``ret_out_rec``. A decision that finds the queue full is not sent and is
+counted in ``CAS_REC_DROP_CNT``. A queued record that would start while the
+chip has not rejoined or its partial-sum link is unaligned is discarded and
+counted the same way. Records in the queue go out back to back.
+
 **Apply.** A chip that holds a pass of beam ``b`` on snapshot ``s`` waits for
 the update record with that key. The record is on time when its last word is
 taken in a clock before the one in which the chip's ingest output has index
-``A``. Then, in the clock of ``A``:
+``A``. The record unit gives a first or middle chip's engine each update
+record in the clock after its last word, with ``A`` as the full 64-bit index
+nearest to the index of the clock of its ``APPLY`` word and with a late flag
+when the index in the clock of its last word is ``A`` or above. Then, in the
+clock of ``A``:
 
 * an update that is neither ``VOID`` nor ``TRIP`` starts the write-back of
   ``wa_c`` with the chip's own ``u_c`` and the record's ``g``, ``H`` and
@@ -1667,14 +1709,19 @@ Meanwhile the other chips keep running: their merges pop their own records as
 time-out voids, their held passes receive ``VOID`` updates and nothing changes
 on them.
 
-**Timing.** The three settings must cover fault-free operation, because a
-time-out or a late update there costs a void or a trip. Let ``N`` be the
-number of chips, ``d`` the largest hop latency, ``m`` the clocks from a
-complete pair at a middle chip to the first word of the merged record (at
-most 4) and ``f`` the forward delay of a middle chip on the return link (at
-most 4). The decision clock is the clock in which the last chip puts the
-update record into its queue for ``ret_out``, which holds ``NumBeam``
-records.
+**Timing.** The three settings must cover fault-free operation and the
+rejoin of a reset chip, because a time-out or a late update there costs a
+void, a trip or, worse, a missed disagreement. Let ``N`` be the number of
+chips, ``d`` the largest hop latency, ``m = 4`` the clocks from a record's
+hand-over by the engine, or from a complete pair at a middle chip, to the
+first word on ``cas_out_rec``, and ``f = 1`` the forward delay of a middle
+chip on the return link. Let ``W`` be the largest difference between two
+chips in the clocks from a snapshot to the hand-over of their contribution
+records of one beam. It is largest after one chip's reset, when that chip is
+frozen and sends its frozen records at once while another chip passes every
+beam first. From the pass timing of Update rate, the record of the last of
+four beams at ``L = 63`` leaves its pass before the write-back would be done,
+at most ``3·65 + 190`` clocks after the snapshot, so ``W`` is below 400.
 
 .. list-table::
    :header-rows: 1
@@ -1683,24 +1730,36 @@ records.
      - Rule
      - Four chips, four beams, ``d = 16``
    * - ``CAS_APPLY_LEAD`` (last chip)
-     - Above ``5·NumBeam − 1 + (N − 1)·d + (N − 2)·f``, the clocks from a
+     - Above ``5·NumBeam + 1 + (N − 1)·d + (N − 2)·f``, the clocks from a
        decision to the last word of its update record at the first chip
        with ``NumBeam − 1`` records queued before it
-     - Above 75, reset value 96
+     - Above 71, reset value 96
    * - ``CAS_TIMEOUT.MERGE`` on chip ``c`` (``c = 1`` to ``N − 1``)
-     - Above ``c·(7 + d) + (c − 1)·m + 8·(NumBeam − 1)``, the longest wait of
+     - Above ``W + c·(7 + d + m) + 8·(NumBeam − 1)``, the longest wait of
        an own record for its partner, and at most ``2·SNAP_INTERVAL``
-     - Above 101 on the last chip, reset value 112
+     - Above 505 on the last chip, reset value 512
    * - ``CAS_TIMEOUT.HOLD`` (every chip)
      - At least ``CAS_TIMEOUT.MERGE`` of the last chip plus
        ``CAS_APPLY_LEAD``
-     - At least 208, reset value 224
+     - At least 608, reset value 640
 
 A ``CAS_TIMEOUT.MERGE`` shorter than the wait in fault-free operation is worse
 than a lost void. The model shows a hard reset after which one beam is frozen
 on one chip and adapting on the other, and every merge of that beam times out
 before the frozen record arrives, so the disagreement is never seen and no
-trip follows.
+trip follows. The ``W`` term covers the opposite order, in which the frozen
+record comes first and waits: a chip frozen by its reset hands its frozen
+record over at the snapshot, and at a merge it waits up to ``W`` clocks
+longer for the pass record than two pass records wait for each other.
+Without the term it times out alone, its late partner is then stale, every
+chip receives a void, and the beam keeps adapting on the other chips with no
+trip, snapshot after snapshot.
+
+Because ``CAS_TIMEOUT.MERGE`` is at most ``2·SNAP_INTERVAL``, the reset value
+of 512 needs snapshots at least 256 clocks apart (``SNAP_INTERVAL`` of 256 or
+more). Four beams at ``L = 63`` take up to 280 clocks of passes per snapshot,
+so every beam passes on every snapshot only at intervals of that order
+anyway.
 
 **Registers.** These registers are added to the register map with the RTL.
 Their counters behave as every counter, and each count raises
@@ -1718,7 +1777,7 @@ Their counters behave as every counter, and each count raises
    * - ``CAS_TIMEOUT``
      - ``MERGE`` [15:0], clocks a record waits at a merge for its partner.
        ``HOLD`` [31:16], clocks a pass waits for its update record
-     - ``MERGE`` 112, ``HOLD`` 224
+     - ``MERGE`` 512, ``HOLD`` 640
    * - ``CAS_REC_DROP_CNT``
      - Records and words discarded by a receiver or at a hop
      - 0
@@ -1749,14 +1808,16 @@ Reset and soft reset
 
 ``rst_n`` of one chip returns ``CAS_CTRL`` to standalone and clears
 ``CAS_LAG``, ``CAS_OFFSET``, ``CAS_STATUS``, the cascade counters, the
-alignment RAM pointers, the elastic buffer and the record sequence state. Its
+alignment RAM pointers, the elastic buffer and the record path (sequence
+state, records being received or sent, both record FIFOs with the key of the
+last pop, and the update queue). Its
 link outputs are zero from the assertion of ``rst_n`` until firmware sets a
 role in a soft reset and the soft reset ends. While ``rst_n`` is low and in
 the synchronizer's two clocks after its release, the chip takes nothing from
 ``cas_in`` or ``ret_in``.
 
 A soft reset of one chip empties its elastic buffer, alignment RAM and record
-forwarding and leaves its link unaligned. From clock ``S`` (see Timed events
+path and leaves its link unaligned. From clock ``S`` (see Timed events
 at a soft reset) until the soft reset ends, its link outputs are zero and it
 takes nothing from ``cas_in`` or ``ret_in``. ``CAS_CTRL``, ``CAS_LAG``,
 ``CAS_OFFSET``, ``CAS_STATUS.LAG`` and ``LAG_VALID`` and the counters are
