@@ -1,11 +1,11 @@
 Narmada-DBF formal proofs
 =========================
 
-Four units carry rules that a simulation only samples, so we prove them with
+Five units carry rules that a simulation only samples, so we prove them with
 SymbiYosys on small builds: swap atomicity in the weight banks, the fate of
 every command in the beam schedule, the descriptor channel of the snapshot
-former, and the order of engine-control events against commit writes in the
-adaptation engine. Each proof has a harness in ``formal/ndb_<unit>_prop.sv``
+former, the order of engine-control events against commit writes in the
+adaptation engine, and the merge of cascade contribution records. Each proof has a harness in ``formal/ndb_<unit>_prop.sv``
 that instantiates the unit with its interfaces, drives every input the unit
 reads from a free top-level port and constrains those ports only where the
 specification gives the environment a rule. ``make formal`` runs every
@@ -204,6 +204,22 @@ reset, counting the reset clock.
      - 22
      - 82 s
      - 69 s
+   * - ``ndb_cascade_merge`` ``bmc``
+     - bmc
+     - smtbmc bitwuzla
+     - 24
+     - 965 s
+     - 709 s
+   * - ``ndb_cascade_merge`` ``cover``
+     - cover
+     - smtbmc bitwuzla
+     - 16
+     - 3 s
+     - 2 s
+
+The two ``ndb_cascade_merge`` rows come from ``make -C formal
+ndb_cascade_merge`` on its own, run on the shared machine after the other
+rows, and are not part of the total above.
 
 Properties
 ----------
@@ -360,6 +376,13 @@ formal`` run above, each the number of times an antecedent was reached.
      - 1,000,000
      - tracked events applied 469, later commit writes 9,547, guard writes
        1,307, trips 1,314, events waiting on a pass 38,706
+   * - ``ndb_cascade_merge_sim``
+     - 1,000,000
+     - merged pairs 5,806, tracked own and upstream records out 390 and
+       319, tracked records discarded as stale 195, clocks with a lone head
+       at its time-out 64,332 (own) and 54,212 (upstream), records refused
+       by a full FIFO 144,468. From ``make -C formal sim``, run after the
+       figures above.
 
 Deliberate test bugs
 --------------------
@@ -503,6 +526,76 @@ Gaps
   tail ports in ``ndb_adapt``. A change
   to those names stops the proof and the simulation build, and the engine
   proof's file list must follow any new file that the adaptation RTL reads.
+
+Cascade record merge
+--------------------
+
+The merge of ``ndb_cascade_records`` decides which contribution records leave
+a middle or last chip, so a lost, repeated or reordered record there turns
+into a wrong decision on every chip. The harness ``ndb_cascade_merge_prop``
+instantiates ``ndb_cascade_merge`` with FIFOs of 2 records (the ``Depth``
+parameter, 16 in the product) and drives both FIFO inputs, the output ready,
+the role flag ``alone`` of a first chip and the time-out from free ports. The
+environment follows the record protocol: the records of each side come in key
+order, only two beams are used, an own record never carries ``TIMEOUT``, and
+``alone`` and the time-out (at most 4) change only in a reset. To keep the
+proof small it also holds the snapshot indices below 16, ``APPLIED`` to one
+bit, and ``E``, ``Q`` and ``NORM`` at zero, because the merge decisions read
+keys and kinds only. The sums are checked by the simulation copy, which
+drives them with random values, and the sums and word packing of whole chains
+of record units were compared with the C model (``ndb_cascade_merge``) in a
+separate simulation that is not part of the repository.
+
+One own record and one upstream record are tracked from the push that accepts
+them to the pop that takes them out, by counting the records in front of
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - Property (harness assertion)
+     - Task
+     - Result
+   * - Neither FIFO holds more than its depth (``a_own_fill``,
+       ``a_up_fill``)
+     - ``bmc``
+     - pass, bounded
+   * - Every record that leaves comes after the one before in key order, so
+       none leaves twice (``a_out_order``)
+     - ``bmc``
+     - pass, bounded
+   * - A tracked record stays in its FIFO until it is the head that is
+       popped, that head is exactly the record pushed, and it then leaves as
+       the output record with its key or as a counted stale discard
+       (``a_own_token_inside``, ``a_up_token_inside``, ``a_own_token_head``,
+       ``a_up_token_head``, ``a_own_token_out``, ``a_up_token_out``,
+       ``a_own_token_stale``, ``a_up_token_stale``)
+     - ``bmc``
+     - pass, bounded
+   * - A head alone is popped in the first clock in which it has waited
+       ``CAS_TIMEOUT.MERGE`` clocks, once the other FIFO was empty in the
+       clock before and the output is free (``a_own_timeout``,
+       ``a_up_timeout``)
+     - ``bmc``
+     - pass, bounded
+   * - A merged pair carries the sums of Distributed adaptation arithmetic
+       (``a_pair_sums_sva``)
+     - simulation only
+     - pass
+
+The bound of 24 clocks covers both FIFOs filling, time-outs of a head alone,
+stale discards and the tracked records leaving in every way. The cover task
+reaches a merged pair, a stale discard, a disagreement, a time-out, a refused
+push and a tracked record leaving as output. A copy of the merge with the
+stale discard of upstream heads taken out fails ``a_out_order_sva`` in the
+simulation copy in its first 20 clocks. That copy is a deliberate test bug, made
+outside the repository.
+
+The gaps are these. The proof is bounded and runs at a FIFO depth of 2, not
+16. It does not reach the saturation of the 16-bit wait counts. The rules of
+the record words on the links, the rejoin after a reset and the return path
+are checked by ``ndb_cascade_records_chk`` in simulation only.
 
 Cascade record protocol
 -----------------------
