@@ -184,25 +184,26 @@ module ndb_cascade_merge
     up_alone   = 1'b0;
     by_order   = 1'b0;
     by_timeout = 1'b0;
-    if (!usable) begin
-    end else if (alone) begin
-      own_alone = own_valid && out_free;
-    end else if (up_valid && cmp_up_stale_q) begin
-      drop_up = 1'b1;
-    end else if (own_valid && cmp_own_stale_q) begin
-      drop_own = 1'b1;
-    end else if (out_free) begin
-      if (own_valid && up_valid) begin
-        pair      = cmp_same_q;
-        own_alone = !cmp_same_q && cmp_own_first_q;
-        up_alone  = !cmp_same_q && !cmp_own_first_q;
-        by_order  = !cmp_same_q;
-      end else if (own_valid && cmp_own_expired_q) begin
-        own_alone  = 1'b1;
-        by_timeout = 1'b1;
-      end else if (up_valid && cmp_up_expired_q) begin
-        up_alone   = 1'b1;
-        by_timeout = 1'b1;
+    if (usable) begin
+      if (alone) begin
+        own_alone = own_valid && out_free;
+      end else if (up_valid && cmp_up_stale_q) begin
+        drop_up = 1'b1;
+      end else if (own_valid && cmp_own_stale_q) begin
+        drop_own = 1'b1;
+      end else if (out_free) begin
+        if (own_valid && up_valid) begin
+          pair      = cmp_same_q;
+          own_alone = !cmp_same_q && cmp_own_first_q;
+          up_alone  = !cmp_same_q && !cmp_own_first_q;
+          by_order  = !cmp_same_q;
+        end else if (own_valid && cmp_own_expired_q) begin
+          own_alone  = 1'b1;
+          by_timeout = 1'b1;
+        end else if (up_valid && cmp_up_expired_q) begin
+          up_alone   = 1'b1;
+          by_timeout = 1'b1;
+        end
       end
     end
   end
