@@ -1535,7 +1535,9 @@ there, and the other words are discarded without a count. A middle chip
 forwards every return-link word that it takes, also one of a broken record,
 one clock after it arrives. It adds the offset to the words in positions 1
 and 2 of the record being received and leaves ``SEQ`` and ``START`` as they
-came.
+came. Discards that fall in one clock (for example on both links) count one a
+clock in the clocks that follow, so ``CAS_REC_DROP_CNT`` can trail them by a
+few clocks.
 
 **Merge.** A middle or last chip keeps two record FIFOs of 16 records each,
 one for its own records and one for the records taken from ``cas_in``. A
