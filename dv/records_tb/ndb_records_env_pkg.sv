@@ -4,8 +4,8 @@ package ndb_records_env_pkg;
   import ndb_cascade_pkg::*;
   import ndb_records_tb_pkg::*;
 
-  // Latency bound of this testbench where the specification gives none
-  localparam int SendBound = 4;
+  // Clocks from a record's hand-over, or a complete pair, to its first word
+  localparam int SendDelay = 4;
   localparam int SlotClocks = 100;
 
   typedef virtual ndb_records_tb_if tb_vif_t;
@@ -635,7 +635,7 @@ package ndb_records_env_pkg;
       update_seen_t want;
       want.clock = last + 1;
       want.record = record;
-      want.apply = nearest(index_of(last + 1), apply);
+      want.apply = nearest(index_of(last - 2), apply);
       want.late = $signed(index_of(last) - want.apply) >= 0;
       return want;
     endfunction
@@ -700,9 +700,9 @@ package ndb_records_env_pkg;
       run_until(t + 8 * num_beam + 30);
       expect_sent(sent, "first chip records");
       for (int i = 0; i < out_monitor.done_first.size() && i < at.size(); i++) begin
-        longint low = at[i] + 1;
-        longint high = at[i] + SendBound;
-        if (i >= 4) high = at[4] + SendBound + ContribWords * (i - 4);
+        longint low = at[i] + SendDelay;
+        longint high = at[i] + SendDelay;
+        if (i >= 4) high = at[4] + SendDelay + ContribWords * (i - 4);
         check_bound(out_monitor.done_first[i], low, high, $sformatf("first word of record %0d", i));
       end
       expect_counts("first chip");
@@ -1305,16 +1305,16 @@ package ndb_records_env_pkg;
     // Merge time-out
     //
 
+    // A record that arrived in clock complete is popped alone in clock
+    // complete + MERGE and offered from the output register in the next clock.
+    // The count pulse may come with the pop or a clock later.
     function automatic void expect_timeout_pulse(input longint complete, input string where);
-      longint low = complete + longint'(tb.timeout_merge);
+      longint pop = complete + longint'(tb.timeout_merge);
       expect_pulses(PulseTimeout, 1, where);
       if (pulse_clocks[PulseTimeout].size() == 1) begin
-        check_bound(pulse_clocks[PulseTimeout][0], low, low + 1, {where, ": merge_timeout"});
+        check_bound(pulse_clocks[PulseTimeout][0], pop, pop + 1, {where, ": merge_timeout"});
       end
-      if (taken.size() > 0 && taken[0].offered < low) begin
-        error($sformatf("%s: record offered in clock %0d, before its time-out in clock %0d", where,
-                        taken[0].offered, low));
-      end
+      if (taken.size() > 0) check_bound(taken[0].offered, pop + 1, pop + 1, {where, ": offered"});
     endfunction
 
     task automatic test_timeout_exact();
@@ -1363,25 +1363,18 @@ package ndb_records_env_pkg;
         clear_seen();
       end
 
-      // partner complete exactly MERGE clocks after: either outcome, whole
+      // partner complete exactly MERGE clocks after: the FIFO was empty in the
+      // clock before, so the own record leaves alone
       t = cycle + 4;
       begin
         contrib_t own = own_at(t, 3, base);
         contrib_t up = random_pass(key_beam(3), key_snap(base, 3), 33);
-        contrib_t merged_pair[$] = '{model_merge(up, own)};
-        contrib_t alone[$] = '{model_timeout(own)};
+        contrib_t expected[$] = '{model_timeout(own)};
         void'(put_up(t + 50 - 7, up));
         run_until(t + 80);
-        if (pulse_clocks[PulseTimeout].size() == 0) begin
-          $display("partner after MERGE clocks: merged");
-          expect_taken(merged_pair, "partner after MERGE clocks");
-          expect_counts("partner after MERGE clocks");
-        end else begin
-          $display("partner after MERGE clocks: timed out");
-          expect_taken(alone, "partner after MERGE clocks");
-          expect_timeout_pulse(t, "partner after MERGE clocks");
-          expect_counts("partner after MERGE clocks", .stales(1), .timeouts(1));
-        end
+        expect_taken(expected, "partner after MERGE clocks");
+        expect_timeout_pulse(t, "partner after MERGE clocks");
+        expect_counts("partner after MERGE clocks", .stales(1), .timeouts(1));
         clear_seen();
       end
 
@@ -1399,12 +1392,12 @@ package ndb_records_env_pkg;
       end
 
       // at the reset value
-      tb.timeout_merge = 112;
+      tb.timeout_merge = 512;
       t = cycle + 4;
       begin
         contrib_t own = own_at(t, 5 * num_beam, base);
         contrib_t expected[$] = '{model_timeout(own)};
-        run_until(t + 140);
+        run_until(t + 540);
         expect_taken(expected, "own record alone, reset value");
         expect_timeout_pulse(t, "own record alone, reset value");
         expect_counts("own record alone, reset value", .timeouts(1));
@@ -1503,9 +1496,13 @@ package ndb_records_env_pkg;
         foreach (taken[i]) decisions[first+i] = decide(taken[i].record);
         run_clocks(5 * num_beam + 40);
         expect_decisions("decisions in a row");
-        for (int i = 0; i < ret_monitor.done_first.size(); i++) begin
-          check_bound(ret_monitor.done_first[i], first + i + 1,
-                      first + SendBound + UpdateWords * i, $sformatf("update record %0d", i));
+        if (ret_monitor.done_first.size() > 0) begin
+          check_bound(ret_monitor.done_first[0], first + 1, first + SendDelay, "update record 0");
+        end
+        for (int i = 1; i < ret_monitor.done_first.size(); i++) begin
+          check_bound(ret_monitor.done_first[i], ret_monitor.done_first[i-1] + UpdateWords,
+                      ret_monitor.done_first[i-1] + UpdateWords,
+                      $sformatf("update record %0d, back to back", i));
         end
       end
       expect_counts("decisions in a row");
@@ -1573,10 +1570,13 @@ package ndb_records_env_pkg;
       update_seen_t expected[$];
       longint t;
       longint last;
-      // A relative to the index of the clock of the last word. The cases near
-      // half the 28-bit range keep 64 samples clear of it, because the clock
-      // whose index the nearest A is taken from is not fixed.
-      longint lead[$] = '{2, 0, -2, 192, 64'h2000, (64'd1 << 27) - 64, -((64'd1 << 27) - 64)};
+      // A relative to the index of the clock of the last word, and the late
+      // flag the specification gives. Near half the 28-bit range the nearest
+      // A is taken from the index of the APPLY word, 4 samples earlier, so
+      // 2^27 - 2 ahead of the last word is 2^27 + 2 ahead of it and lies behind.
+      longint lead[$] = '{2, 0, -2, 192, 64'h2000, (64'd1 << 27) - 6, (64'd1 << 27) - 2,
+                          -((64'd1 << 27) - 64)};
+      bit late[$] = '{0, 1, 1, 0, 0, 0, 1, 1};
       start(RoleFirst);
       ret_seq = 7;
       set_index(64'h0000_0007_0FFF_F000);
@@ -1586,14 +1586,18 @@ package ndb_records_env_pkg;
         rec_index_t apply = rec_index_t'(index_of(t + 4) + index_t'(lead[i]));
         last = put_ret(t, record, apply);
         expected.push_back(expected_update(last, record, apply));
+        if (expected[i].late != late[i]) error($sformatf("testbench: lateness of case %0d", i));
         t += 10;
+      end
+      if (expected[6].apply != index_of(last - 10) + index_t'(lead[6]) - (64'd1 << 28)) begin
+        error("testbench: the case behind the half range");
       end
 
       // just after the wrap of the low 28 bits, A before it
       run_until(t);
       set_index(64'h0000_0007_1000_0100);
       t = cycle + 4;
-      foreach (lead[i]) begin
+      for (int i = 0; i < 6; i++) begin
         update_t record = random_update(key_beam(i), key_snap(28'h0E00000, i));
         rec_index_t apply = rec_index_t'(index_of(t + 4) - index_t'(64'h1000 + 2 * i));
         last = put_ret(t, record, apply);
@@ -1601,9 +1605,6 @@ package ndb_records_env_pkg;
         t += 10;
       end
       run_until(t + 20);
-      foreach (expected[i]) begin
-        if (i < 7 && expected[i].late !== (lead[i] <= 0)) error("testbench: lateness of the cases");
-      end
       expect_updates(expected, "apply index");
       expect_counts("apply index");
     endtask
@@ -1656,7 +1657,7 @@ package ndb_records_env_pkg;
       run_until(t + 80);
       expect_sent(expected, "middle chip");
       for (int i = 0; i < num_beam + 1 && i < out_monitor.done_first.size(); i++) begin
-        check_bound(out_monitor.done_first[i], complete[i] + 1, complete[i] + SendBound,
+        check_bound(out_monitor.done_first[i], complete[i] + SendDelay, complete[i] + SendDelay,
                     $sformatf("merged record %0d", i));
       end
       begin
@@ -1671,7 +1672,6 @@ package ndb_records_env_pkg;
       uwords_t forwarded[$];
       longint sent_at[$];
       longint t;
-      int delay = -1;
       start(RoleMiddle, 1'b1, 64'hFFFF_FFFF_FFFF_FF80);
       ret_seq = 6;
       set_index(64'h0000_0003_0FFF_FF00);
@@ -1698,14 +1698,7 @@ package ndb_records_env_pkg;
       expect_returned(forwarded, "forwarding", 1'b1);
       foreach (ret_monitor.done_first[i]) begin
         longint seen = ret_monitor.done_first[i] - sent_at[i];
-        if (seen < 1 || seen > SendBound) begin
-          error($sformatf("record %0d forwarded after %0d clocks", i, seen));
-        end
-        if (delay >= 0 && seen != delay) begin
-          error($sformatf("record %0d forwarded after %0d clocks, record 0 after %0d", i, seen,
-                          delay));
-        end
-        if (delay < 0) delay = int'(seen);
+        if (seen != 1) error($sformatf("record %0d forwarded after %0d clocks", i, seen));
       end
       expect_counts("forwarding");
 
@@ -2132,7 +2125,7 @@ package ndb_records_env_pkg;
       decide_draws = 0;
       merged_waiting = 1'b0;
       tb.apply_lead = 16'd96;
-      tb.timeout_merge = 16'd112;
+      tb.timeout_merge = 16'd512;
       tb.aligned = 1'b1;
       tb.offset = '0;
       tb.rst_n = 1'b0;
