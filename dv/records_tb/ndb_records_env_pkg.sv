@@ -15,6 +15,7 @@ package ndb_records_env_pkg;
     string name;
     int length;
     bit numbered;
+    bit framed;
     int seq;
     int pos;
     longint first;
@@ -26,6 +27,7 @@ package ndb_records_env_pkg;
       this.name = name;
       this.length = length;
       numbered = 1'b1;
+      framed = 1'b1;
       restart();
     endfunction
 
@@ -45,10 +47,8 @@ package ndb_records_env_pkg;
       string problem = "";
       if ($isunknown(valid)) return $sformatf("%s valid unknown", name);
       if (!valid) begin
-        if (pos != 0) begin
-          problem = $sformatf("%s gap after word %0d of a record", name, pos - 1);
-          pos = 0;
-        end
+        if (pos != 0 && framed) problem = $sformatf("%s gap after word %0d of a record", name, pos - 1);
+        pos = 0;
         return problem;
       end
       if ($isunknown(word)) return $sformatf("%s word %h unknown", name, word);
@@ -58,12 +58,12 @@ package ndb_records_env_pkg;
       end
       seq = (int'(word[RecSeqLsb+:RecSeqWidth]) + 1) % 8;
       if (word[RecStartBit]) begin
-        if (pos != 0) problem = $sformatf("%s START after %0d words of a record", name, pos);
+        if (pos != 0 && framed) problem = $sformatf("%s START after %0d words of a record", name, pos);
         pos = 0;
         first = clock;
         words = '0;
       end else if (pos == 0) begin
-        return $sformatf("%s word %h outside a record", name, word);
+        return framed ? $sformatf("%s word %h outside a record", name, word) : "";
       end
       words[pos] = word;
       pos++;
@@ -138,6 +138,7 @@ package ndb_records_env_pkg;
     update_seen_t updates_seen[$];
     decision_t decided_log[$];
     longint pulse_clocks[Pulses][$];
+    logic [RecWidth-1:0] ret_out_log[longint];
     int standalone_checks;
 
     function automatic void error(input string text);
@@ -166,6 +167,7 @@ package ndb_records_env_pkg;
       updates_seen.delete();
       decided_log.delete();
       for (int k = 0; k < Pulses; k++) pulse_clocks[k].delete();
+      ret_out_log.delete();
     endfunction
 
     // Drive
@@ -314,7 +316,10 @@ package ndb_records_env_pkg;
       if (debug && tb.contrib_valid) note($sformatf("contrib %s", contrib_text(tb.contrib)));
       problem = out_monitor.take(tb.out_valid, tb.out_rec, cycle);
       if (problem != "") error(problem);
+      // a middle chip forwards return words as they come, broken records too
       ret_monitor.numbered = tb.role != RoleMiddle;
+      ret_monitor.framed = tb.role != RoleMiddle;
+      if (tb.ret_out_valid === 1'b1) ret_out_log[cycle] = tb.ret_out_rec;
       problem = ret_monitor.take(tb.ret_out_valid, tb.ret_out_rec, cycle);
       if (problem != "") error(problem);
 
@@ -1296,9 +1301,25 @@ package ndb_records_env_pkg;
         expected.push_back(model_merge(up_b, own_b));
       end
 
+      // an upstream record times out while the own FIFO is empty, then an own
+      // record of an earlier key comes: the own head is stale
+      t += 60;
+      begin
+        contrib_t up_u = random_pass(0, base + 28'd512, 3);
+        contrib_t own_c = random_pass(0, base + 28'd768, 3);
+        contrib_t up_c = random_pass(0, base + 28'd768, 3);
+        void'(put_up(t, up_u));
+        expected.push_back(model_timeout(up_u));
+        contribs[t + 60] = random_pass(0, base + 28'd256, 3);
+        contribs[t + 80] = own_c;
+        void'(put_up(t + 82, up_c));
+        expected.push_back(model_merge(up_c, own_c));
+        t += 90;
+      end
+
       run_until(t + 60);
       expect_taken(expected, "stale heads");
-      expect_counts("stale heads", .stales(4), .timeouts(2));
+      expect_counts("stale heads", .stales(5), .timeouts(3));
     endtask
 
     //
@@ -1535,8 +1556,10 @@ package ndb_records_env_pkg;
       tb.timeout_merge = 40;
       in_seq = 0;
       t = cycle + 4;
+      // the second upstream record skips numbers, which counts while unaligned too
       for (int j = 0; j < num_beam; j++) begin
         contrib_t own = own_at(t + 10 * j, j, base);
+        if (j == 1) in_seq += 3;
         void'(put_up(t + 10 * j + 1, random_pass(key_beam(j), key_snap(base, j), 33)));
         expected.push_back(model_timeout(own));
       end
@@ -1545,7 +1568,7 @@ package ndb_records_env_pkg;
       expected_decisions(updates, words);
       expect_updates(updates, "unaligned");
       expect_returned(none, "unaligned", 1'b0);
-      expect_counts("unaligned", .drops(2 * num_beam), .timeouts(num_beam));
+      expect_counts("unaligned", .seq_errs(1), .drops(2 * num_beam), .timeouts(num_beam));
 
       clear_seen();
       tb.aligned = 1'b1;
@@ -1667,15 +1690,55 @@ package ndb_records_env_pkg;
       expect_counts("middle chip", .disagrees(2), .timeouts(2));
     endtask
 
+    // A return word as a middle chip forwards it, from its position in the
+    // record being received
+    function automatic logic [RecWidth-1:0] forward_word(input logic [RecWidth-1:0] word,
+                                                         input int position);
+      logic [RecWidth-1:0] out = word;
+      if (position == 1 || position == 2) out[RecPayloadWidth-1:0] = word[RecPayloadWidth-1:0] + hop_low();
+      return out;
+    endfunction
+
+    // Every word on ret_out, clock by clock
+    function automatic void expect_forwarded(input logic [RecWidth-1:0] want[longint],
+                                             input string where);
+      foreach (want[c]) begin
+        if (!ret_out_log.exists(c)) error($sformatf("%s: no word on ret_out in clock %0d, expected %h", where, c, want[c]));
+        else if (ret_out_log[c] !== want[c]) begin
+          error($sformatf("%s: ret_out word %h in clock %0d, expected %h", where, ret_out_log[c], c,
+                          want[c]));
+        end
+      end
+      foreach (ret_out_log[c]) begin
+        if (!want.exists(c)) error($sformatf("%s: ret_out word %h in clock %0d, expected none", where, ret_out_log[c], c));
+      end
+    endfunction
+
+    // Expected forwarding of the return words driven in clocks first to last,
+    // positions counted from each START
+    function automatic void forward_all(input longint first, input longint last,
+                                        inout logic [RecWidth-1:0] want[longint]);
+      int position = 0;
+      for (longint c = first; c <= last; c++) begin
+        if (!ret_words.exists(c)) continue;
+        if (ret_words[c][RecStartBit]) position = 0;
+        want[c+1] = forward_word(ret_words[c], position);
+        position++;
+      end
+    endfunction
+
     task automatic test_middle_return();
       update_seen_t expected[$];
       uwords_t forwarded[$];
+      logic [RecWidth-1:0] words_out[longint];
       longint sent_at[$];
       longint t;
+      longint first;
       start(RoleMiddle, 1'b1, 64'hFFFF_FFFF_FFFF_FF80);
       ret_seq = 6;
       set_index(64'h0000_0003_0FFF_FF00);
       t = cycle + 4;
+      first = t;
 
       // forwarded with SNAP_INDEX and APPLY moved into the upstream index
       for (int i = 0; i < 2 * num_beam; i++) begin
@@ -1696,6 +1759,8 @@ package ndb_records_env_pkg;
       run_until(t + 20);
       expect_updates(expected, "forwarding");
       expect_returned(forwarded, "forwarding", 1'b1);
+      forward_all(first, t, words_out);
+      expect_forwarded(words_out, "forwarding");
       foreach (ret_monitor.done_first[i]) begin
         longint seen = ret_monitor.done_first[i] - sent_at[i];
         if (seen != 1) error($sformatf("record %0d forwarded after %0d clocks", i, seen));
@@ -1718,6 +1783,8 @@ package ndb_records_env_pkg;
       run_until(t + 20);
       expect_updates(expected, "unaligned");
       expect_returned(forwarded, "unaligned", 1'b1);
+      words_out.delete();
+      expect_forwarded(words_out, "unaligned");
       expect_counts("unaligned", .drops(2));
 
       // aligned again
@@ -1741,6 +1808,8 @@ package ndb_records_env_pkg;
       end
       expect_updates(expected, "aligned again");
       expect_returned(forwarded, "aligned again", 1'b1);
+      forward_all(t, t + 10, words_out);
+      expect_forwarded(words_out, "aligned again");
       expect_counts("aligned again");
     endtask
 
@@ -1812,7 +1881,9 @@ package ndb_records_env_pkg;
         update_seen_t none[$];
         expect_updates(none, "rejoin window");
       end
-      expect_counts("rejoin window", .drops(-1));
+
+      // one count for each START word that arrives while nothing is taken
+      expect_counts("rejoin window", .drops(3));
 
       clear_seen();
       t = rejoin_at + 257;
@@ -1857,7 +1928,7 @@ package ndb_records_env_pkg;
         update_seen_t none[$];
         expect_updates(none, "after a soft reset");
       end
-      expect_counts("after a soft reset", .drops(-1));
+      expect_counts("after a soft reset", .drops(2));
 
       clear_seen();
       t = rejoin_at + 300;
@@ -1919,7 +1990,7 @@ package ndb_records_env_pkg;
         expect_updates(none, "middle rejoin");
       end
       expect_returned(forwarded, "middle rejoin", 1'b1);
-      expect_counts("middle rejoin", .drops(-1), .timeouts(1));
+      expect_counts("middle rejoin", .drops(2), .timeouts(1));
 
       clear_seen();
       t = rejoin_at + 270;
@@ -1981,6 +2052,38 @@ package ndb_records_env_pkg;
       expect_taken(expected, "full FIFOs");
       expect_decisions("full FIFOs");
       expect_counts("full FIFOs");
+
+      // one upstream record more than the FIFO holds: the last is discarded,
+      // and its own partner later leaves alone
+      clear_seen();
+      expected.delete();
+      t = cycle + 4;
+      for (int j = 0; j <= RecFifoDepth; j++) begin
+        contrib_t own_j = random_pass(key_beam(100 + j), key_snap(base, 100 + j), 50);
+        contrib_t up_j = random_pass(key_beam(100 + j), key_snap(base, 100 + j), 50);
+        void'(put_up(t + ContribWords * j, up_j));
+        contribs[t+ContribWords*(RecFifoDepth+1)+10+j] = own_j;
+        if (j < RecFifoDepth) expected.push_back(model_merge(up_j, own_j));
+        else expected.push_back(model_timeout(own_j));
+      end
+      run_until(t + ContribWords * (RecFifoDepth + 1) + 10 + 480);
+      run_clocks(UpdateWords * (RecFifoDepth + 1));
+      expect_taken(expected, "upstream FIFO overflow");
+      expect_counts("upstream FIFO overflow", .drops(1), .timeouts(1));
+
+      // one own record more than the FIFO holds
+      clear_seen();
+      expected.delete();
+      t = cycle + 4;
+      for (int j = 0; j <= RecFifoDepth; j++) begin
+        contrib_t own_j = random_pass(key_beam(200 + j), key_snap(base, 200 + j), 50);
+        contribs[t+j] = own_j;
+        if (j < RecFifoDepth) expected.push_back(model_timeout(own_j));
+      end
+      run_until(t + 480);
+      run_clocks(UpdateWords * (RecFifoDepth + 1));
+      expect_taken(expected, "own FIFO overflow");
+      expect_counts("own FIFO overflow", .drops(1), .timeouts(RecFifoDepth));
     endtask
 
     // Sequence checks of both links of a middle chip, in one clock
@@ -2074,6 +2177,113 @@ package ndb_records_env_pkg;
       expect_counts("last chip after a soft reset");
     endtask
 
+    // A middle chip forwards the words of broken records too, one clock later
+    task automatic test_middle_forward_broken();
+      update_seen_t expected[$];
+      logic [RecWidth-1:0] words_out[longint];
+      rec_index_t base = 28'h1600000;
+      longint t;
+      longint first;
+      start(RoleMiddle, 1'b1, 64'h0000_0000_0001_0000);
+      ret_seq = 0;
+      t = cycle + 4;
+      first = t;
+
+      // a record cut by the START of the next
+      begin
+        update_t cut = random_update(0, base);
+        update_t record = random_update(1 % num_beam, base);
+        rec_index_t apply = rec_index_t'(index_of(t) + 400);
+        longint last;
+        for (int i = 0; i < 3; i++) put_ret_word(t + i, ret_seq + i, cut, apply, i);
+        ret_seq += 3;
+        last = put_ret(t + 3, record, apply);
+        expected.push_back(expected_update(last, record, apply));
+      end
+
+      // a word out of sequence: the record and the word after it are discarded,
+      // all five are forwarded
+      t += 20;
+      begin
+        update_t record = random_update(0, base + 28'd256);
+        rec_index_t apply = rec_index_t'(index_of(t) + 400);
+        for (int i = 0; i < 5; i++) begin
+          put_ret_word(t + i, ret_seq + i + (i >= 3 ? 2 : 0), record, apply, i);
+        end
+        ret_seq += 7;
+      end
+
+      // an intact record after them
+      t += 20;
+      begin
+        update_t record = random_update(0, base + 28'd512);
+        rec_index_t apply = rec_index_t'(index_of(t) + 400);
+        longint last = put_ret(t, record, apply);
+        expected.push_back(expected_update(last, record, apply));
+      end
+      run_until(t + 20);
+      forward_all(first, t + 10, words_out);
+      expect_forwarded(words_out, "broken records");
+      expect_updates(expected, "broken records");
+      expect_counts("broken records", .ret_seq_errs(1), .drops(1 + 2));
+    endtask
+
+    // A last chip checks return words and drops them
+    task automatic test_last_return_words();
+      rec_index_t base = 28'h1700000;
+      longint t;
+      start(RoleLast);
+      ret_seq = 3;
+      t = cycle + 4;
+      void'(put_ret(t, random_update(0, base), 28'h0));
+      ret_seq += 2;
+      void'(put_ret(t + 10, random_update(0, base), 28'h0));
+      run_until(t + 40);
+      expect_no_records("return words at a last chip");
+      expect_counts("return words at a last chip", .ret_seq_errs(1), .drops(-1));
+    endtask
+
+    // More decisions in a row than the update queue holds: each is handed
+    // back, and each that finds the queue full is counted instead of sent
+    task automatic test_last_queue_full();
+      rec_index_t base = 28'h1800000;
+      int decisions_made = num_beam + 3;
+      longint first;
+      update_seen_t updates[$];
+      uwords_t words[$];
+      int next = 0;
+      start(RoleLast, 1'b1, 64'h0000_0000_0000_0020);
+      auto_decide = 1'b0;
+      first = cycle + 4;
+      for (int i = 0; i < decisions_made; i++) begin
+        decisions[first+i] = random_update(key_beam(i), key_snap(base, i));
+      end
+      run_until(first + UpdateWords * decisions_made + 20);
+      expected_decisions(updates, words);
+      expect_updates(updates, "queue full");
+      if (ret_monitor.done_words.size() < num_beam) begin
+        error($sformatf("queue full: %0d update records sent, the queue holds %0d",
+                        ret_monitor.done_words.size(), num_beam));
+      end
+      if (ret_monitor.done_words.size() + pulse_clocks[PulseDrop].size() != decisions_made) begin
+        error($sformatf("queue full: %0d sent and %0d counted of %0d decisions",
+                        ret_monitor.done_words.size(), pulse_clocks[PulseDrop].size(),
+                        decisions_made));
+      end
+
+      // the records sent are decisions in their order
+      foreach (ret_monitor.done_words[i]) begin
+        uwords_t seen = uwords_t'(ret_monitor.done_words[i][UpdateWords-1:0]);
+        for (int w = 0; w < UpdateWords; w++) seen[w][RecSeqLsb+:RecSeqWidth] = '0;
+        while (next < words.size() && words[next] !== seen) next++;
+        if (next == words.size()) begin
+          error($sformatf("queue full: update record %0d sent is no decision in order", i));
+        end
+        next++;
+      end
+      expect_counts("queue full", .drops(-1));
+    endtask
+
     task automatic run_test();
       case (test_name)
         "first_words": test_first_words();
@@ -2102,6 +2312,9 @@ package ndb_records_env_pkg;
         "merge_depth": test_merge_depth();
         "middle_seq": test_middle_seq();
         "rejoin_last": test_rejoin_last();
+        "middle_forward_broken": test_middle_forward_broken();
+        "last_return_words": test_last_return_words();
+        "last_queue_full": test_last_queue_full();
         default: error($sformatf("unknown test %s", test_name));
       endcase
     endtask
