@@ -2252,6 +2252,189 @@ Open points of the record protocol tests
   ``rst_n`` and the clear-wa that removes the reset mark are not in the model,
   so they need tests of their own once the RTL is written.
 
+Record path tests
+-----------------
+
+The record unit of the cascade, ``ndb_cascade_records``, has a testbench of
+its own in ``dv/records_tb``. It instantiates the unit alone, with the bound
+checker ``ndb_cascade_records_chk`` and the checkers of the units it
+instantiates, and plays both neighbours and the engine. It drives record
+words on ``in_rec`` and ``ret_in_rec``, hands over contribution records,
+answers ``merged_valid`` with ``merged_ready`` and, on a last chip, returns a
+decision for every merged record it takes. Every stimulus is placed at an
+absolute clock, so a test can put a word exactly one clock before or after a
+boundary. Inputs change a quarter clock after the falling edge and outputs
+are sampled a quarter clock later.
+
+The expected records come from ``dv/model/ndb_cascade_adapt.c`` over DPI:
+``ndb_cascade_merge`` for a pair, ``ndb_cascade_timeout`` for a record that
+leaves alone, and the pack and unpack functions for every word. The rest is
+written in the testbench from the Record words, Record protocol and Reset
+and soft reset sections of the interface: the receive rules, the key order,
+the hop arithmetic, the nearest apply index and its late flag, the trip
+request of a head popped for a partner with another key, and the rejoin
+windows. No expected value is read from the unit.
+
+Monitors run in every clock of every test. The words on ``out_rec`` and on a
+first or last chip's ``ret_out_rec`` must keep the sender rules (``SEQ`` from
+0 after each reset, ``START`` on the first word only, the words of a record in
+consecutive clocks). A waiting merged record must stay unchanged until it is
+taken. No record word may leave before the rejoin point, and in reset and in
+the standalone role every output must be zero. A test then compares the
+records seen, in order and field by field, and the number of pulses of each
+of the seven counts, which must be zero where the test expects none. A test
+fails on any mismatch, on a failed assertion of the bound checkers and at its
+cycle limit (``+MAX_CYCLES``, 200,000 clocks by default).
+
+``make -C dv/records_tb test`` builds the unit at ``NumBeam = 4`` with
+coverage under ``build/records_tb`` and at ``NumBeam = 2`` without it under
+``build/records_tb_nb2``, runs every test of ``dv/records_tb/tests.txt`` on
+both and prints PASS or FAIL per test. ``dv/records_tb/known_fail.txt`` works
+as for the engine testbench. ``make test`` runs it, and ``make coverage``
+merges its data files as the suite ``dv/records_tb``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``first_words``
+     - A first chip sends each kind of record as 8 words with the payload of
+       the model's packing, its first word 4 clocks after the hand-over, and a
+       burst of one record per beam back to back. Words on its partial-sum
+       link in are ignored and counted nowhere
+   * - ``rx_gap``
+     - A clock without a word inside a record discards it, and each later
+       word of it counts once more. The own record then times out
+   * - ``rx_seq_error``
+     - A skipped ``SEQ`` inside a record, a ``START`` out of sequence (the
+       record is still taken) and a repeated word, with one ``seq_err`` each
+   * - ``rx_early_start``
+     - A ``START`` before a record is complete, in and out of sequence. The
+       cut record's own partner leaves alone as a trip request
+   * - ``rx_stray_words``
+     - Words outside any record, one count each, also one that is out of
+       sequence (one count in each counter)
+   * - ``rx_eight_lost``
+     - The 8 lost words of the Record protocol example: the words that arrive
+       follow on in ``SEQ``, the gap discards them (4 counts), and both own
+       records time out instead of merging into a mixed record
+   * - ``rx_return_rules``
+     - The same rules on a first chip's return link, with ``ret_seq_err``
+   * - ``hop_translate``
+     - A last chip subtracts the low 28 bits of the offset from
+       ``SNAP_INDEX`` and adds them to ``SNAP_INDEX`` and ``APPLY`` of its
+       update records, with keys and apply indices across the 28-bit wrap
+   * - ``merge_sums``
+     - 16 pass pairs against ``ndb_cascade_merge``, saturation of ``E`` at
+       both ends and the three-chip example of the arithmetic (4,217,727)
+   * - ``merge_table``
+     - Every row of the merge table with all pairs of kinds. The model's
+       result is checked against the table first, ``disagree`` counts only
+       where the pair itself disagrees, ``fault`` for every trip request
+       handed to the engine
+   * - ``merge_order``
+     - Heads with different keys, upstream or own head earlier, also across
+       the 28-bit wrap: the earlier leaves alone as a trip request
+   * - ``merge_depth``
+     - Both FIFOs filled to 16 records before the partners come, pops at
+       most every other clock, and one record more than a FIFO holds (the
+       last is discarded and counted)
+   * - ``stale_heads``
+     - An upstream record alone after reset is not stale. After a time-out,
+       its partner and earlier keys are stale, also an own head behind an
+       upstream time-out
+   * - ``timeout_exact``
+     - A record alone leaves in clock ``t + CAS_TIMEOUT.MERGE`` and is offered
+       in the next clock, at 50 and at the reset value 512. A partner
+       complete 49 clocks after the own record merges, one complete 50 or 51
+       clocks after is stale. An upstream record alone times out as well
+   * - ``timeout_trip``
+     - A waiting trip request, own or upstream, keeps ``FAULT`` and gets
+       ``TIMEOUT``. Frozen and dropped records become time-out voids
+   * - ``last_decision``
+     - Merged records under random ``merged_ready``, ``A = I +
+       2·CAS_APPLY_LEAD`` stamped in the decision clock and handed back in the
+       next, ``NumBeam`` decisions in consecutive clocks sent back to back,
+       leads of 7 and 65,535
+   * - ``last_unaligned``
+     - While unaligned a last chip counts each upstream record and each own
+       update record once, still hands the updates back and still checks
+       ``SEQ``
+   * - ``last_queue_full``
+     - ``NumBeam + 3`` decisions in a row: every one is handed back, at least
+       ``NumBeam`` are sent in order and the others are counted
+   * - ``last_return_words``
+     - A last chip checks the sequence of return words and drops them
+   * - ``return_apply``
+     - A first chip gives each update record to the engine in the clock
+       after its last word, with ``A`` nearest the index of the clock of the
+       ``APPLY`` word (cases 2 samples either side of half the 28-bit range
+       and across its wrap) and ``update_late`` from ``A − 2`` (on time) to
+       ``A`` (late)
+   * - ``middle_merge``
+     - A middle chip sends merged records, time-out voids and trip requests
+       on ``out_rec`` with its own ``SEQ``, the first word 4 clocks after the
+       later part
+   * - ``middle_return``
+     - A middle chip forwards update records word by word one clock later,
+       ``SEQ`` and ``START`` unchanged and the offset added to words 1 and 2.
+       While unaligned it gives them to the engine, forwards nothing and
+       counts each record once
+   * - ``middle_seq``
+     - Sequence errors on both links of a middle chip in one clock
+   * - ``middle_forward_broken``
+     - Broken return records are forwarded too, with the counts of the
+       receive rules. Discards on both links in one clock count twice
+   * - ``standalone``
+     - Every output zero in every clock while records, words, decisions and
+       frame marks are driven
+   * - ``rejoin_reset``
+     - ``rst_n`` in the middle of a record on ``out_rec`` and on ``ret_in``,
+       nothing sent before the first frame mark after it, return records discarded up to 255
+       clocks after it and taken 257 clocks after it, one count per
+       ``START`` word discarded
+   * - ``rejoin_soft``
+     - The same after a soft reset, and the next record starts at ``SEQ`` 0
+   * - ``rejoin_middle``
+     - A middle chip's soft reset empties its FIFOs (no time-out follows). A
+       frame mark during the soft reset does not count as the rejoin point, a
+       record whose ``START`` comes in the rejoin clock is taken and one
+       before it is not
+   * - ``rejoin_last``
+     - A last chip's soft reset drops its queued update records and the key
+       of the last pop. After the rejoin the first word is taken as given and
+       an earlier key merges
+
+Results
+~~~~~~~
+
+On the RTL of commit ``fe0a0b4`` (``ndb_cascade_records`` and its units as of
+that commit) ``make -C dv/records_tb test`` passes 28 of the 29 tests at
+``NumBeam = 4`` and the same 28 at ``NumBeam = 2``. ``middle_return`` fails
+and is listed in ``known_fail.txt``: a middle chip whose partial-sum link is
+unaligned gives the two update records it receives to the engine and
+forwards nothing, as it should, but counts neither in ``rec_drop``, while the
+Hops rule counts every record that cannot cross a hop. Both builds and both
+runs of ``make -C dv/records_tb test`` took 39 seconds with two jobs on the
+development machine.
+
+Open points of the record path tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The ``merge_timeout`` pulse is accepted in the clock of the pop or the
+  clock after, because the interface gives the clock of the pop and not of
+  the count. ``rec_drop`` is compared as a total, since discards in one clock
+  may be counted in the clocks that follow.
+* ``rec_drop`` is not checked for the return words that a last chip drops,
+  nor for ``last_queue_full`` beyond the sum of records sent and counted,
+  because the interface does not say when a queued record frees its place.
+* The burst of ``first_words`` is checked to leave back to back, which the
+  interface states for update records only.
+* There is no long random run, no role change in a soft reset and no apply
+  index near the wrap of the 64-bit index.
+
 Coverage
 --------
 

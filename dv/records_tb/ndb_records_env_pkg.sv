@@ -2050,6 +2050,12 @@ package ndb_records_env_pkg;
       run_until(t + ContribWords * RecFifoDepth + 60);
       run_clocks(UpdateWords * 2 * RecFifoDepth);
       expect_taken(expected, "full FIFOs");
+      for (int i = 1; i < taken.size(); i++) begin
+        if (taken[i].offered < taken[i-1].taken + 2) begin
+          error($sformatf("full FIFOs: pops in clocks %0d and %0d, at most every other clock",
+                          taken[i-1].taken, taken[i].offered));
+        end
+      end
       expect_decisions("full FIFOs");
       expect_counts("full FIFOs");
 
@@ -2213,6 +2219,15 @@ package ndb_records_env_pkg;
         ret_seq += 7;
       end
 
+      // discards on both links in one clock count both
+      t += 20;
+      begin
+        update_t record = random_update(0, base + 28'd384);
+        put_ret_word(t, ret_seq, record, 0, 3);
+        ret_seq += 1;
+        put_in_word(t, 5, random_pass(0, base, 1), 2);
+      end
+
       // an intact record after them
       t += 20;
       begin
@@ -2225,7 +2240,7 @@ package ndb_records_env_pkg;
       forward_all(first, t + 10, words_out);
       expect_forwarded(words_out, "broken records");
       expect_updates(expected, "broken records");
-      expect_counts("broken records", .ret_seq_errs(1), .drops(1 + 2));
+      expect_counts("broken records", .ret_seq_errs(1), .drops(1 + 2 + 2));
     endtask
 
     // A last chip checks return words and drops them
