@@ -2387,6 +2387,12 @@ merges its data files as the suite ``dv/records_tb``.
    * - ``middle_forward_broken``
      - Broken return records are forwarded too, with the counts of the
        receive rules. Discards on both links in one clock count twice
+   * - ``random_last``, ``random_middle``
+     - 200 keys on a last and on a middle chip, each pair of random kinds
+       (every row of the merge table), arrival clocks and damage on the link
+       (a gap, a skipped ``SEQ``, a record lost whole or in part, strays
+       before it, the own record missing). Slots are longer than a time-out,
+       so each key's outcome and counts follow from the rules alone
    * - ``standalone``
      - Every output zero in every clock while records, words, decisions and
        frame marks are driven
@@ -2411,14 +2417,14 @@ Results
 ~~~~~~~
 
 On the RTL of commit ``fe0a0b4`` (``ndb_cascade_records`` and its units as of
-that commit) ``make -C dv/records_tb test`` passes 28 of the 29 tests at
-``NumBeam = 4`` and the same 28 at ``NumBeam = 2``. ``middle_return`` fails
+that commit) ``make -C dv/records_tb test`` passes 30 of the 31 tests at
+``NumBeam = 4`` and the same 30 at ``NumBeam = 2``. ``middle_return`` fails
 and is listed in ``known_fail.txt``: a middle chip whose partial-sum link is
 unaligned gives the two update records it receives to the engine and
 forwards nothing, as it should, but counts neither in ``rec_drop``, while the
 Hops rule counts every record that cannot cross a hop. Both builds and both
-runs of ``make -C dv/records_tb test`` took 39 seconds with two jobs on the
-development machine.
+runs of ``make -C dv/records_tb test`` took 18 to 39 seconds with two jobs on
+the development machine.
 
 Open points of the record path tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2432,7 +2438,8 @@ Open points of the record path tests
   because the interface does not say when a queued record frees its place.
 * The burst of ``first_words`` is checked to leave back to back, which the
   interface states for update records only.
-* There is no long random run, no role change in a soft reset and no apply
+* The random tests keep their keys apart, so they do not mix time-outs with
+  pops of other keys. There is no role change in a soft reset and no apply
   index near the wrap of the 64-bit index.
 
 Coverage

@@ -2299,6 +2299,145 @@ package ndb_records_env_pkg;
       expect_counts("queue full", .drops(-1));
     endtask
 
+    // A pair of records of key j in one of the kinds the merge table covers
+    function automatic void random_pair(input int j, input rec_index_t base, output contrib_t up,
+                                        output contrib_t own);
+      int beam = key_beam(j);
+      rec_index_t snap = key_snap(base, j);
+      int applied = $urandom_range(0, 255);
+      case ($urandom_range(0, 9))
+        0: begin
+          up = random_pass(beam, snap, applied);
+          own = random_pass(beam, snap, applied + 1);
+        end
+        1: begin
+          up = void_record(beam, snap, applied, 1'b1);
+          own = void_record(beam, snap, $urandom_range(0, 255), 1'b1);
+        end
+        2: begin
+          up = void_record(beam, snap, applied, 1'b0);
+          own = void_record(beam, snap, applied, 1'b0);
+        end
+        3: begin
+          up = random_pass(beam, snap, applied);
+          own = void_record(beam, snap, applied, $urandom_range(0, 1));
+        end
+        4: begin
+          up = trip_record(beam, snap, applied, $urandom_range(0, 1));
+          own = random_pass(beam, snap, applied);
+        end
+        5: begin
+          up = timeout_record(beam, snap, applied, $urandom_range(0, 1));
+          own = random_pass(beam, snap, applied);
+        end
+        6: begin
+          up = random_pass(beam, snap, applied);
+          own = trip_record(beam, snap, applied, 1'b0);
+        end
+        default: begin
+          up = random_pass(beam, snap, applied);
+          own = random_pass(beam, snap, applied);
+        end
+      endcase
+    endfunction
+
+    // Keys one after another, each pair with its own kinds, timing and damage
+    // on the link. Slots are longer than a time-out, so every key's outcome
+    // follows from the rules alone.
+    task automatic test_random_slots(input cas_role_e chip_role, input int slots);
+      contrib_t expected[$];
+      rec_index_t base = 28'h1900000;
+      int seq_errs = 0;
+      int drops = 0;
+      int disagrees = 0;
+      int timeouts = 0;
+      int faults = 0;
+      longint t;
+      start(chip_role, 1'b1, {$urandom, $urandom});
+      tb.timeout_merge = 60;
+      in_seq = $urandom_range(0, 7);
+      t = cycle + 4;
+      for (int j = 0; j < slots; j++) begin
+        contrib_t up, own, want;
+        int damage = $urandom_range(0, 9);
+        longint own_at_clock = t + $urandom_range(0, 20);
+        longint up_at_clock = t + $urandom_range(0, 20);
+        bit own_there = damage != 3;
+        bit up_intact = damage == 0 || damage >= 6;
+        random_pair(j, base, up, own);
+        if (own_there) contribs[own_at_clock] = own;
+        case (damage)
+          1: begin
+            // clock without a word after word g
+            int g = $urandom_range(0, 6);
+            for (int i = 0; i < 8; i++) put_in_word(up_at_clock + i + (i > g), in_seq + i, up, i);
+            in_seq += 8;
+            drops += 1 + 7 - g;
+          end
+          2: begin
+            // word w skips numbers
+            int w = $urandom_range(1, 7);
+            int skip = $urandom_range(1, 6);
+            for (int i = 0; i < 8; i++) put_in_word(up_at_clock + i, in_seq + i + (i >= w ? skip : 0), up, i);
+            in_seq += 8 + skip;
+            seq_errs++;
+            drops += 1 + 7 - w;
+          end
+          3: void'(put_up(up_at_clock, up));
+          4: begin
+            // the upstream record is lost whole
+          end
+          5: begin
+            // its first words are lost, the rest come as strays after a jump in
+            // SEQ, unless they are the first words after the reset
+            int lost = $urandom_range(1, 7);
+            for (int i = lost; i < 8; i++) put_in_word(up_at_clock + i, in_seq + i, up, i);
+            in_seq += 8;
+            if (in_words.size() > 8 - lost) seq_errs++;
+            drops += 8 - lost;
+          end
+          6: begin
+            // strays before an intact record
+            int strays = $urandom_range(1, 3);
+            for (int i = 0; i < strays; i++) put_in_word(up_at_clock + i, in_seq + i, up, 4 + i);
+            in_seq += strays;
+            drops += strays;
+            void'(put_up(up_at_clock + strays + $urandom_range(0, 2), up));
+          end
+          default: void'(put_up(up_at_clock, up));
+        endcase
+
+        if (own_there && up_intact) begin
+          want = model_merge(up, own);
+          if (want.fault && !up.fault && !own.fault) disagrees++;
+        end else if (own_there) begin
+          want = model_timeout(own);
+          timeouts++;
+        end else begin
+          want = model_timeout(up);
+          timeouts++;
+        end
+        expected.push_back(want);
+        if (want.fault) faults++;
+        t += 110;
+      end
+      run_until(t + 100);
+      if (chip_role == RoleLast) begin
+        expect_taken(expected, "random slots");
+        expect_decisions("random slots");
+        expect_counts("random slots", .seq_errs(seq_errs), .drops(drops), .disagrees(disagrees),
+                      .timeouts(timeouts), .faults(faults));
+      end else begin
+        contrib_t none[$];
+        expect_sent(expected, "random slots");
+        expect_taken(none, "random slots");
+        expect_counts("random slots", .seq_errs(seq_errs), .drops(drops), .disagrees(disagrees),
+                      .timeouts(timeouts));
+      end
+      $display("random slots: %0d keys, %0d disagreements, %0d time-outs, %0d discards",
+               slots, disagrees, timeouts, drops);
+    endtask
+
     task automatic run_test();
       case (test_name)
         "first_words": test_first_words();
@@ -2330,6 +2469,8 @@ package ndb_records_env_pkg;
         "middle_forward_broken": test_middle_forward_broken();
         "last_return_words": test_last_return_words();
         "last_queue_full": test_last_queue_full();
+        "random_last": test_random_slots(RoleLast, 200);
+        "random_middle": test_random_slots(RoleMiddle, 200);
         default: error($sformatf("unknown test %s", test_name));
       endcase
     endtask
