@@ -407,21 +407,16 @@ package ndb_records_env_pkg;
       return word;
     endfunction
 
-    // Contribution record on in_rec from clock start, words of mask only
-    function automatic void put_contrib(input longint start, input int seq, input contrib_t record,
-                                        input int mask = 8'hFF);
+    // Contribution record on in_rec from clock start
+    function automatic void put_contrib(input longint start, input int seq, input contrib_t record);
       cwords_t words = contrib_words(record);
-      for (int i = 0; i < ContribWords; i++) begin
-        if (mask[i]) in_words[start+i] = link_word(seq + i, words[i]);
-      end
+      for (int i = 0; i < ContribWords; i++) in_words[start+i] = link_word(seq + i, words[i]);
     endfunction
 
     function automatic void put_update(input longint start, input int seq, input update_t record,
-                                       input rec_index_t apply, input int mask = 5'h1F);
+                                       input rec_index_t apply);
       uwords_t words = update_words(record, apply);
-      for (int i = 0; i < UpdateWords; i++) begin
-        if (mask[i]) ret_words[start+i] = link_word(seq + i, words[i]);
-      end
+      for (int i = 0; i < UpdateWords; i++) ret_words[start+i] = link_word(seq + i, words[i]);
     endfunction
 
     // Checks
@@ -529,11 +524,6 @@ package ndb_records_env_pkg;
       end
     endfunction
 
-    // Clock of the last word of each record seen on out_rec
-    function automatic longint sent_last(input int i);
-      return out_monitor.done_first[i] + ContribWords - 1;
-    endfunction
-
     function automatic void check_bound(input longint seen, input longint low, input longint high,
                                         input string what);
       if (seen < low || seen > high) begin
@@ -549,8 +539,7 @@ package ndb_records_env_pkg;
       reset_unit(new_role);
     endtask
 
-
-  // Record path testbench: the tests
+    // Tests
 
     int in_seq;
     int ret_seq;
@@ -653,15 +642,6 @@ package ndb_records_env_pkg;
       expect_sent(none, where);
       expect_updates(no_updates, where);
       expect_returned(no_words, where, 1'b0);
-    endfunction
-
-    // Merged records offered to the engine in time
-    function automatic void expect_offered_by(input int i, input longint clock, input string where);
-      if (i >= taken.size()) return;
-      if (taken[i].offered > clock) begin
-        error($sformatf("%s: merged record %0d offered in clock %0d, expected by clock %0d", where,
-                        i, taken[i].offered, clock));
-      end
     endfunction
 
     //

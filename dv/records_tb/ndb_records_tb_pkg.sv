@@ -229,14 +229,6 @@ package ndb_records_tb_pkg;
     return out;
   endfunction
 
-  // Key order: (s1, b1) before (s2, b2)
-  function automatic bit key_before(input rec_index_t s1, input int b1, input rec_index_t s2,
-                                    input int b2);
-    rec_index_t diff = s1 - s2;
-    if (diff == 0) return b1 < b2;
-    return diff[RecPayloadWidth-1];
-  endfunction
-
   function automatic string contrib_text(input contrib_t r);
     int e_re = {{(32 - RecPayloadWidth) {r.e_re[RecPayloadWidth-1]}}, r.e_re};
     int e_im = {{(32 - RecPayloadWidth) {r.e_im[RecPayloadWidth-1]}}, r.e_im};
