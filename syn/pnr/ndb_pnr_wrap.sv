@@ -579,58 +579,284 @@ module ndb_pnr_combiner
   ) u_unit (.*);
 endmodule
 
-// Multi-chip cascade
+// Multi-chip cascade without its record path: the alignment delay, link
+// receive, elastic buffer and adder of ndb_cascade, wired as there. The role
+// decode, the frame gate of the receiver and the zeroing of the link outputs
+// in reset stay in ndb_cascade and come in as ports or leave ungated.
 module ndb_pnr_cascade
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
 #(
     parameter int unsigned NumBeam = 4,
-    localparam int unsigned LinkDataWidth = NumBeam * SamplesPerClk * 2 * LinkWidth
+    localparam int unsigned LinkDataWidth = NumBeam * SamplesPerClk * 2 * LinkWidth,
+    localparam int unsigned KeyWidth = LagWidth,
+    localparam int unsigned ElasticDepth = 8
 ) (
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input cas_role_e role,
+    input logic receives,
+    input logic [LagWidth-1:0] cas_lag,
     input logic early_frame,
-    input cas_cfg_t cfg,
-    output cas_stat_t stat,
+    input logic local_frame,
     `NDB_PNR_PART_PORTS(part, input, NumBeam),
     `NDB_PNR_BEAM_PORTS(out, output, NumBeam),
     input logic cas_in_valid,
     input logic cas_in_marker,
     input logic [IndexWidth-1:0] cas_in_index,
     input logic [LinkDataWidth-1:0] cas_in_data,
-    input logic cas_in_rec_valid,
-    input logic [RecWidth-1:0] cas_in_rec,
-    output logic cas_out_valid,
-    output logic cas_out_marker,
-    output logic [IndexWidth-1:0] cas_out_index,
-    output logic [LinkDataWidth-1:0] cas_out_data,
-    output logic cas_out_rec_valid,
-    output logic [RecWidth-1:0] cas_out_rec,
-    input logic ret_in_valid,
-    input logic [RecWidth-1:0] ret_in_rec,
-    output logic ret_out_valid,
-    output logic [RecWidth-1:0] ret_out_rec,
-    input index_t index,
-    input logic frame,
-    input logic contrib_valid,
-    input contrib_t contrib,
-    output logic merged_valid,
-    input logic merged_ready,
-    output contrib_t merged,
-    input logic decided_valid,
-    input update_t decided,
-    output logic rec_update_valid,
-    output update_t rec_update,
-    output index_t rec_update_apply,
-    output logic rec_update_late
+    output logic tx_valid,
+    output logic tx_marker,
+    output index_t tx_index,
+    output logic [LinkDataWidth-1:0] tx_data,
+    output logic aligned,
+    output index_t offset,
+    output logic [LagMeasWidth-1:0] lag,
+    output logic lag_valid,
+    output logic align_done,
+    output logic late,
+    output logic index_err,
+    output logic marker_lost,
+    output logic missing,
+    output logic incomplete
 );
+  typedef logic [NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] link_beat_t;
+
   ndb_part_if #(.NumBeam(NumBeam)) part ();
   ndb_beam_if #(.NumBeam(NumBeam)) out ();
   `NDB_PNR_PART_JOIN(part., part_)
   `NDB_PNR_BEAM_JOIN(out_, out.)
 
-  ndb_cascade #(.NumBeam(NumBeam)) u_unit (.*);
+  // Alignment delay
+  logic local_valid;
+  index_t local_index;
+  logic delayed_frame;
+  link_beat_t local_data;
+  logic [NumBeam-1:0][SamplesPerClk-1:0] local_new_bank;
+  logic [SamplesPerClk-1:0] local_overrange;
+  logic [SamplesPerClk-1:0] local_ev_capture;
+  logic [NumBeam-1:0] flushed_new_bank;
+
+  ndb_cascade_delay #(
+      .NumBeam(NumBeam)
+  ) u_delay (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .soft_rst        (soft_rst),
+      .enable          (receives),
+      .lag             (cas_lag),
+      .in              (part),
+      .out_valid       (local_valid),
+      .out_index       (local_index),
+      .out_frame       (delayed_frame),
+      .out_data        (local_data),
+      .out_new_bank    (local_new_bank),
+      .out_overrange   (local_overrange),
+      .out_ev_capture  (local_ev_capture),
+      .flushed_new_bank(flushed_new_bank)
+  );
+
+  // Link receive and elastic buffer
+  logic write;
+  logic [KeyWidth-1:0] write_key;
+  link_beat_t write_data;
+  logic [KeyWidth-1:0] read_key;
+  logic read_hit;
+  link_beat_t read_data;
+  logic armed;
+
+  ndb_cascade_rx #(
+      .NumBeam (NumBeam),
+      .KeyWidth(KeyWidth)
+  ) u_rx (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .soft_rst   (soft_rst),
+      .enable     (receives),
+      .cas_lag    (cas_lag),
+      .link_valid (cas_in_valid),
+      .link_marker(cas_in_marker),
+      .link_index (cas_in_index),
+      .link_data  (cas_in_data),
+      .local_index(part.index),
+      .local_frame(local_frame),
+      .early_frame(early_frame),
+      .write      (write),
+      .write_key  (write_key),
+      .write_data (write_data),
+      .aligned    (aligned),
+      .armed      (armed),
+      .offset     (offset),
+      .lag        (lag),
+      .lag_valid  (lag_valid),
+      .align_done (align_done),
+      .late       (late),
+      .index_err  (index_err),
+      .marker_lost(marker_lost)
+  );
+
+  ndb_cascade_elastic #(
+      .NumBeam (NumBeam),
+      .Depth   (ElasticDepth),
+      .KeyWidth(KeyWidth)
+  ) u_elastic (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .soft_rst  (soft_rst),
+      .write     (write),
+      .write_key (write_key),
+      .write_data(write_data),
+      .read_key  (read_key),
+      .read_hit  (read_hit),
+      .read_data (read_data)
+  );
+
+  // Adder and link transmit
+  ndb_cascade_sum #(
+      .NumBeam (NumBeam),
+      .KeyWidth(KeyWidth)
+  ) u_sum (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .soft_rst        (soft_rst),
+      .role            (role),
+      .own             (part),
+      .local_valid     (local_valid),
+      .local_index     (local_index),
+      .local_frame     (delayed_frame),
+      .local_data      (local_data),
+      .local_new_bank  (local_new_bank),
+      .local_overrange (local_overrange),
+      .local_ev_capture(local_ev_capture),
+      .flushed_new_bank(flushed_new_bank),
+      .read_key        (read_key),
+      .read_hit        (read_hit),
+      .armed           (armed),
+      .read_data       (read_data),
+      .tx_valid        (tx_valid),
+      .tx_marker       (tx_marker),
+      .tx_index        (tx_index),
+      .tx_data         (tx_data),
+      .out             (out),
+      .missing         (missing),
+      .incomplete      (incomplete)
+  );
+endmodule
+
+// Cascade record merge, laid out on its own
+module ndb_pnr_cascade_merge
+  import ndb_cascade_pkg::*;
+#(
+    parameter int unsigned Depth = RecFifoDepth,
+    localparam int unsigned AgeWidth = 16,
+    localparam int unsigned FillWidth = $clog2(Depth) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic alone,
+    input logic [AgeWidth-1:0] timeout,
+    input logic own_push,
+    input contrib_t own_rec,
+    input logic up_push,
+    input contrib_t up_rec,
+    output logic out_valid,
+    input logic out_ready,
+    output contrib_t out,
+    output logic own_drop,
+    output logic up_drop,
+    output logic stale,
+    output logic disagree,
+    output logic merge_timeout,
+    output logic [FillWidth-1:0] own_fill,
+    output logic [FillWidth-1:0] up_fill
+);
+  ndb_cascade_merge #(.Depth(Depth)) u_unit (.*);
+endmodule
+
+// Cascade record receive and transmit of the partial-sum link and the return
+// link, side by side as in ndb_cascade_records, without the merge between them
+module ndb_pnr_cascade_records
+  import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
+#(
+    parameter int unsigned NumBeam = 4,
+    localparam int unsigned PosWidth = $clog2(ContribWords)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input logic rx_check,
+    input logic rx_take,
+    input logic [RecPayloadWidth-1:0] rx_adjust,
+    input logic rx_in_valid,
+    input logic [RecWidth-1:0] rx_in_rec,
+    output logic rx_seq_err,
+    output logic [1:0] rx_drops,
+    output logic rx_taken,
+    output logic [PosWidth-1:0] rx_position,
+    output logic rx_done,
+    output logic [ContribWords-1:0][RecPayloadWidth-1:0] rx_words,
+    input logic tx_enable,
+    input logic tx_load,
+    input logic [ContribWords-1:0][RecPayloadWidth-1:0] tx_words,
+    output logic tx_ready,
+    output logic tx_out_valid,
+    output logic [RecWidth-1:0] tx_out_rec,
+    input cas_role_e role,
+    input logic take,
+    input logic send,
+    input logic [15:0] apply_lead,
+    input rec_index_t offset,
+    input index_t index,
+    input logic ret_in_valid,
+    input logic [RecWidth-1:0] ret_in_rec,
+    output logic ret_out_valid,
+    output logic [RecWidth-1:0] ret_out_rec,
+    input logic decided_valid,
+    input update_t decided,
+    output logic update_valid,
+    output update_t update,
+    output index_t update_apply,
+    output logic update_late,
+    output logic seq_err,
+    output logic [2:0] drops
+);
+  ndb_cascade_rec_rx #(
+      .Words(ContribWords)
+  ) u_down_rx (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .soft_rst(soft_rst),
+      .check   (rx_check),
+      .take    (rx_take),
+      .adjust  (rx_adjust),
+      .in_valid(rx_in_valid),
+      .in_rec  (rx_in_rec),
+      .seq_err (rx_seq_err),
+      .drops   (rx_drops),
+      .taken   (rx_taken),
+      .position(rx_position),
+      .done    (rx_done),
+      .words   (rx_words)
+  );
+
+  ndb_cascade_rec_tx #(
+      .Words(ContribWords)
+  ) u_down_tx (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .enable   (tx_enable),
+      .load     (tx_load),
+      .words    (tx_words),
+      .ready    (tx_ready),
+      .out_valid(tx_out_valid),
+      .out_rec  (tx_out_rec)
+  );
+
+  ndb_cascade_ret #(.NumBeam(NumBeam)) u_ret (.*);
 endmodule
 
 // Engine pass sequencer, laid out on its own
