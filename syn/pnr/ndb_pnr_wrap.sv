@@ -1279,3 +1279,134 @@ module ndb_pnr_engine_lock #(
   ndb_reset_stage u_reset (.*);
   ndb_engine_status #(.NumBeam(NumBeam)) u_status (.*);
 endmodule
+
+// Engine contribution records, laid out on their own
+module ndb_pnr_engine_contrib
+  import ndb_pkg::*;
+  import ndb_adapt_pkg::*;
+  import ndb_cascade_pkg::*;
+#(
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic rec_push,
+    input rec_kind_e rec_kind,
+    input logic [1:0] rec_beam,
+    input logic [27:0] rec_snap,
+    input logic [7:0] rec_applied,
+    input logic rec_frozen,
+    output logic rec_ready,
+    input logic con_valid,
+    input logic signed [27:0] con_e_re,
+    input logic signed [27:0] con_e_im,
+    input logic [55:0] con_q,
+    input logic [55:0] con_norm,
+    output logic contrib_valid,
+    output contrib_t contrib,
+    output logic pass_end,
+    output logic [1:0] pass_end_beam
+);
+  ndb_adapt_contrib #(.NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine held passes, laid out on their own
+module ndb_pnr_engine_hold
+  import ndb_pkg::*;
+  import ndb_cascade_pkg::*;
+#(
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic [15:0] hold_timeout,
+    input index_t index,
+    input logic hold_valid,
+    input logic [1:0] hold_beam,
+    input logic [27:0] hold_snap,
+    input logic pass_end,
+    input logic [1:0] pass_end_beam,
+    input logic rec_update_valid,
+    input update_t rec_update,
+    input index_t rec_update_apply,
+    input logic rec_update_late,
+    output logic wb_valid,
+    output logic [1:0] wb_beam,
+    output cplx24_t wb_gain,
+    output logic [5:0] wb_exp,
+    output logic [4:0] wb_leak,
+    output logic [NumBeam-1:0] commit_write,
+    output logic [NumBeam-1:0] trip_valid,
+    output logic [NumBeam-1:0] release_pass,
+    output logic [NumBeam-1:0] applied,
+    output logic late_update,
+    output logic hold_expired
+);
+  ndb_adapt_hold #(.NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine decisions of a last chip, laid out on their own
+module ndb_pnr_engine_decide
+  import ndb_pkg::*;
+  import ndb_adapt_pkg::*;
+  import ndb_cascade_pkg::*;
+#(
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic last,
+    input adapt_cfg_t cfg,
+    input logic merged_valid,
+    output logic merged_ready,
+    input contrib_t merged,
+    input logic [NumBeam-1:0] dec_reload,
+    input logic [NumBeam-1:0] dec_commit_due,
+    input logic [NumBeam-1:0] dec_acquiring,
+    output logic dec_taken,
+    output logic [1:0] dec_beam,
+    output logic dec_step,
+    input logic launch,
+    output logic step_valid,
+    output logic signed [27:0] step_e_re,
+    output logic signed [27:0] step_e_im,
+    output logic [55:0] step_q,
+    output logic [3:0] step_mu,
+    output logic [3:0] step_smooth,
+    output logic step_reload,
+    output logic [31:0] step_delta,
+    input logic result_valid,
+    input cplx24_t result_gain,
+    input logic [5:0] result_exp,
+    output logic decided_valid,
+    output update_t decided
+);
+  ndb_adapt_decide #(.NumBeam(NumBeam)) u_unit (.*);
+endmodule
+
+// Engine held commits of cascade roles, laid out on their own
+module ndb_pnr_engine_commit_hold
+  import ndb_pkg::*;
+#(
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned NumBeam = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic soft_rst,
+    input logic capture_valid,
+    input logic [1:0] capture_beam,
+    input logic [NumBeam-1:0] write_req,
+    `NDB_PNR_COMMIT_PORTS(formed, input, NumElem, NumBeam),
+    `NDB_PNR_COMMIT_PORTS(commit, output, NumElem, NumBeam)
+);
+  ndb_commit_if #(.NumElem(NumElem), .NumBeam(NumBeam)) formed ();
+  ndb_commit_if #(.NumElem(NumElem), .NumBeam(NumBeam)) commit ();
+  `NDB_PNR_COMMIT_JOIN(formed., formed_)
+  `NDB_PNR_COMMIT_JOIN(commit_, commit.)
+
+  ndb_commit_hold #(.NumElem(NumElem), .NumBeam(NumBeam)) u_unit (.*);
+endmodule
