@@ -29,13 +29,15 @@ Release checks
    * - ``make pnr``: every unit routed, no router DRC violation, no negative
        setup or hold slack at WC and BC
      - open
-     - beam_out, weight_bank, ingest, schedule, regs, covariance, capture,
-       the cascade and the engine runs engine_lock, engine_seq, engine_cstore,
-       engine_update and engine_recip close at this revision's RTL, the
-       cascade on its third start and capture on its second. snapshot and
-       equalizer (``ad478d6``) and the combiner (``1e5dbe2``) close at
-       earlier revisions with the same RTL of theirs. Five engine runs are
-       not laid out (README, known issues)
+     - beam_out, weight_bank, ingest, schedule and covariance close at this
+       revision's RTL, and equalizer (``ad478d6``), the combiner
+       (``1e5dbe2``), engine_cstore and engine_recip (``5510632``) at earlier
+       revisions with the same RTL of theirs. regs, capture (on its second
+       start), snapshot, the cascade (on its third start) and the engine
+       runs engine_lock, engine_seq and engine_update closed with RTL that
+       has changed since. engine_mac, engine_sums, engine_step,
+       engine_update_mul, engine_commit and the runs added with the record
+       path are not laid out (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
      - the full-size run has the reset stages and the cascade, timed with no
@@ -490,9 +492,10 @@ limit of the specification, if there is one.
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
      - met at this revision's RTL by beam_out, weight_bank, ingest,
-       schedule, regs, covariance, capture, the cascade, engine_lock, engine_seq,
-       engine_cstore, engine_update and engine_recip, and by snapshot,
-       equalizer and the combiner at earlier revisions with the same RTL.
+       schedule and covariance, and by equalizer, the combiner,
+       engine_cstore and engine_recip at earlier revisions with the same RTL.
+       regs, capture, snapshot, the cascade, engine_lock, engine_seq and
+       engine_update met it with RTL that has changed since.
        The other runs are not done (the README's known issues say where
        each stands)
      - ``make pnr`` (syn/pnr_results.rst)

@@ -202,10 +202,13 @@ covariance at 1 element; the whole capture unit at 1 element, 1 beam, 16 rows
 and 1 column (one macro, `CapCols` being a layout-only parameter whose
 default is the specification's 16 columns); equalizer and combiner at 1 element, 1 beam and 2 and 1 taps
 (a layout-only parameter whose default is the specification's tap count); the
-cascade at 1 beam; the engine as one run per module: sequencer, MAC array at 2
-of its 4 lanes, the tail's sums and step stages, reciprocal, update stage,
-constraint store, and commit path at 1 of its 4 lanes (`Lanes`, another
-layout-only parameter).
+cascade in three runs at 1 beam (link path, record merge, and record receive,
+transmit and return); the engine as one run per module: sequencer, MAC array
+at 2 of its 4 lanes, the tail's sums and step stages, reciprocal, update
+stage, constraint store, commit path at 1 of its 4 lanes (`Lanes`, another
+layout-only parameter), contribution records, held passes, decisions and held
+commits. A few gates in `ndb_cascade`, `ndb_cascade_records`, `ndb_adapt`,
+`ndb_adapt_tail` and `ndb_engine` between these submodules are in no run.
 
 ## Known issues
 
@@ -213,14 +216,23 @@ Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
 - Layout at this revision's RTL closes for beam_out, weight_bank, ingest,
-  schedule, regs, covariance, capture, the cascade and five engine runs
-  (engine_lock, engine_seq, engine_cstore, engine_update and engine_recip,
-  where engine_lock holds the page locks, the reset stage and
-  `ndb_engine_status`). It also closes for snapshot and equalizer at
+  schedule and covariance. engine_cstore and engine_recip closed at
+  `5510632`, and their modules have not changed since. regs and capture
+  closed before their latest changes (the record registers and counters, and
+  the capture drain's beat half). The cascade and the engine runs
+  engine_lock, engine_seq and engine_update (where engine_lock holds the page
+  locks, the reset stage and `ndb_engine_status`) closed before the record
+  path of the distributed adaptation was added to both. None of these is
+  laid out again yet, nor are the runs added with the record path
+  (cascade_merge, cascade_records, engine_contrib, engine_hold, engine_decide
+  and engine_commit_hold). engine_sums is 25,307 cells in a quick Yosys
+  synthesis since the start norm moved into it, and cascade_merge 25,217,
+  both slightly over the size of a run. It also closes for equalizer at
   `ad478d6` and for the combiner at one tap at `1e5dbe2` (20,210 cells, WC
   setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 0 DRC,
   0 unrouted, 129 minutes with a detailed route that was resumed after the
-  machine ran out of memory), all with the RTL of this revision. The run
+  machine ran out of memory), both with the RTL of this revision, and closed
+  for snapshot at `ad478d6`, before its dropped-snapshot descriptors. The run
   directories of those three runs were not kept, so `syn/pnr_results.rst`,
   which is written from the run directories, lists them as not run, and
   their figures are the ones given here.
