@@ -208,13 +208,13 @@ reset, counting the reset clock.
      - bmc
      - smtbmc bitwuzla
      - 24
-     - 965 s
-     - 709 s
+     - 649 s
+     - 648 s
    * - ``ndb_cascade_merge`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 16
-     - 3 s
+     - 2 s
      - 2 s
 
 The two ``ndb_cascade_merge`` rows come from ``make -C formal
