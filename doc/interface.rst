@@ -1704,11 +1704,14 @@ disagree on ``FROZEN``, and the beam trips again.
 adaptation clears on that chip the held passes and update records, both
 record FIFOs, the key of the last pop and the sequence state, and clears
 ``wa_c`` and ``APPLIED`` of every beam. It also marks every beam. A marked beam
-that is not frozen sends a trip request instead of each pass record, until a
-trip applied to the beam clears the mark. The reset chip therefore trips its
-adapting beams on every chip, even when the others' ``APPLIED`` happens to be
-a multiple of 256. A clear-wa event applied at one instant on every chip also
-clears the mark, which firmware uses at bring-up after a common ``rst_n``.
+sends a trip request instead of each of its records (pass, frozen or
+dropped), until a trip applied to the beam clears the mark. The reset chip
+therefore trips its beams on every chip, even when the others' ``APPLIED``
+happens to be a multiple of 256, and even when its trip request reaches a
+merge long before its partner, because a trip request that times out stays
+one. A clear-wa event applied at one instant on every chip also clears the
+mark, which firmware uses at bring-up after a common ``rst_n`` by sending
+the clear-wa with the thaw at or before the first snapshot.
 
 The reset chip takes part in records again from its rejoin point, the first
 frame-marked beat at its ingest output after the reset ends. Before that
@@ -1720,19 +1723,19 @@ Meanwhile the other chips keep running: their merges pop their own records as
 time-out voids, their held passes receive ``VOID`` updates and nothing changes
 on them.
 
-**Timing.** The three settings must cover fault-free operation and the
-rejoin of a reset chip, because a time-out or a late update there costs a
-void, a trip or, worse, a missed disagreement. Let ``N`` be the number of
-chips, ``d`` the largest hop latency, ``m = 4`` the clocks from a record's
-hand-over by the engine, or from a complete pair at a middle chip, to the
-first word on ``cas_out_rec``, and ``f = 1`` the forward delay of a middle
-chip on the return link. Let ``W`` be the largest difference between two
-chips in the clocks from a snapshot to the hand-over of their contribution
-records of one beam. It is largest after one chip's reset, when that chip is
-frozen and sends its frozen records at once while another chip passes every
-beam first. From the pass timing of Update rate, the record of the last of
-four beams at ``L = 63`` leaves its pass before the write-back would be done,
-at most ``3·65 + 190`` clocks after the snapshot, so ``W`` is below 400.
+**Pacing.** The engine hands its contribution records over at most once
+every 8 clocks, the time a record takes on the link. The records of
+snapshots dropped while a pass waits for its update leave together once the
+pass record has left, and at this pace they enter a merge's own FIFO no
+faster than their partners arrive from the link, so a burst costs no wait at
+the merge. Lockstep chips pace the same records in the same clocks.
+
+**Timing.** The three settings must cover fault-free operation, because a
+time-out or a late update there costs a void or a trip. Let ``N`` be the
+number of chips, ``d`` the largest hop latency, ``m = 4`` the clocks from a
+record's hand-over by the engine, or from a complete pair at a middle chip,
+to the first word on ``cas_out_rec``, and ``f = 1`` the forward delay of a
+middle chip on the return link.
 
 .. list-table::
    :header-rows: 1
@@ -1746,31 +1749,26 @@ at most ``3·65 + 190`` clocks after the snapshot, so ``W`` is below 400.
        with ``NumBeam − 1`` records queued before it
      - Above 71, reset value 96
    * - ``CAS_TIMEOUT.MERGE`` on chip ``c`` (``c = 1`` to ``N − 1``)
-     - Above ``W + c·(7 + d + m) + 8·(NumBeam − 1)``, the longest wait of
-       an own record for its partner, and at most ``2·SNAP_INTERVAL``
-     - Above 505 on the last chip, reset value 512
+     - Above ``c·(7 + d + m) + 8·(NumBeam − 1)``, the longest wait of an
+       own record for its partner, and at most ``2·SNAP_INTERVAL``
+     - Above 105 on the last chip, reset value 112
    * - ``CAS_TIMEOUT.HOLD`` (every chip)
      - At least ``CAS_TIMEOUT.MERGE`` of the last chip plus
        ``CAS_APPLY_LEAD``
-     - At least 608, reset value 640
+     - At least 208, reset value 224
 
 A ``CAS_TIMEOUT.MERGE`` shorter than the wait in fault-free operation is worse
 than a lost void. The model shows a hard reset after which one beam is frozen
 on one chip and adapting on the other, and every merge of that beam times out
 before the frozen record arrives, so the disagreement is never seen and no
-trip follows. The ``W`` term covers the opposite order, in which the frozen
-record comes first and waits: a chip frozen by its reset hands its frozen
-record over at the snapshot, and at a merge it waits up to ``W`` clocks
-longer for the pass record than two pass records wait for each other.
-Without the term it times out alone, its late partner is then stale, every
-chip receives a void, and the beam keeps adapting on the other chips with no
-trip, snapshot after snapshot.
-
-Because ``CAS_TIMEOUT.MERGE`` is at most ``2·SNAP_INTERVAL``, the reset value
-of 512 needs snapshots at least 256 clocks apart (``SNAP_INTERVAL`` of 256 or
-more). Four beams at ``L = 63`` take up to 280 clocks of passes per snapshot,
-so every beam passes on every snapshot only at intervals of that order
-anyway.
+trip follows. The opposite order, in which a chip frozen by its reset sends
+its record at the snapshot while the others pass first, needs no term of its
+own, because the reset chip's records are trip requests (see Reset of one
+chip), and a trip request that waits out ``CAS_TIMEOUT.MERGE`` stays one. A
+beam that firmware freezes on one chip only sends frozen records that time
+out alone in that order, so the beam takes only voids on every chip, which
+counts merge time-outs and stale records with their interrupt but changes no
+weights.
 
 **Registers.** The record protocol has these registers.
 Their counters behave as every counter, and each count raises
