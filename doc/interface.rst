@@ -1789,7 +1789,7 @@ settings.
    * - ``CAS_TIMEOUT``
      - ``MERGE`` [15:0], clocks a record waits at a merge for its partner.
        ``HOLD`` [31:16], clocks a pass waits for its update record
-     - ``MERGE`` 512, ``HOLD`` 640
+     - ``MERGE`` 112, ``HOLD`` 224
    * - ``CAS_REC_DROP_CNT``
      - Records and words discarded by a receiver or at a hop
      - 0
