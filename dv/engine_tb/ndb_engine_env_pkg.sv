@@ -88,8 +88,8 @@ package ndb_engine_env_pkg;
     string test_name;
     int unsigned seed;
     bit debug;
-    bit traj_unchecked;
-    int trajs_unchecked;
+    bit traj_with_commit;
+    int trajs_with_commit;
     int late_pulses;
     int timeout_pulses;
     bit send_dropped;
@@ -140,8 +140,8 @@ package ndb_engine_env_pkg;
       gap_enable = 1'b0;
       track_mode = TrackOff;
       late_descriptors = 0;
-      traj_unchecked = 1'b0;
-      trajs_unchecked = 0;
+      traj_with_commit = 1'b0;
+      trajs_with_commit = 0;
       late_pulses = 0;
       timeout_pulses = 0;
       send_dropped = 1'b0;
@@ -202,8 +202,15 @@ package ndb_engine_env_pkg;
             if (track_mode != TrackOff) track_commit(int'(commit.beam));
           end
 
-          if (traj.valid && traj_unchecked) begin
-            trajs_unchecked++;
+          // The chain model gives no trajectory records. In the cascade tests
+          // each record must come with a commit write of its beam and weights.
+          if (traj.valid && traj_with_commit) begin
+            trajs_with_commit++;
+            if (!commit.valid || commit.beam != traj.beam || commit.weight != traj.weight) begin
+              board.error($sformatf(
+                          "cycle %0d: trajectory record of beam %0d without its commit", cycle,
+                          traj.beam));
+            end
           end else if (traj.valid) begin
             board.check_traj(int'(traj.beam), traj.update_count, longint'(traj.index), traj.weight,
                              cycle);
@@ -862,8 +869,7 @@ package ndb_engine_env_pkg;
     // One engine in the last role, looped back on itself, against the cascade
     // model's chain of one chip. Some snapshots are dropped, and some update
     // records are taken late or lost, only on beams whose guard never trips,
-    // because the model does not act on a late trip. The chain model gives no
-    // trajectory records, so they are counted and not checked here.
+    // because the model does not act on a late trip.
     task test_cascade_loop();
       int x_re[64];
       int x_im[64];
@@ -881,7 +887,7 @@ package ndb_engine_env_pkg;
       ndb_em_chain(1);
       reset_dut();
       tb.role = ndb_cascade_pkg::RoleLast;
-      traj_unchecked = 1'b1;
+      traj_with_commit = 1'b1;
       for (int b = 0; b < NumBeam; b++) begin
         for (int page = 0; page < 2; page++) begin
           for (int w = 0; w < 64; w++)
@@ -946,7 +952,7 @@ package ndb_engine_env_pkg;
         $display("beam %0d: %0d updates, %0d commits, %0d trips checked", b, board.updates_seen[b],
                  board.commits_seen[b], trips);
       end
-      $display("%0d trajectory records not checked", trajs_unchecked);
+      check_commit_records();
       $display("%0d dropped snapshots, %0d late update records, %0d held passes given up",
                dropped_snapshots, late_pulses, timeout_pulses);
       if (late_pulses != expect_late) begin
@@ -978,7 +984,7 @@ package ndb_engine_env_pkg;
       ndb_em_chain(1);
       reset_dut();
       tb.role = ndb_cascade_pkg::RoleLast;
-      traj_unchecked = 1'b1;
+      traj_with_commit = 1'b1;
       for (int b = 0; b < NumBeam; b++) begin
         for (int page = 0; page < 2; page++) begin
           for (int w = 0; w < 64; w++) begin
@@ -1076,7 +1082,20 @@ package ndb_engine_env_pkg;
         $display("beam %0d: %0d updates, %0d commits, %0d trips from marks", b,
                  board.updates_seen[b], board.commits_seen[b], trip_extra[b]);
       end
+      check_commit_records();
     endtask
+
+    // One trajectory record per commit, the model having none of its own
+    function void check_commit_records();
+      int commits = 0;
+      for (int b = 0; b < NumBeam; b++) commits += board.commits_seen[b];
+      $display("%0d trajectory records, each with its commit write, for %0d commits",
+               trajs_with_commit, commits);
+      if (trajs_with_commit != commits) begin
+        board.error($sformatf("%0d trajectory records for %0d commits", trajs_with_commit,
+                              commits));
+      end
+    endfunction
 
     // A trip the chain model does not give: an update with wa = 0 and the
     // guard commit of word 0, swapped

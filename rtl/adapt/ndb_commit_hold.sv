@@ -20,7 +20,9 @@ module ndb_commit_hold
     input logic       capture_valid,
     input logic [1:0] capture_beam,
 
-    input logic [NumBeam-1:0] write_req,
+    input  logic [NumBeam-1:0] write_req,
+    output logic               write_now,
+    output logic [        1:0] write_beam,
 
     ndb_commit_if.bank   formed,
     ndb_commit_if.commit commit
@@ -31,7 +33,6 @@ module ndb_commit_hold
   logic [NumBeam-1:0][Entries-1:0][2*WeightWidth-1:0] held_weight;
   logic [NumBeam-1:0] write_wait;
   logic write_any;
-  logic [1:0] write_beam;
 
   always_ff @(posedge clk) begin
     if (capture_valid) begin
@@ -50,7 +51,6 @@ module ndb_commit_hold
     end
   end
 
-  logic write_now;
   assign write_now = write_any && !formed.valid;
 
   always_ff @(posedge clk) begin

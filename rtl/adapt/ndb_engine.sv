@@ -54,6 +54,7 @@ module ndb_engine
 );
 
   localparam int unsigned Entries = NumElem * StTaps;
+  localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
 
   // Reset stage of the sequencer, MAC array, tail, constraint store and
   // commit path. The wa store of each beam has its own in ndb_adapt_update.
@@ -85,6 +86,12 @@ module ndb_engine
   logic late_update;
   logic hold_expired;
   adapt_stat_t status_stat;
+  logic held_write;
+  logic [1:0] held_write_beam;
+  logic status_traj_valid;
+  logic [1:0] status_traj_beam;
+  logic [31:0] status_traj_count;
+  index_t status_traj_index;
 
   assign cascade = role != RoleStandalone;
   assign last = role == RoleLast;
@@ -231,6 +238,8 @@ module ndb_engine
       .capture_valid(cascade && commit_done && !commit_done_guard),
       .capture_beam (commit_done_beam),
       .write_req    (commit_write),
+      .write_now    (held_write),
+      .write_beam   (held_write_beam),
       .formed       (formed_bus),
       .commit       (commit)
   );
@@ -246,10 +255,10 @@ module ndb_engine
       .commit_done_guard (commit_done_guard),
       .pass_index        (pass_index),
       .pass_count        (pass_count),
-      .traj_valid        (traj.valid),
-      .traj_beam         (traj.beam),
-      .traj_update_count (traj.update_count),
-      .traj_index        (traj.index),
+      .traj_valid        (status_traj_valid),
+      .traj_beam         (status_traj_beam),
+      .traj_update_count (status_traj_count),
+      .traj_index        (status_traj_index),
       .frozen            (frozen),
       .page_sel          (page_sel),
       .tripped           (tripped),
@@ -268,7 +277,26 @@ module ndb_engine
     stat.hold_timeout = hold_expired;
   end
 
-  assign traj.weight = formed_bus.weight;
+  // A held commit offers its record when it is written, with the count and
+  // index of its pass, which is still the beam's latest
+  logic held_record;
+  assign held_record = cascade && !cfg.traj_per_update && held_write;
+
+  always_comb begin
+    if (held_record) begin
+      traj.valid        = 1'b1;
+      traj.beam         = held_write_beam;
+      traj.update_count = pass_count[BeamIndexWidth'(held_write_beam)];
+      traj.index        = pass_index[BeamIndexWidth'(held_write_beam)];
+      traj.weight       = commit.weight;
+    end else begin
+      traj.valid        = status_traj_valid;
+      traj.beam         = status_traj_beam;
+      traj.update_count = status_traj_count;
+      traj.index        = status_traj_index;
+      traj.weight       = formed_bus.weight;
+    end
+  end
 
 
 endmodule
