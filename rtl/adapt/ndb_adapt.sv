@@ -134,8 +134,8 @@ module ndb_adapt
   logic signed [ SumWidth-1:0]                  con_e_im;
   logic        [ AccWidth-1:0]                  con_q;
   logic        [ AccWidth-1:0]                  con_norm;
-  logic                                         pass_end;
-  logic        [          1:0]                  pass_end_beam;
+  logic                                         record_end;
+  logic        [          1:0]                  record_end_beam;
 
   // Held passes
   logic                                         wb_valid;
@@ -333,25 +333,25 @@ module ndb_adapt
   ndb_adapt_contrib #(
       .NumBeam(NumBeam)
   ) u_contrib (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (soft_rst),
-      .rec_push     (rec_push),
-      .rec_kind     (rec_kind),
-      .rec_beam     (rec_beam),
-      .rec_snap     (rec_snap),
-      .rec_applied  (rec_applied),
-      .rec_frozen   (rec_frozen),
-      .rec_ready    (rec_ready),
-      .con_valid    (con_valid),
-      .con_e_re     (con_e_re),
-      .con_e_im     (con_e_im),
-      .con_q        (con_q),
-      .con_norm     (con_norm),
-      .contrib_valid(contrib_valid),
-      .contrib      (contrib),
-      .pass_end     (pass_end),
-      .pass_end_beam(pass_end_beam)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (soft_rst),
+      .rec_push       (rec_push),
+      .rec_kind       (rec_kind),
+      .rec_beam       (rec_beam),
+      .rec_snap       (rec_snap),
+      .rec_applied    (rec_applied),
+      .rec_frozen     (rec_frozen),
+      .rec_ready      (rec_ready),
+      .con_valid      (con_valid),
+      .con_e_re       (con_e_re),
+      .con_e_im       (con_e_im),
+      .con_q          (con_q),
+      .con_norm       (con_norm),
+      .contrib_valid  (contrib_valid),
+      .contrib        (contrib),
+      .record_end     (record_end),
+      .record_end_beam(record_end_beam)
   );
 
   // Held passes and their update records
@@ -363,11 +363,12 @@ module ndb_adapt
       .flush           (soft_rst),
       .hold_timeout    (hold_timeout),
       .index           (index),
-      .hold_valid      (rec_push && rec_kind == KindPass),
+      .hold_valid      (rec_push),
+      .hold_pass       (rec_kind == KindPass),
       .hold_beam       (rec_beam),
       .hold_snap       (rec_snap),
-      .pass_end        (pass_end),
-      .pass_end_beam   (pass_end_beam),
+      .record_end      (record_end),
+      .record_end_beam (record_end_beam),
       .rec_update_valid(rec_update_valid && cascade),
       .rec_update      (rec_update),
       .rec_update_apply(rec_update_apply),

@@ -18,6 +18,7 @@ module ndb_adapt_beams
 
     // Sequencer
     input logic                 start_pass,
+    input logic                 start_record,
     input logic   [        1:0] pick_beam,
     input index_t               cur_index,
     input logic                 start_guard,
@@ -107,8 +108,11 @@ module ndb_adapt_beams
       trip_pulse <= '0;
       for (int beam = 0; beam < NumBeam; beam++) begin
         // Pass start
-        if (start_pass && pick_beam == 2'(beam)) begin
+        // In cascade roles every record keeps its beam busy until its update
+        if ((start_pass || start_record) && pick_beam == 2'(beam)) begin
           busy[beam] <= 1'b1;
+        end
+        if (start_pass && pick_beam == 2'(beam)) begin
           if (!cascade) begin
             reload_mark[beam] <= 1'b0;
             if (acq_count[beam] != '1) begin

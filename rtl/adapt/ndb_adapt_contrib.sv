@@ -36,9 +36,9 @@ module ndb_adapt_contrib
     output logic     contrib_valid,
     output contrib_t contrib,
 
-    // A pass record has left, its hold time starts
-    output logic       pass_end,
-    output logic [1:0] pass_end_beam
+    // A record has left, its hold time starts
+    output logic       record_end,
+    output logic [1:0] record_end_beam
 );
 
   localparam int unsigned Depth = 8;
@@ -141,10 +141,10 @@ module ndb_adapt_contrib
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       contrib_valid <= 1'b0;
-      pass_end      <= 1'b0;
+      record_end    <= 1'b0;
     end else begin
       contrib_valid <= emit;
-      pass_end      <= sums_pop;
+      record_end    <= emit;
     end
   end
 
@@ -168,7 +168,7 @@ module ndb_adapt_contrib
         contrib.q    <= '0;
         contrib.norm <= '0;
       end
-      pass_end_beam <= head.beam;
+      record_end_beam <= head.beam;
     end
   end
 

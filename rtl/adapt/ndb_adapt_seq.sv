@@ -267,10 +267,11 @@ module ndb_adapt_seq
         end else if (!pick_any) begin
           finish_snapshot = 1'b1;
         end else if (cascade) begin
-          if (rec_ready && pick_skip) begin
-            skip_beam = 1'b1;
-          end else if (rec_ready && !busy[BeamIndexWidth'(pick_beam)]) begin
-            start_pass = 1'b1;
+          // Every record of a beam waits for the beam's previous update, so
+          // that its APPLIED and FROZEN include it
+          if (rec_ready && !busy[BeamIndexWidth'(pick_beam)]) begin
+            skip_beam  = pick_skip;
+            start_pass = !pick_skip;
           end
         end else if (!busy[BeamIndexWidth'(pick_beam)] && !slot_busy[next_slot]) begin
           start_pass = 1'b1;
@@ -505,6 +506,7 @@ module ndb_adapt_seq
       .cascade          (cascade),
       .cfg              (cfg),
       .start_pass       (start_pass),
+      .start_record     (skip_beam),
       .pick_beam        (pick_beam),
       .cur_index        (cur_index),
       .start_guard      (start_guard),
