@@ -20,15 +20,23 @@
 #define WA_ONE 1048576.0
 #define Q15 32768.0
 
-/* Engine model, and the cascade model's chain of one chip when a test asks for it */
+/*
+ * Engine model, and the cascade model's chain when a test asks for it. The
+ * engine under test is chip 0 of the chain. The other chips have empty pages,
+ * so their passes add nothing, and they take every event that chip 0 takes.
+ */
 static ndb_engine_model *model;
 static ndb_cascade_adapt *chain;
+static int chain_chips;
 static int chain_snapshots;
 static ndb_engine_record last_record;
 
-void ndb_em_chain(int on) {
+void ndb_em_chain_snapshot(const int *re, const int *im, int dropped, int late_beams, int index);
+
+void ndb_em_chain(int chips) {
   ndb_cascade_adapt_free(chain);
-  chain = on ? ndb_cascade_adapt_new(1, BEAMS) : NULL;
+  chain = chips > 0 ? ndb_cascade_adapt_new(chips, BEAMS) : NULL;
+  chain_chips = chain ? chips : 0;
   chain_snapshots = 0;
 }
 
@@ -66,7 +74,7 @@ void ndb_em_set_cfg(int beam, int num_aux, int commit_period, int auto_swap, int
   cfg.delta = (uint32_t)delta;
   cfg.guard = (uint32_t)guard;
   ndb_engine_model_set_cfg(model, beam, &cfg);
-  if (chain) ndb_cascade_adapt_set_cfg(chain, 0, beam, &cfg);
+  for (int c = 0; c < chain_chips; c++) ndb_cascade_adapt_set_cfg(chain, c, beam, &cfg);
 }
 
 void ndb_em_set_traj_per_update(int per_update) {
@@ -88,15 +96,12 @@ int ndb_em_write_page(int beam, int page, int word, const int *re, const int *im
 
 void ndb_em_event(int beam, int run, int clear_wa, int page) {
   ndb_engine_model_event(model, beam, run, clear_wa, page);
-  if (chain) ndb_cascade_adapt_event(chain, 1u, beam, run, clear_wa, page);
+  if (chain) ndb_cascade_adapt_event(chain, (1u << chain_chips) - 1u, beam, run, clear_wa, page);
 }
 
 void ndb_em_snapshot(const int *re, const int *im) {
   if (chain) {
-    const int32_t *x_re[1] = {re};
-    const int32_t *x_im[1] = {im};
-    ndb_cascade_adapt_snapshot(chain, (uint64_t)chain_snapshots * 2u, x_re, x_im, NULL);
-    chain_snapshots++;
+    ndb_em_chain_snapshot(re, im, 0, 0, chain_snapshots * 2);
     return;
   }
   ndb_engine_model_snapshot(model, re, im);
@@ -123,16 +128,57 @@ int ndb_em_loop_fault(int snap, int beam) {
   return kind;
 }
 
-void ndb_em_chain_snapshot(const int *re, const int *im, int dropped, int late_beams) {
+/* A snapshot of chip 0 at its index, the faults on chip 0 only */
+void ndb_em_chain_snapshot(const int *re, const int *im, int dropped, int late_beams, int index) {
+  static const int32_t zero[DIM_MAX];
   ndb_cascade_faults faults;
-  const int32_t *x_re[1] = {re};
-  const int32_t *x_im[1] = {im};
+  const int32_t *x_re[NDB_CASCADE_ADAPT_MAX_CHIPS];
+  const int32_t *x_im[NDB_CASCADE_ADAPT_MAX_CHIPS];
   if (!chain) return;
+  for (int c = 0; c < chain_chips; c++) {
+    x_re[c] = c == 0 ? re : zero;
+    x_im[c] = c == 0 ? im : zero;
+  }
   memset(&faults, 0, sizeof faults);
   faults.dropped = dropped ? 1u : 0u;
   for (int b = 0; b < BEAMS; b++) faults.late[b] = ((unsigned)late_beams >> b) & 1u;
-  ndb_cascade_adapt_snapshot(chain, (uint64_t)chain_snapshots * 2u, x_re, x_im, &faults);
+  ndb_cascade_adapt_snapshot(chain, (uint64_t)(uint32_t)index, x_re, x_im, &faults);
   chain_snapshots++;
+}
+
+/* Chip 0's contribution record of the last snapshot, and the update record */
+void ndb_em_chain_own(int beam, int *fields) {
+  ndb_cascade_trace trace;
+  const ndb_contribution *own = &trace.own[0];
+  ndb_cascade_adapt_trace(chain, beam, &trace);
+  fields[0] = own->beam;
+  fields[1] = own->is_void;
+  fields[2] = own->frozen;
+  fields[3] = own->timeout;
+  fields[4] = own->fault;
+  fields[5] = (int)(own->applied & 0xFFu);
+  fields[6] = (int)own->snapshot;
+  fields[7] = own->e_re;
+  fields[8] = own->e_im;
+  fields[9] = (int)(own->q & 0x0FFFFFFFu);
+  fields[10] = (int)(own->q >> 28);
+  fields[11] = (int)(own->norm & 0x0FFFFFFFu);
+  fields[12] = (int)(own->norm >> 28);
+}
+
+void ndb_em_chain_update(int beam, int *fields) {
+  ndb_cascade_trace trace;
+  const ndb_update *update = &trace.update;
+  ndb_cascade_adapt_trace(chain, beam, &trace);
+  fields[0] = update->beam;
+  fields[1] = update->is_void;
+  fields[2] = update->trip;
+  fields[3] = update->commit;
+  fields[4] = update->leak;
+  fields[5] = update->shift;
+  fields[6] = (int)update->snapshot;
+  fields[7] = update->g_re;
+  fields[8] = update->g_im;
 }
 
 int ndb_em_chain_held(int beam) {

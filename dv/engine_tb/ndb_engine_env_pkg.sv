@@ -96,6 +96,17 @@ package ndb_engine_env_pkg;
     int send_late_beams;
     int trip_extra[NumBeam];
 
+    // Cascade tests: the chain model takes the snapshots, and below the last
+    // role the test checks the contribution records and sends the updates
+    bit chain_mode;
+    bit first_role;
+    int update_delay;
+    ndb_cascade_pkg::contrib_t expect_contrib[$];
+    ndb_cascade_pkg::update_t expect_update[$];
+    ndb_cascade_pkg::update_t deliver_update[$];
+    longint deliver_cycle[$];
+    int contribs_checked;
+
     int update_count[NumBeam];
     int stat_update_count[NumBeam];
     int stat_commit_count[NumBeam];
@@ -144,6 +155,10 @@ package ndb_engine_env_pkg;
       trajs_with_commit = 0;
       late_pulses = 0;
       timeout_pulses = 0;
+      chain_mode = 1'b0;
+      first_role = 1'b0;
+      update_delay = 40;
+      contribs_checked = 0;
       send_dropped = 1'b0;
       send_late_beams = 0;
       stimulus_digest = DigestStart;
@@ -219,6 +234,7 @@ package ndb_engine_env_pkg;
 
           digest_outputs();
 
+          if (first_role) first_role_records();
           if (tb.stat.late_update) late_pulses++;
           if (tb.stat.hold_timeout) timeout_pulses++;
           for (int b = 0; b < NumBeam; b++) begin
@@ -416,6 +432,9 @@ package ndb_engine_env_pkg;
       tb.soft_rst = 1'b0;
       tb.role = ndb_cascade_pkg::RoleStandalone;
       tb.merge_delay = 20;
+      tb.ext_update_valid = 1'b0;
+      tb.ext_update = '0;
+      tb.ext_update_apply = '0;
       tb.pending_valid = '0;
       tb.pending_page = '0;
       snap.valid = 1'b0;
@@ -596,11 +615,12 @@ package ndb_engine_env_pkg;
       end
       if (has_data) begin
         board.snapshot_index[ndb_em_snapshots()] = index_next;
-        if (send_late_beams != 0) ndb_em_chain_snapshot(x_re, x_im, 0, send_late_beams);
+        if (chain_mode) ndb_em_chain_snapshot(x_re, x_im, 0, send_late_beams, int'(index_next));
         else ndb_em_snapshot(x_re, x_im);
       end else if (send_dropped) begin
-        ndb_em_chain_snapshot(x_re, x_im, 1, 0);
+        ndb_em_chain_snapshot(x_re, x_im, 1, 0, int'(index_next));
       end
+      if (first_role && (has_data || send_dropped)) chain_records();
       board.collect();
 
       if (debug) begin
@@ -887,6 +907,7 @@ package ndb_engine_env_pkg;
       ndb_em_chain(1);
       reset_dut();
       tb.role = ndb_cascade_pkg::RoleLast;
+      chain_mode = 1'b1;
       traj_with_commit = 1'b1;
       for (int b = 0; b < NumBeam; b++) begin
         for (int page = 0; page < 2; page++) begin
@@ -984,6 +1005,7 @@ package ndb_engine_env_pkg;
       ndb_em_chain(1);
       reset_dut();
       tb.role = ndb_cascade_pkg::RoleLast;
+      chain_mode = 1'b1;
       traj_with_commit = 1'b1;
       for (int b = 0; b < NumBeam; b++) begin
         for (int page = 0; page < 2; page++) begin
@@ -1119,6 +1141,151 @@ package ndb_engine_env_pkg;
       board.commit_queue[beam].push_back(guard);
       trip_extra[beam]++;
     endfunction
+
+    // Chip 0's records of the snapshot just given to the chain model
+    function void chain_records();
+      int own[13];
+      int update[9];
+      ndb_cascade_pkg::contrib_t record;
+      ndb_cascade_pkg::update_t reply;
+      for (int b = 0; b < NumBeam; b++) begin
+        ndb_em_chain_own(b, own);
+        record = '0;
+        record.beam = 2'(own[0]);
+        record.is_void = own[1][0];
+        record.frozen = own[2][0];
+        record.timeout = own[3][0];
+        record.fault = own[4][0];
+        record.applied = 8'(own[5]);
+        record.snap = 28'(own[6]);
+        record.e_re = 28'(own[7]);
+        record.e_im = 28'(own[8]);
+        record.q = {28'(own[10]), 28'(own[9])};
+        record.norm = {28'(own[12]), 28'(own[11])};
+        expect_contrib.push_back(record);
+        ndb_em_chain_update(b, update);
+        reply = '0;
+        reply.beam = 2'(update[0]);
+        reply.is_void = update[1][0];
+        reply.trip = update[2][0];
+        reply.commit = update[3][0];
+        reply.leak = 5'(update[4]);
+        reply.shift = 6'(update[5]);
+        reply.snap = 28'(update[6]);
+        reply.g_re = 24'(update[7]);
+        reply.g_im = 24'(update[8]);
+        expect_update.push_back(reply);
+      end
+    endfunction
+
+    function string contrib_text(input ndb_cascade_pkg::contrib_t record);
+      return $sformatf(
+          "beam %0d snap %h void %0d frozen %0d timeout %0d fault %0d applied %0d e (%0d,%0d) q %0d norm %0d",
+          record.beam, record.snap, record.is_void, record.frozen, record.timeout, record.fault,
+          record.applied, record.e_re, record.e_im, record.q, record.norm);
+    endfunction
+
+    // Below the last role: each contribution record is checked, and its
+    // update record goes back update_delay clocks later
+    function void first_role_records();
+      tb.ext_update_valid = 1'b0;
+      if (deliver_cycle.size() != 0 && deliver_cycle[0] <= cycle) begin
+        tb.ext_update_valid = 1'b1;
+        tb.ext_update = deliver_update.pop_front();
+        tb.ext_update_apply = tb.index + index_t'(2 * 96);
+        void'(deliver_cycle.pop_front());
+      end
+      if (!tb.contrib_valid) return;
+      if (expect_contrib.size() == 0) begin
+        board.error($sformatf("cycle %0d: contribution record not expected", cycle));
+        return;
+      end
+      if (tb.contrib !== expect_contrib[0]) begin
+        board.error($sformatf("cycle %0d: contribution record %s, expected %s", cycle,
+                              contrib_text(tb.contrib), contrib_text(expect_contrib[0])));
+      end
+      contribs_checked++;
+      void'(expect_contrib.pop_front());
+      deliver_update.push_back(expect_update.pop_front());
+      deliver_cycle.push_back(cycle + longint'(update_delay));
+    endfunction
+
+    // One engine in the first role, chip 0 of the chain model's chain of two
+    // chips. The second chip has empty pages, so the sums are chip 0's own,
+    // and it decides with the same settings. Snapshots dropped on chip 0 alone
+    // make records that disagree, which trip the beam.
+    task test_cascade_first();
+      int x_re[64];
+      int x_im[64];
+      logic [NumBeam-1:0] valid;
+      ectl_t ops[NumBeam];
+      bit rejected;
+      bit with_data;
+      int phases = 6;
+      int descriptors = 50;
+      int dropped_snapshots = 0;
+
+      ndb_em_chain(2);
+      reset_dut();
+      tb.role = ndb_cascade_pkg::RoleFirst;
+      tb.ext_update_valid = 1'b0;
+      chain_mode = 1'b1;
+      first_role = 1'b1;
+      traj_with_commit = 1'b1;
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int page = 0; page < 2; page++) begin
+          for (int w = 0; w < 64; w++)
+          write_random_word(b, page, w, rand_range(12, 16), 1'b1, rejected);
+        end
+      end
+      send_all(RUN_THAW, 1'b1, 1'b0);
+
+      for (int phase = 0; phase < phases; phase++) begin
+        wait_idle();
+        while (expect_contrib.size() != 0 || deliver_cycle.size() != 0) @(negedge tb.clk);
+        tick(400);
+        check_status($sformatf("phase %0d start", phase));
+        for (int b = 0; b < NumBeam; b++) apply_setting(b, random_setting(phase));
+        update_delay = rand_range(1, 60);
+        tick(2);
+
+        for (int d = 0; d < descriptors; d++) begin
+          random_events(5, valid, ops);
+          random_snapshot(x_re, x_im);
+          with_data = rand_range(0, 9) < 8;
+          send_dropped = 1'b0;
+          if (rand_range(0, 19) == 0) begin
+            send_dropped = 1'b1;
+            with_data = 1'b0;
+            dropped_snapshots++;
+          end else if (valid == '0) begin
+            with_data = 1'b1;
+          end
+          send(with_data, x_re, x_im, valid, ops);
+          send_dropped = 1'b0;
+          if (rand_range(0, 2) != 0) tick(rand_range(0, 300));
+        end
+        $display("phase %0d: L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d", phase, setting[0].num_aux,
+                 setting[1].num_aux, setting[2].num_aux, setting[3].num_aux, board.updates_seen[0],
+                 board.updates_seen[1], board.updates_seen[2], board.updates_seen[3]);
+      end
+      wait_idle();
+      while (expect_contrib.size() != 0 || deliver_cycle.size() != 0) @(negedge tb.clk);
+      tick(400);
+      check_status("end");
+      for (int b = 0; b < NumBeam; b++) begin
+        int frozen, page, tripped, acquiring, updates, commits, trips;
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        $display("beam %0d: %0d updates, %0d commits, %0d trips checked", b, board.updates_seen[b],
+                 board.commits_seen[b], trips);
+      end
+      $display("%0d contribution records checked, %0d dropped snapshots", contribs_checked,
+               dropped_snapshots);
+      if (expect_contrib.size() != 0) begin
+        board.error($sformatf("%0d contribution records missing", expect_contrib.size()));
+      end
+      check_commit_records();
+    endtask
 
     task test_update_rate();
       int x_re[64];
@@ -2243,6 +2410,7 @@ package ndb_engine_env_pkg;
         "pending_lock_edge": test_pending_lock_edge();
         "cascade_loop": test_cascade_loop();
         "cascade_mark": test_cascade_mark();
+        "cascade_first": test_cascade_first();
         default: board.error($sformatf("unknown test %s", test_name));
       endcase
       finish_test();

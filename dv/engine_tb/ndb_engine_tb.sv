@@ -88,6 +88,10 @@ module ndb_engine_tb;
     rec_update_late = 1'b0;
   end
 
+  assign tb.index = index;
+  assign tb.contrib_valid = contrib_valid;
+  assign tb.contrib = contrib;
+
   always @(posedge tb.clk) begin
     loop_cycle++;
     index <= index + 2;
@@ -105,18 +109,22 @@ module ndb_engine_tb;
       merged <= loop_records[0];
     end
     // A record the test marks late is taken after its A, and a lost one
-    // never arrives
+    // never arrives. Below the last role the test sends the update records.
     rec_update_valid <= 1'b0;
     rec_update_late <= 1'b0;
-    if (decided_valid) begin
+    if (tb.role != ndb_cascade_pkg::RoleLast) begin
+      rec_update_valid <= tb.ext_update_valid;
+      rec_update <= tb.ext_update;
+      rec_update_apply <= tb.ext_update_apply;
+    end else if (decided_valid) begin
       int fault;
       fault = ndb_engine_tb_pkg::ndb_em_loop_fault(int'(decided.snap), int'(decided.beam));
       rec_update_valid <= fault != ndb_engine_tb_pkg::LoopLost;
       rec_update_late <= fault == ndb_engine_tb_pkg::LoopLate;
       rec_update_apply <= (fault == ndb_engine_tb_pkg::LoopLate) ? index
           : index + ndb_pkg::index_t'(2 * ApplyLead);
+      rec_update <= decided;
     end
-    rec_update <= decided;
   end
 
   // The engine's reset stages release rst_n and act on the soft reset one

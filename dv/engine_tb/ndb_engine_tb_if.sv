@@ -20,4 +20,13 @@ interface ndb_engine_tb_if;
   // Cascade role, and the delay of the loopback from records to merged records
   ndb_cascade_pkg::cas_role_e role;
   int merge_delay;
+
+  // Contribution records, and update records from the test in the first and
+  // middle roles
+  index_t index;
+  logic contrib_valid;
+  ndb_cascade_pkg::contrib_t contrib;
+  logic ext_update_valid;
+  ndb_cascade_pkg::update_t ext_update;
+  index_t ext_update_apply;
 endinterface

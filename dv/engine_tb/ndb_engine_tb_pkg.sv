@@ -15,7 +15,7 @@ package ndb_engine_tb_pkg;
     input int num_beam
   );
   import "DPI-C" function void ndb_em_reset();
-  import "DPI-C" function void ndb_em_chain(input int on);
+  import "DPI-C" function void ndb_em_chain(input int chips);
   import "DPI-C" function void ndb_em_loop_fault_set(
     input int snap,
     input int beam,
@@ -29,7 +29,16 @@ package ndb_engine_tb_pkg;
     input int re[64],
     input int im[64],
     input int dropped,
-    input int late_beams
+    input int late_beams,
+    input int index
+  );
+  import "DPI-C" function void ndb_em_chain_own(
+    input  int beam,
+    output int fields[13]
+  );
+  import "DPI-C" function void ndb_em_chain_update(
+    input  int beam,
+    output int fields[9]
   );
   import "DPI-C" function int ndb_em_chain_held(input int beam);
 
