@@ -147,9 +147,12 @@ module ndb_adapt_beams
         end
 
         // Tail finished; a trip clears wa there and asks for a guard pass
-        // here. In cascade roles a trip may come for a beam without a pass.
+        // here. In cascade roles a trip may come for a beam without a pass,
+        // even a frozen one, which the engine owns again until its guard
+        // commit is written.
         if (tail_done_valid && tail_done_beam == 2'(beam)) begin
           if (tail_done_trip) begin
+            frozen[beam]     <= 1'b0;
             busy[beam]       <= 1'b1;
             guard_req[beam]  <= 1'b1;
             guard_wait[beam] <= 1'b1;
