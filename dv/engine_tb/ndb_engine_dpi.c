@@ -99,6 +99,11 @@ void ndb_em_event(int beam, int run, int clear_wa, int page) {
   if (chain) ndb_cascade_adapt_event(chain, (1u << chain_chips) - 1u, beam, run, clear_wa, page);
 }
 
+/* An event on some chips of the chain only, and on no other model */
+void ndb_em_chain_event(int chips, int beam, int run, int clear_wa, int page) {
+  if (chain) ndb_cascade_adapt_event(chain, (unsigned)chips, beam, run, clear_wa, page);
+}
+
 void ndb_em_snapshot(const int *re, const int *im) {
   if (chain) {
     ndb_em_chain_snapshot(re, im, 0, 0, chain_snapshots * 2);

@@ -100,6 +100,7 @@ package ndb_engine_env_pkg;
     // role the test checks the contribution records and sends the updates
     bit chain_mode;
     bit first_role;
+    int event_chips;
     int update_delay;
     ndb_cascade_pkg::contrib_t expect_contrib[$];
     ndb_cascade_pkg::update_t expect_update[$];
@@ -157,6 +158,7 @@ package ndb_engine_env_pkg;
       timeout_pulses = 0;
       chain_mode = 1'b0;
       first_role = 1'b0;
+      event_chips = 0;
       update_delay = 40;
       contribs_checked = 0;
       send_dropped = 1'b0;
@@ -608,7 +610,10 @@ package ndb_engine_env_pkg;
       end
 
       for (int b = 0; b < NumBeam; b++) begin
-        if (event_valid[b]) begin
+        if (event_valid[b] && event_chips != 0) begin
+          ndb_em_chain_event(event_chips, b, int'(event_op[b].run), int'(event_op[b].clear_wa),
+                             int'(event_op[b].page));
+        end else if (event_valid[b]) begin
           ndb_em_event(b, int'(event_op[b].run), int'(event_op[b].clear_wa),
                        int'(event_op[b].page));
         end
@@ -1224,6 +1229,7 @@ package ndb_engine_env_pkg;
       int phases = 6;
       int descriptors = 50;
       int dropped_snapshots = 0;
+      int chip_freezes = 0;
 
       ndb_em_chain(2);
       reset_dut();
@@ -1264,6 +1270,21 @@ package ndb_engine_env_pkg;
           send(with_data, x_re, x_im, valid, ops);
           send_dropped = 1'b0;
           if (rand_range(0, 2) != 0) tick(rand_range(0, 300));
+
+          // Once a phase a beam freezes on this chip alone. Its frozen record
+          // disagrees with the other chip's pass, and the trip acts on the
+          // frozen beam here.
+          if (d == descriptors / 2) begin
+            int beam = rand_range(0, NumBeam - 1);
+            int frozen, page, tripped, acquiring, updates, commits, trips;
+            ndb_em_status(beam, frozen, page, tripped, acquiring, updates, commits, trips);
+            for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+            ops[beam] = make_op(RUN_FREEZE, 1'b0, page[0]);
+            event_chips = 1;
+            send_events(NumBeam'(1) << beam, ops);
+            event_chips = 0;
+            chip_freezes++;
+          end
         end
         $display("phase %0d: L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d", phase, setting[0].num_aux,
                  setting[1].num_aux, setting[2].num_aux, setting[3].num_aux, board.updates_seen[0],
@@ -1279,8 +1300,8 @@ package ndb_engine_env_pkg;
         $display("beam %0d: %0d updates, %0d commits, %0d trips checked", b, board.updates_seen[b],
                  board.commits_seen[b], trips);
       end
-      $display("%0d contribution records checked, %0d dropped snapshots", contribs_checked,
-               dropped_snapshots);
+      $display("%0d contribution records checked, %0d dropped snapshots, %0d freezes of one chip",
+               contribs_checked, dropped_snapshots, chip_freezes);
       if (expect_contrib.size() != 0) begin
         board.error($sformatf("%0d contribution records missing", expect_contrib.size()));
       end

@@ -16,6 +16,13 @@ package ndb_engine_tb_pkg;
   );
   import "DPI-C" function void ndb_em_reset();
   import "DPI-C" function void ndb_em_chain(input int chips);
+  import "DPI-C" function void ndb_em_chain_event(
+    input int chips,
+    input int beam,
+    input int run,
+    input int clear_wa,
+    input int page
+  );
   import "DPI-C" function void ndb_em_loop_fault_set(
     input int snap,
     input int beam,
