@@ -73,8 +73,14 @@ module ndb_adapt_hold
   logic    [NumBeam-1:0]       trip_pend;
   index_t  [NumBeam-1:0]       trip_apply;
 
+  // Passes given up, one count pulse per clock
+  localparam int unsigned ExpiredWidth = $clog2(NumBeam + 1) + 1;
+  logic [ExpiredWidth-1:0] expired_wait;
+
+  assign hold_expired = expired_wait != '0;
+
   // Index of the next clock
-  index_t                      index_ahead;
+  index_t index_ahead;
 
   always_ff @(posedge clk) begin
     index_ahead <= index + IndexWidth'(4);
@@ -197,15 +203,17 @@ module ndb_adapt_hold
       release_pass <= '0;
       applied      <= '0;
       late_update  <= 1'b0;
-      hold_expired <= 1'b0;
+      expired_wait <= '0;
     end else begin
-      wb_valid     <= 1'b0;
+      wb_valid <= 1'b0;
       commit_write <= '0;
       release_pass <= '0;
-      applied      <= '0;
-      trip_valid   <= trip_fire;
-      late_update  <= rec_update_valid && rec_update_late;
-      hold_expired <= (give_up & held_pass) != '0;
+      applied <= '0;
+      trip_valid <= trip_fire;
+      late_update <= rec_update_valid && rec_update_late;
+      expired_wait <= expired_wait + ExpiredWidth'($countones(
+          give_up & held_pass
+      )) - ExpiredWidth'(expired_wait != '0);
       for (int beam = 0; beam < NumBeam; beam++) begin
         if (fire[beam] && !trip_fire[beam]) begin
           // A real update of a record without a pass cannot come from a
