@@ -1218,8 +1218,9 @@ package ndb_engine_env_pkg;
     // One engine in the first role, chip 0 of the chain model's chain of two
     // chips. The second chip has empty pages, so the sums are chip 0's own,
     // and it decides with the same settings. Snapshots dropped on chip 0 alone
-    // make records that disagree, which trip the beam.
-    task test_cascade_first();
+    // make records that disagree, which trip the beam. A middle chip's engine
+    // does the same, its merge being outside the engine.
+    task test_cascade_first(input ndb_cascade_pkg::cas_role_e role);
       int x_re[64];
       int x_im[64];
       logic [NumBeam-1:0] valid;
@@ -1233,7 +1234,7 @@ package ndb_engine_env_pkg;
 
       ndb_em_chain(2);
       reset_dut();
-      tb.role = ndb_cascade_pkg::RoleFirst;
+      tb.role = role;
       tb.ext_update_valid = 1'b0;
       chain_mode = 1'b1;
       first_role = 1'b1;
@@ -2431,7 +2432,8 @@ package ndb_engine_env_pkg;
         "pending_lock_edge": test_pending_lock_edge();
         "cascade_loop": test_cascade_loop();
         "cascade_mark": test_cascade_mark();
-        "cascade_first": test_cascade_first();
+        "cascade_first": test_cascade_first(ndb_cascade_pkg::RoleFirst);
+        "cascade_middle": test_cascade_first(ndb_cascade_pkg::RoleMiddle);
         default: board.error($sformatf("unknown test %s", test_name));
       endcase
       finish_test();
