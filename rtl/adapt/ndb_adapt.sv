@@ -348,6 +348,7 @@ module ndb_adapt
       .con_e_im       (con_e_im),
       .con_q          (con_q),
       .con_norm       (con_norm),
+      .abandon        (hold_trip),
       .contrib_valid  (contrib_valid),
       .contrib        (contrib),
       .record_end     (record_end),

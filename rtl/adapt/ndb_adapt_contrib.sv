@@ -3,7 +3,8 @@
 // The sequencer queues one record per snapshot and beam, already in key
 // order. A pass record waits at the head for its e, q and start norm, which
 // the step stage hands over in pass order. Every other kind leaves as soon as
-// it reaches the head.
+// it reaches the head. A trip that acts on a beam abandons the beam's passes
+// whose records have not left, and their snapshots get frozen records.
 module ndb_adapt_contrib
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
@@ -33,6 +34,9 @@ module ndb_adapt_contrib
     input logic        [AccWidth-1:0] con_q,
     input logic        [AccWidth-1:0] con_norm,
 
+    // Trips acting on a beam in this clock
+    input logic [NumBeam-1:0] abandon,
+
     output logic     contrib_valid,
     output contrib_t contrib,
 
@@ -42,6 +46,7 @@ module ndb_adapt_contrib
 );
 
   localparam int unsigned Depth = 8;
+  localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
   localparam int unsigned PtrWidth = $clog2(Depth);
   localparam int unsigned SumDepth = 4;
   localparam int unsigned SumPtrWidth = $clog2(SumDepth);
@@ -99,6 +104,25 @@ module ndb_adapt_contrib
     end
   end
 
+  // Passes abandoned by a trip, which wait for their sums and leave as frozen
+  // records
+  logic [Depth-1:0] abandoned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      abandoned <= '0;
+    end else begin
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (queue[slot].kind == KindPass && abandon[BeamIndexWidth'(queue[slot].beam)]) begin
+          abandoned[slot] <= 1'b1;
+        end
+      end
+      if (rec_push) begin
+        abandoned[wr_ptr] <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rec_push) begin
       queue[wr_ptr] <= '{
@@ -151,13 +175,13 @@ module ndb_adapt_contrib
   always_ff @(posedge clk) begin
     if (emit) begin
       contrib.beam    <= head.beam;
-      contrib.is_void <= head.kind != KindPass;
-      contrib.frozen  <= head.frozen;
+      contrib.is_void <= head.kind != KindPass || abandoned[rd_ptr];
+      contrib.frozen  <= head.frozen || abandoned[rd_ptr];
       contrib.timeout <= 1'b0;
       contrib.fault   <= head.kind == KindFault;
-      contrib.applied <= head.applied;
+      contrib.applied <= abandoned[rd_ptr] ? '0 : head.applied;
       contrib.snap    <= head.snap;
-      if (head.kind == KindPass) begin
+      if (head.kind == KindPass && !abandoned[rd_ptr]) begin
         contrib.e_re <= head_sums.e_re;
         contrib.e_im <= head_sums.e_im;
         contrib.q    <= head_sums.q;
