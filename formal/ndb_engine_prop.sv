@@ -63,6 +63,7 @@ module ndb_engine_prop
   // Free stimulus
   assign snap.valid       = snap_valid;
   assign snap.has_data    = snap_has_data;
+  assign snap.dropped     = 1'b0;
   assign snap.buffer      = snap_buffer;
   assign snap.index       = snap_index;
   assign snap.event_valid = snap_event_valid;
@@ -93,7 +94,21 @@ module ndb_engine_prop
       .mem          (mem),
       .update_valid (update_valid),
       .update_beam  (update_beam),
-      .update_wa    (update_wa)
+      .update_wa    (update_wa),
+      .role            (ndb_cascade_pkg::RoleStandalone),
+      .hold_timeout    (16'd0),
+      .index           ('0),
+      .contrib_valid   (),
+      .contrib         (),
+      .merged_valid    (1'b0),
+      .merged_ready    (),
+      .merged          ('0),
+      .decided_valid   (),
+      .decided         (),
+      .rec_update_valid(1'b0),
+      .rec_update      ('0),
+      .rec_update_apply('0),
+      .rec_update_late (1'b0)
   );
 
   // Resets as the engine acts on them. The reset port clears the engine's

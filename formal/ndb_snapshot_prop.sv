@@ -65,6 +65,7 @@ module ndb_snapshot_prop
       .clk          (clk),
       .rst_n        (rst_n),
       .soft_rst     (soft_rst),
+      .cascade      (1'b0),
       .in           (elem),
       .cfg          (cfg),
       .drop         (drop),
