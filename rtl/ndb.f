@@ -48,6 +48,7 @@ rtl/adapt/ndb_adapt_mac.sv
 rtl/adapt/ndb_adapt_update_mul.sv
 rtl/adapt/ndb_adapt_update.sv
 rtl/adapt/ndb_adapt_sums.sv
+rtl/adapt/ndb_adapt_norm.sv
 rtl/adapt/ndb_adapt_step.sv
 rtl/adapt/ndb_adapt_tail.sv
 rtl/adapt/ndb_adapt_beams.sv

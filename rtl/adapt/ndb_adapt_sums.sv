@@ -3,8 +3,7 @@
 // The d and u stream of a pass is stored in one of two u buffers while the
 // products conj(wa)*u are summed. The sum and the pass's d are handed to the
 // step stage when the last product is in. The step stage sums |u|^2 beside
-// it, clock for clock. We also sum |wa|^2 of the entries the pass streams,
-// the start norm that a cascade role sends in its contribution record.
+// it, clock for clock.
 module ndb_adapt_sums
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
@@ -36,8 +35,7 @@ module ndb_adapt_sums
     output logic                        launch,
     output logic        [SlotWidth-1:0] launch_slot,
     output logic signed [ AccWidth-1:0] sum_a_re,
-    output logic signed [ AccWidth-1:0] sum_a_im,
-    output logic        [ AccWidth-1:0] sum_n
+    output logic signed [ AccWidth-1:0] sum_a_im
 );
 
   localparam int unsigned AccLow = 28;
@@ -100,25 +98,6 @@ module ndb_adapt_sums
     s3_a_im <= (ProdWidth + 1)'(s2_prod[2]) - (ProdWidth + 1)'(s2_prod[3]);
   end
 
-  // Products |wa|^2, re*re and im*im
-  logic signed [Half+WaWidth-1:0] s1_norm_high[2];
-  logic signed [Half+WaWidth:0] s1_norm_low[2];
-  prod_t [1:0] s2_norm;
-  logic [ProdWidth:0] s3_norm;
-
-  always_ff @(posedge clk) begin
-    s1_norm_high[0] <= mul_high(st_wa.re, st_wa.re[WaWidth-1:Half]);
-    s1_norm_low[0]  <= mul_low(st_wa.re, st_wa.re[Half-1:0]);
-    s1_norm_high[1] <= mul_high(st_wa.im, st_wa.im[WaWidth-1:Half]);
-    s1_norm_low[1]  <= mul_low(st_wa.im, st_wa.im[Half-1:0]);
-
-    for (int prod = 0; prod < 2; prod++) begin
-      s2_norm[prod] <= combine(s1_norm_high[prod], s1_norm_low[prod]);
-    end
-
-    s3_norm <= (ProdWidth + 1)'(s2_norm[0]) + (ProdWidth + 1)'(s2_norm[1]);
-  end
-
   // Sums over the pass, low half first with the carry taken into the high
   // half one clock later
   logic [1:0][AccLow-1:0] acc_low;
@@ -145,28 +124,6 @@ module ndb_adapt_sums
       end
     end
   end
-
-  // Norm sum, split the same way. Word 0 streams with wa = 0.
-  logic [AccLow-1:0] norm_low;
-  logic norm_carry;
-  logic [AccWidth-AccLow-1:0] norm_term_high;
-  logic [AccWidth-AccLow-1:0] norm_high;
-
-  always_ff @(posedge clk) begin
-    logic [AccLow:0] low_sum;
-    low_sum = (AccLow + 1)'(s_first[2] ? '0 : norm_low) + (AccLow + 1)'(s3_norm[AccLow-1:0]);
-    if (s_valid[2]) begin
-      norm_low <= low_sum[AccLow-1:0];
-    end
-    norm_carry <= low_sum[AccLow];
-    norm_term_high <= (AccWidth - AccLow)'(s3_norm[ProdWidth:AccLow]);
-    if (s_valid[3]) begin
-      norm_high <= (s_first[3] ? '0 : norm_high) + norm_term_high
-          + (AccWidth - AccLow)'(norm_carry);
-    end
-  end
-
-  assign sum_n = {norm_high, norm_low};
 
   // The low halves are final one clock before the high halves, and the next
   // pass may overwrite them one clock later, so the sums are taken here

@@ -166,8 +166,18 @@ module ndb_adapt_tail
       .launch     (launch),
       .launch_slot(launch_slot),
       .sum_a_re   (sum_a_re),
-      .sum_a_im   (sum_a_im),
-      .sum_n      (sum_n)
+      .sum_a_im   (sum_a_im)
+  );
+
+  // Start norm of each pass, for cascade roles
+  ndb_adapt_norm u_norm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (flush),
+      .st_valid(st_valid),
+      .st_first(st_first),
+      .st_wa   (st_wa),
+      .sum_n   (sum_n)
   );
 
   ndb_adapt_step #(

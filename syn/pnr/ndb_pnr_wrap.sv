@@ -915,8 +915,7 @@ module ndb_pnr_engine_sums
     output logic launch,
     output logic launch_slot,
     output logic signed [55:0] sum_a_re,
-    output logic signed [55:0] sum_a_im,
-    output logic [55:0] sum_n
+    output logic signed [55:0] sum_a_im
 );
   ndb_adapt_sums #(.NumElem(NumElem)) u_unit (.*);
 endmodule
