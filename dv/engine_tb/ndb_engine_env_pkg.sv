@@ -88,13 +88,25 @@ package ndb_engine_env_pkg;
     string test_name;
     int unsigned seed;
     bit debug;
-    bit traj_unchecked;
-    int trajs_unchecked;
+    bit traj_with_commit;
+    int trajs_with_commit;
     int late_pulses;
     int timeout_pulses;
     bit send_dropped;
     int send_late_beams;
     int trip_extra[NumBeam];
+
+    // Cascade tests: the chain model takes the snapshots, and below the last
+    // role the test checks the contribution records and sends the updates
+    bit chain_mode;
+    bit first_role;
+    int event_chips;
+    int update_delay;
+    ndb_cascade_pkg::contrib_t expect_contrib[$];
+    ndb_cascade_pkg::update_t expect_update[$];
+    ndb_cascade_pkg::update_t deliver_update[$];
+    longint deliver_cycle[$];
+    int contribs_checked;
 
     int update_count[NumBeam];
     int stat_update_count[NumBeam];
@@ -140,10 +152,15 @@ package ndb_engine_env_pkg;
       gap_enable = 1'b0;
       track_mode = TrackOff;
       late_descriptors = 0;
-      traj_unchecked = 1'b0;
-      trajs_unchecked = 0;
+      traj_with_commit = 1'b0;
+      trajs_with_commit = 0;
       late_pulses = 0;
       timeout_pulses = 0;
+      chain_mode = 1'b0;
+      first_role = 1'b0;
+      event_chips = 0;
+      update_delay = 40;
+      contribs_checked = 0;
       send_dropped = 1'b0;
       send_late_beams = 0;
       stimulus_digest = DigestStart;
@@ -202,8 +219,15 @@ package ndb_engine_env_pkg;
             if (track_mode != TrackOff) track_commit(int'(commit.beam));
           end
 
-          if (traj.valid && traj_unchecked) begin
-            trajs_unchecked++;
+          // The chain model gives no trajectory records. In the cascade tests
+          // each record must come with a commit write of its beam and weights.
+          if (traj.valid && traj_with_commit) begin
+            trajs_with_commit++;
+            if (!commit.valid || commit.beam != traj.beam || commit.weight != traj.weight) begin
+              board.error($sformatf(
+                          "cycle %0d: trajectory record of beam %0d without its commit", cycle,
+                          traj.beam));
+            end
           end else if (traj.valid) begin
             board.check_traj(int'(traj.beam), traj.update_count, longint'(traj.index), traj.weight,
                              cycle);
@@ -212,6 +236,7 @@ package ndb_engine_env_pkg;
 
           digest_outputs();
 
+          if (first_role) first_role_records();
           if (tb.stat.late_update) late_pulses++;
           if (tb.stat.hold_timeout) timeout_pulses++;
           for (int b = 0; b < NumBeam; b++) begin
@@ -409,6 +434,9 @@ package ndb_engine_env_pkg;
       tb.soft_rst = 1'b0;
       tb.role = ndb_cascade_pkg::RoleStandalone;
       tb.merge_delay = 20;
+      tb.ext_update_valid = 1'b0;
+      tb.ext_update = '0;
+      tb.ext_update_apply = '0;
       tb.pending_valid = '0;
       tb.pending_page = '0;
       snap.valid = 1'b0;
@@ -582,18 +610,22 @@ package ndb_engine_env_pkg;
       end
 
       for (int b = 0; b < NumBeam; b++) begin
-        if (event_valid[b]) begin
+        if (event_valid[b] && event_chips != 0) begin
+          ndb_em_chain_event(event_chips, b, int'(event_op[b].run), int'(event_op[b].clear_wa),
+                             int'(event_op[b].page));
+        end else if (event_valid[b]) begin
           ndb_em_event(b, int'(event_op[b].run), int'(event_op[b].clear_wa),
                        int'(event_op[b].page));
         end
       end
       if (has_data) begin
         board.snapshot_index[ndb_em_snapshots()] = index_next;
-        if (send_late_beams != 0) ndb_em_chain_snapshot(x_re, x_im, 0, send_late_beams);
+        if (chain_mode) ndb_em_chain_snapshot(x_re, x_im, 0, send_late_beams, int'(index_next));
         else ndb_em_snapshot(x_re, x_im);
       end else if (send_dropped) begin
-        ndb_em_chain_snapshot(x_re, x_im, 1, 0);
+        ndb_em_chain_snapshot(x_re, x_im, 1, 0, int'(index_next));
       end
+      if (first_role && (has_data || send_dropped)) chain_records();
       board.collect();
 
       if (debug) begin
@@ -862,8 +894,7 @@ package ndb_engine_env_pkg;
     // One engine in the last role, looped back on itself, against the cascade
     // model's chain of one chip. Some snapshots are dropped, and some update
     // records are taken late or lost, only on beams whose guard never trips,
-    // because the model does not act on a late trip. The chain model gives no
-    // trajectory records, so they are counted and not checked here.
+    // because the model does not act on a late trip.
     task test_cascade_loop();
       int x_re[64];
       int x_im[64];
@@ -881,7 +912,8 @@ package ndb_engine_env_pkg;
       ndb_em_chain(1);
       reset_dut();
       tb.role = ndb_cascade_pkg::RoleLast;
-      traj_unchecked = 1'b1;
+      chain_mode = 1'b1;
+      traj_with_commit = 1'b1;
       for (int b = 0; b < NumBeam; b++) begin
         for (int page = 0; page < 2; page++) begin
           for (int w = 0; w < 64; w++)
@@ -946,7 +978,7 @@ package ndb_engine_env_pkg;
         $display("beam %0d: %0d updates, %0d commits, %0d trips checked", b, board.updates_seen[b],
                  board.commits_seen[b], trips);
       end
-      $display("%0d trajectory records not checked", trajs_unchecked);
+      check_commit_records();
       $display("%0d dropped snapshots, %0d late update records, %0d held passes given up",
                dropped_snapshots, late_pulses, timeout_pulses);
       if (late_pulses != expect_late) begin
@@ -978,7 +1010,8 @@ package ndb_engine_env_pkg;
       ndb_em_chain(1);
       reset_dut();
       tb.role = ndb_cascade_pkg::RoleLast;
-      traj_unchecked = 1'b1;
+      chain_mode = 1'b1;
+      traj_with_commit = 1'b1;
       for (int b = 0; b < NumBeam; b++) begin
         for (int page = 0; page < 2; page++) begin
           for (int w = 0; w < 64; w++) begin
@@ -1076,7 +1109,20 @@ package ndb_engine_env_pkg;
         $display("beam %0d: %0d updates, %0d commits, %0d trips from marks", b,
                  board.updates_seen[b], board.commits_seen[b], trip_extra[b]);
       end
+      check_commit_records();
     endtask
+
+    // One trajectory record per commit, the model having none of its own
+    function void check_commit_records();
+      int commits = 0;
+      for (int b = 0; b < NumBeam; b++) commits += board.commits_seen[b];
+      $display("%0d trajectory records, each with its commit write, for %0d commits",
+               trajs_with_commit, commits);
+      if (trajs_with_commit != commits) begin
+        board.error($sformatf("%0d trajectory records for %0d commits", trajs_with_commit,
+                              commits));
+      end
+    endfunction
 
     // A trip the chain model does not give: an update with wa = 0 and the
     // guard commit of word 0, swapped
@@ -1100,6 +1146,168 @@ package ndb_engine_env_pkg;
       board.commit_queue[beam].push_back(guard);
       trip_extra[beam]++;
     endfunction
+
+    // Chip 0's records of the snapshot just given to the chain model
+    function void chain_records();
+      int own[13];
+      int update[9];
+      ndb_cascade_pkg::contrib_t record;
+      ndb_cascade_pkg::update_t reply;
+      for (int b = 0; b < NumBeam; b++) begin
+        ndb_em_chain_own(b, own);
+        record = '0;
+        record.beam = 2'(own[0]);
+        record.is_void = own[1][0];
+        record.frozen = own[2][0];
+        record.timeout = own[3][0];
+        record.fault = own[4][0];
+        record.applied = 8'(own[5]);
+        record.snap = 28'(own[6]);
+        record.e_re = 28'(own[7]);
+        record.e_im = 28'(own[8]);
+        record.q = {28'(own[10]), 28'(own[9])};
+        record.norm = {28'(own[12]), 28'(own[11])};
+        expect_contrib.push_back(record);
+        ndb_em_chain_update(b, update);
+        reply = '0;
+        reply.beam = 2'(update[0]);
+        reply.is_void = update[1][0];
+        reply.trip = update[2][0];
+        reply.commit = update[3][0];
+        reply.leak = 5'(update[4]);
+        reply.shift = 6'(update[5]);
+        reply.snap = 28'(update[6]);
+        reply.g_re = 24'(update[7]);
+        reply.g_im = 24'(update[8]);
+        expect_update.push_back(reply);
+      end
+    endfunction
+
+    function string contrib_text(input ndb_cascade_pkg::contrib_t record);
+      return $sformatf(
+          "beam %0d snap %h void %0d frozen %0d timeout %0d fault %0d applied %0d e (%0d,%0d) q %0d norm %0d",
+          record.beam, record.snap, record.is_void, record.frozen, record.timeout, record.fault,
+          record.applied, record.e_re, record.e_im, record.q, record.norm);
+    endfunction
+
+    // Below the last role: each contribution record is checked, and its
+    // update record goes back update_delay clocks later
+    function void first_role_records();
+      tb.ext_update_valid = 1'b0;
+      if (deliver_cycle.size() != 0 && deliver_cycle[0] <= cycle) begin
+        tb.ext_update_valid = 1'b1;
+        tb.ext_update = deliver_update.pop_front();
+        tb.ext_update_apply = tb.index + index_t'(2 * 96);
+        void'(deliver_cycle.pop_front());
+      end
+      if (!tb.contrib_valid) return;
+      if (expect_contrib.size() == 0) begin
+        board.error($sformatf("cycle %0d: contribution record not expected", cycle));
+        return;
+      end
+      if (tb.contrib !== expect_contrib[0]) begin
+        board.error($sformatf("cycle %0d: contribution record %s, expected %s", cycle,
+                              contrib_text(tb.contrib), contrib_text(expect_contrib[0])));
+      end
+      contribs_checked++;
+      void'(expect_contrib.pop_front());
+      deliver_update.push_back(expect_update.pop_front());
+      deliver_cycle.push_back(cycle + longint'(update_delay));
+    endfunction
+
+    // One engine in the first role, chip 0 of the chain model's chain of two
+    // chips. The second chip has empty pages, so the sums are chip 0's own,
+    // and it decides with the same settings. Snapshots dropped on chip 0 alone
+    // make records that disagree, which trip the beam. A middle chip's engine
+    // does the same, its merge being outside the engine.
+    task test_cascade_first(input ndb_cascade_pkg::cas_role_e role);
+      int x_re[64];
+      int x_im[64];
+      logic [NumBeam-1:0] valid;
+      ectl_t ops[NumBeam];
+      bit rejected;
+      bit with_data;
+      int phases = 6;
+      int descriptors = 50;
+      int dropped_snapshots = 0;
+      int chip_freezes = 0;
+
+      ndb_em_chain(2);
+      reset_dut();
+      tb.role = role;
+      tb.ext_update_valid = 1'b0;
+      chain_mode = 1'b1;
+      first_role = 1'b1;
+      traj_with_commit = 1'b1;
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int page = 0; page < 2; page++) begin
+          for (int w = 0; w < 64; w++)
+          write_random_word(b, page, w, rand_range(12, 16), 1'b1, rejected);
+        end
+      end
+      send_all(RUN_THAW, 1'b1, 1'b0);
+
+      for (int phase = 0; phase < phases; phase++) begin
+        wait_idle();
+        while (expect_contrib.size() != 0 || deliver_cycle.size() != 0) @(negedge tb.clk);
+        tick(400);
+        check_status($sformatf("phase %0d start", phase));
+        for (int b = 0; b < NumBeam; b++) apply_setting(b, random_setting(phase));
+        update_delay = rand_range(1, 60);
+        tick(2);
+
+        for (int d = 0; d < descriptors; d++) begin
+          random_events(5, valid, ops);
+          random_snapshot(x_re, x_im);
+          with_data = rand_range(0, 9) < 8;
+          send_dropped = 1'b0;
+          if (rand_range(0, 19) == 0) begin
+            send_dropped = 1'b1;
+            with_data = 1'b0;
+            dropped_snapshots++;
+          end else if (valid == '0) begin
+            with_data = 1'b1;
+          end
+          send(with_data, x_re, x_im, valid, ops);
+          send_dropped = 1'b0;
+          if (rand_range(0, 2) != 0) tick(rand_range(0, 300));
+
+          // Once a phase a beam freezes on this chip alone. Its frozen record
+          // disagrees with the other chip's pass, and the trip acts on the
+          // frozen beam here.
+          if (d == descriptors / 2) begin
+            int beam = rand_range(0, NumBeam - 1);
+            int frozen, page, tripped, acquiring, updates, commits, trips;
+            ndb_em_status(beam, frozen, page, tripped, acquiring, updates, commits, trips);
+            for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+            ops[beam] = make_op(RUN_FREEZE, 1'b0, page[0]);
+            event_chips = 1;
+            send_events(NumBeam'(1) << beam, ops);
+            event_chips = 0;
+            chip_freezes++;
+          end
+        end
+        $display("phase %0d: L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d", phase, setting[0].num_aux,
+                 setting[1].num_aux, setting[2].num_aux, setting[3].num_aux, board.updates_seen[0],
+                 board.updates_seen[1], board.updates_seen[2], board.updates_seen[3]);
+      end
+      wait_idle();
+      while (expect_contrib.size() != 0 || deliver_cycle.size() != 0) @(negedge tb.clk);
+      tick(400);
+      check_status("end");
+      for (int b = 0; b < NumBeam; b++) begin
+        int frozen, page, tripped, acquiring, updates, commits, trips;
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        $display("beam %0d: %0d updates, %0d commits, %0d trips checked", b, board.updates_seen[b],
+                 board.commits_seen[b], trips);
+      end
+      $display("%0d contribution records checked, %0d dropped snapshots, %0d freezes of one chip",
+               contribs_checked, dropped_snapshots, chip_freezes);
+      if (expect_contrib.size() != 0) begin
+        board.error($sformatf("%0d contribution records missing", expect_contrib.size()));
+      end
+      check_commit_records();
+    endtask
 
     task test_update_rate();
       int x_re[64];
@@ -2224,6 +2432,8 @@ package ndb_engine_env_pkg;
         "pending_lock_edge": test_pending_lock_edge();
         "cascade_loop": test_cascade_loop();
         "cascade_mark": test_cascade_mark();
+        "cascade_first": test_cascade_first(ndb_cascade_pkg::RoleFirst);
+        "cascade_middle": test_cascade_first(ndb_cascade_pkg::RoleMiddle);
         default: board.error($sformatf("unknown test %s", test_name));
       endcase
       finish_test();
