@@ -1466,13 +1466,14 @@ is given by word 0:
      - 1
      - 1
      - 0
-     - A snapshot that the beam skips because it is frozen
+     - A snapshot taken by the chip that the beam skips because it is
+       frozen
    * - Dropped
      - 0
      - 1
      - 0
      - 0
-     - A dropped snapshot
+     - A dropped snapshot, whether or not the beam is frozen
    * - Time-out void
      - 0
      - 1
@@ -1488,9 +1489,12 @@ is given by word 0:
        reset (see Reset of one chip)
 
 ``FAULT`` decides first, so a record with ``FAULT`` set is a trip request
-whatever its other bits. ``FROZEN`` and ``APPLIED`` are always the sender's
-own, and the sums of every kind but a pass are zero. Every other field that
-the kind does not use is sent as zero. A record's key is its
+whatever its other bits. A pass, frozen or trip-request record carries the
+sender's own ``FROZEN`` and ``APPLIED``. A dropped record carries both as
+zero, whatever the beam's state, so it can leave as soon as the records of
+earlier snapshots have left, without waiting for the beam's pending update.
+The sums of every kind but a pass are zero, and every other field that the
+kind does not use is sent as zero. A record's key is its
 beam and snapshot index. Key ``(s1, b1)`` comes before ``(s2, b2)`` when
 ``s1 − s2`` modulo ``2^28``, read as a signed 28-bit number, is negative, or
 when it is zero and ``b1 < b2``.

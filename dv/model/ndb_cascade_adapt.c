@@ -292,10 +292,15 @@ static void contribute(ndb_cascade_adapt *model, int c, int b, uint32_t snapshot
   memset(record, 0, sizeof *record);
   record->beam = b;
   record->snapshot = snapshot & INDEX_MASK;
+  state->held = 0;
+  if (dropped) {
+    /* a dropped record carries no state of the beam */
+    record->is_void = 1;
+    return;
+  }
   record->applied = state->since_clear & APPLIED_MASK;
   record->frozen = state->frozen;
-  state->held = 0;
-  if (state->frozen || dropped) {
+  if (state->frozen) {
     record->is_void = 1;
     return;
   }
