@@ -122,6 +122,8 @@ module ndb_cascade_ret
 
   logic                forward_valid_q;
   logic [RecWidth-1:0] forward_rec_q;
+  logic                forwarded_all_q;
+  logic                unsent;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst || !forward) begin
@@ -133,6 +135,15 @@ module ndb_cascade_ret
       if (translate) forward_rec_q[RecPayloadWidth-1:0] <= ret_in_rec[RecPayloadWidth-1:0] + offset;
     end
   end
+
+  // A record that reaches the engine but lost a word on the way up the chain
+  // did not cross the hop, and it is counted once at its last word.
+  always_ff @(posedge clk) begin
+    if (rx_taken && ret_in_rec[RecStartBit]) forwarded_all_q <= forward;
+    else if (rx_taken) forwarded_all_q <= forwarded_all_q && forward;
+  end
+
+  assign unsent = rx_done && middle && !(forwarded_all_q && forward);
 
   // Decision of a last chip, A = index + 2 * CAS_APPLY_LEAD
   logic                      stamp;
@@ -272,8 +283,8 @@ module ndb_cascade_ret
     queue_fill
   };
 
-  // Drops: a broken record, a decision that finds the queue full, and a
-  // queued record that cannot cross the hop
-  assign drops = 3'(rx_drops) + 3'(stamp && queue_full) + 3'(queue_pop && !send);
+  // Drops: a broken record, a decision that finds the queue full, and an
+  // own or forwarded record that cannot cross the hop
+  assign drops = 3'(rx_drops) + 3'(stamp && queue_full) + 3'(queue_pop && !send) + 3'(unsent);
 
 endmodule
