@@ -1528,14 +1528,18 @@ from ``SNAP_INDEX``. A middle or last chip sends update records, its own or
 forwarded, only while its partial-sum link is aligned, and adds the low 28
 bits of ``CAS_OFFSET`` to ``SNAP_INDEX`` and ``APPLY`` before it sends them. A
 record that cannot cross a hop is discarded and counted in
-``CAS_REC_DROP_CNT``. While a receiver takes no words (the partial-sum link
-unaligned, before the rejoin point, or in the return-link discard after it,
-see Reset of one chip), each ``START`` word that arrives counts one record
-there, and the other words are discarded without a count. A middle chip
-forwards every return-link word that it takes, also one of a broken record,
-one clock after it arrives. It adds the offset to the words in positions 1
-and 2 of the record being received and leaves ``SEQ`` and ``START`` as they
-came. Discards that fall in one clock (for example on both links) count one a
+``CAS_REC_DROP_CNT``. While a receiver takes no words (on the partial-sum
+link while it is unaligned, before the rejoin point, or on the return link in
+the discard after it, see Reset of one chip), each ``START`` word that
+arrives counts one record there, and the other words are discarded without a
+count. A middle chip forwards every return-link word that it takes, also one
+of a broken record, one clock after it arrives. It adds the offset to the
+words in positions 1 and 2 of the record being received and leaves ``SEQ``
+and ``START`` as they came. A middle chip whose partial-sum link is unaligned
+still takes update records and gives them to its own engine, but forwards
+none of their words. An update record that it takes whole but could not
+forward whole counts once, in the clock of its last word. A broken record
+counts only as broken. Discards that fall in one clock (for example on both links) count one a
 clock in the clocks that follow, so ``CAS_REC_DROP_CNT`` can trail them by a
 few clocks.
 
