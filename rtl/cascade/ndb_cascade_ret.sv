@@ -1,8 +1,8 @@
 // Update records of the return link. A first or middle chip assembles the
 // records that arrive on ret_in, gives each to its own engine with the apply
 // index made a full index of this chip, and a middle chip forwards every word
-// it takes up the chain one clock later, with the low bits of CAS_OFFSET
-// added to SNAP_INDEX and APPLY. A last chip stamps each decision of its
+// it takes up the chain one clock later while its link is aligned, with the
+// low bits of CAS_OFFSET added to SNAP_INDEX and APPLY. A last chip stamps each decision of its
 // engine with the apply index, gives it back to the engine and queues it for
 // ret_out, where it leaves translated while the partial-sum link is aligned.
 module ndb_cascade_ret
@@ -136,8 +136,9 @@ module ndb_cascade_ret
     end
   end
 
-  // A record that reaches the engine but lost a word on the way up the chain
-  // did not cross the hop, and it is counted once at its last word.
+  // A record that reaches the own engine with a word held back by an
+  // unaligned link has not crossed the hop. It counts once at its last word,
+  // and a broken record only by the receiver.
   always_ff @(posedge clk) begin
     if (rx_taken && ret_in_rec[RecStartBit]) forwarded_all_q <= forward;
     else if (rx_taken) forwarded_all_q <= forwarded_all_q && forward;
