@@ -13,7 +13,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top ndb_engine_prop ndb_pkg.sv ndb_regmap_pkg.sv ndb_snap_if.sv ndb_commit_if.sv ndb_traj_if.sv ndb_mem_if.sv ndb_page_if.sv ndb_adapt_pkg.sv ndb_engine.sv ndb_adapt.sv ndb_adapt_seq.sv ndb_adapt_mac.sv ndb_adapt_tail.sv ndb_adapt_sums.sv ndb_adapt_step.sv ndb_adapt_update.sv ndb_adapt_update_mul.sv ndb_recip.sv ndb_page_lock.sv ndb_cstore.sv ndb_commit.sv ndb_engine_status.sv ndb_ram_sp.sv ndb_reset_stage.sv fakeram7_256x256.sv ndb_engine_prop.sv
+read_slang -D FORMAL --top ndb_engine_prop ndb_pkg.sv ndb_regmap_pkg.sv ndb_cascade_pkg.sv ndb_snap_if.sv ndb_commit_if.sv ndb_traj_if.sv ndb_mem_if.sv ndb_page_if.sv ndb_adapt_pkg.sv ndb_engine.sv ndb_adapt.sv ndb_adapt_seq.sv ndb_adapt_beams.sv ndb_adapt_contrib.sv ndb_adapt_hold.sv ndb_adapt_decide.sv ndb_adapt_mac.sv ndb_adapt_tail.sv ndb_adapt_sums.sv ndb_adapt_step.sv ndb_adapt_update.sv ndb_adapt_update_mul.sv ndb_recip.sv ndb_page_lock.sv ndb_cstore.sv ndb_commit.sv ndb_commit_hold.sv ndb_engine_status.sv ndb_ram_sp.sv ndb_reset_stage.sv fakeram7_256x256.sv ndb_engine_prop.sv
 prep -top ndb_engine_prop
 
 # Tail cut out, its reports come from free values under the harness contract
@@ -24,6 +24,7 @@ opt_clean
 [files]
 ../rtl/pkg/ndb_pkg.sv
 ../rtl/pkg/ndb_regmap_pkg.sv
+../rtl/cascade/ndb_cascade_pkg.sv
 ../rtl/if/ndb_snap_if.sv
 ../rtl/if/ndb_commit_if.sv
 ../rtl/if/ndb_traj_if.sv
@@ -33,6 +34,10 @@ opt_clean
 ../rtl/adapt/ndb_engine.sv
 ../rtl/adapt/ndb_adapt.sv
 ../rtl/adapt/ndb_adapt_seq.sv
+../rtl/adapt/ndb_adapt_beams.sv
+../rtl/adapt/ndb_adapt_contrib.sv
+../rtl/adapt/ndb_adapt_hold.sv
+../rtl/adapt/ndb_adapt_decide.sv
 ../rtl/adapt/ndb_adapt_mac.sv
 ../rtl/adapt/ndb_adapt_tail.sv
 ../rtl/adapt/ndb_adapt_sums.sv
@@ -43,6 +48,7 @@ opt_clean
 ../rtl/adapt/ndb_page_lock.sv
 ../rtl/adapt/ndb_cstore.sv
 ../rtl/adapt/ndb_commit.sv
+../rtl/adapt/ndb_commit_hold.sv
 ../rtl/adapt/ndb_engine_status.sv
 ../rtl/common/ndb_ram_sp.sv
 ../rtl/common/ndb_reset_stage.sv
