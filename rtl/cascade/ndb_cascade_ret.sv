@@ -1,8 +1,8 @@
 // Update records of the return link. A first or middle chip assembles the
 // records that arrive on ret_in, gives each to its own engine with the apply
 // index made a full index of this chip, and a middle chip forwards every word
-// it takes up the chain one clock later, with the low bits of CAS_OFFSET
-// added to SNAP_INDEX and APPLY. A last chip stamps each decision of its
+// it takes up the chain one clock later while its link is aligned, with the
+// low bits of CAS_OFFSET added to SNAP_INDEX and APPLY. A last chip stamps each decision of its
 // engine with the apply index, gives it back to the engine and queues it for
 // ret_out, where it leaves translated while the partial-sum link is aligned.
 module ndb_cascade_ret
@@ -122,6 +122,8 @@ module ndb_cascade_ret
 
   logic                forward_valid_q;
   logic [RecWidth-1:0] forward_rec_q;
+  logic                forwarded_all_q;
+  logic                unsent;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst || !forward) begin
@@ -133,6 +135,16 @@ module ndb_cascade_ret
       if (translate) forward_rec_q[RecPayloadWidth-1:0] <= ret_in_rec[RecPayloadWidth-1:0] + offset;
     end
   end
+
+  // A record that reaches the own engine with a word held back by an
+  // unaligned link has not crossed the hop. It counts once at its last word,
+  // and a broken record only by the receiver.
+  always_ff @(posedge clk) begin
+    if (rx_taken && ret_in_rec[RecStartBit]) forwarded_all_q <= forward;
+    else if (rx_taken) forwarded_all_q <= forwarded_all_q && forward;
+  end
+
+  assign unsent = rx_done && middle && !(forwarded_all_q && forward);
 
   // Decision of a last chip, A = index + 2 * CAS_APPLY_LEAD
   logic                      stamp;
@@ -272,8 +284,8 @@ module ndb_cascade_ret
     queue_fill
   };
 
-  // Drops: a broken record, a decision that finds the queue full, and a
-  // queued record that cannot cross the hop
-  assign drops = 3'(rx_drops) + 3'(stamp && queue_full) + 3'(queue_pop && !send);
+  // Drops: a broken record, a decision that finds the queue full, and an
+  // own or forwarded record that cannot cross the hop
+  assign drops = 3'(rx_drops) + 3'(stamp && queue_full) + 3'(queue_pop && !send) + 3'(unsent);
 
 endmodule
