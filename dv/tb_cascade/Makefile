@@ -30,7 +30,7 @@ TB_CLASSES := $(filter-out $(TB),$(wildcard $(TB_DIR)/*.sv) $(wildcard $(CAS_DIR
 CSRC := $(MODEL_DIR)/ndb_model.c $(MODEL_DIR)/ndb_dpi.c $(MODEL_DIR)/ndb_scene.c \
         $(MODEL_DIR)/ndb_cal_model.c $(MODEL_DIR)/ndb_engine_model.c $(MODEL_DIR)/ndb_dpi_adapt.c \
         $(MODEL_DIR)/ndb_cascade_model.c $(MODEL_DIR)/ndb_cascade_optimum.c \
-        $(CAS_DIR)/ndb_cascade_dpi.c
+        $(MODEL_DIR)/ndb_cascade_adapt.c $(CAS_DIR)/ndb_cascade_dpi.c $(CAS_DIR)/ndb_cascade_adapt_dpi.c
 CHDR := $(wildcard $(MODEL_DIR)/*.h)
 CC ?= gcc
 CFLAGS_MODEL := -std=c99 -O2 -Wall -I$(MODEL_DIR)

@@ -139,6 +139,8 @@ void ndb_cas_set_shift(int chip, int beam, int shift) {
   ndb_model_set_shift(chip_model[chip], beam, shift);
 }
 
+ndb_model *ndb_cas_chip_model(int chip) { return chip_model[chip]; }
+
 int ndb_cas_event(int chip, long long index, int op) {
   return ndb_model_event(chip_model[chip], (uint64_t)index, (uint32_t)op);
 }

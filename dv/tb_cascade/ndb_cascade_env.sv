@@ -84,6 +84,14 @@ class ndb_cas_env;
       ndb_log::error($sformatf("model: %s", ndb_cas_error()));
       model_failed = 1;
     end
+    begin
+      string text;
+      text = ndb_casad_error();
+      while (text != "") begin
+        ndb_log::error(text);
+        text = ndb_casad_error();
+      end
+    end
     if (cycle > max_cycles && !finished) begin
       ndb_log::error($sformatf("watchdog: test still running after %0d clocks", max_cycles));
       finish("watchdog");

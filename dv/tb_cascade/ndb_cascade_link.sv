@@ -46,6 +46,9 @@ class ndb_cas_link;
   logic [31:0] ret_at[longint];
   logic [31:0] rec_seen[$];
   logic [31:0] ret_seen[$];
+  longint rec_seen_at[$];
+  longint ret_seen_at[$];
+  int ret_total;
   longint beats_seen;
 
   function new(int hop, int latency);
@@ -56,6 +59,7 @@ class ndb_cas_link;
     displaced = 0;
     rec_passed = 0;
     ret_passed = 0;
+    ret_total = 0;
     beats_seen = 0;
     jump_from = -1;
     jump = 0;
@@ -159,7 +163,10 @@ class ndb_cas_link;
     down.in_rec_valid = got.rec_valid;
     down.in_rec = got.rec;
     if (got.valid) beats_seen++;
-    if (got.rec_valid) rec_seen.push_back(got.rec);
+    if (got.rec_valid) begin
+      rec_seen.push_back(got.rec);
+      rec_seen_at.push_back(cycle);
+    end
 
     // return link, same latency
     ret.valid = down.ret_out_valid;
@@ -182,6 +189,10 @@ class ndb_cas_link;
     end
     up.ret_in_valid = ret_got.valid;
     up.ret_in_rec = ret_got.rec;
-    if (ret_got.valid) ret_seen.push_back(ret_got.rec);
+    if (ret_got.valid) begin
+      ret_total++;
+      ret_seen.push_back(ret_got.rec);
+      ret_seen_at.push_back(cycle);
+    end
   endfunction
 endclass

@@ -90,6 +90,116 @@ package ndb_cascade_tb_pkg;
   import "DPI-C" function real ndb_cas_measured(int beam);
   import "DPI-C" function string ndb_cas_error();
 
+  // Distributed adaptation model
+  import "DPI-C" function int ndb_casad_init(
+    int chips,
+    int elems,
+    int beams
+  );
+  import "DPI-C" function void ndb_casad_cfg(
+    int chip,
+    int beam,
+    int num_aux,
+    int commit_period,
+    int acq_mu,
+    int acq_leak,
+    int trk_mu,
+    int trk_leak,
+    int smooth,
+    int acq_len,
+    int delta,
+    int guard
+  );
+  import "DPI-C" function void ndb_casad_base(
+    int chip,
+    longint index_base
+  );
+  import "DPI-C" function void ndb_casad_offset(
+    int chip,
+    longint cas_offset
+  );
+  import "DPI-C" function int ndb_casad_page(
+    real look_deg,
+    int num_aux
+  );
+  import "DPI-C" function int ndb_casad_page_word(
+    int chip,
+    int word,
+    int k
+  );
+  import "DPI-C" function int ndb_casad_model_page(
+    int chip,
+    int beam,
+    int page,
+    int word
+  );
+  import "DPI-C" function void ndb_casad_snap(
+    longint first,
+    int interval_clocks
+  );
+  import "DPI-C" function void ndb_casad_snap_stop(longint first);
+  import "DPI-C" function void ndb_casad_event(
+    longint first,
+    int chips,
+    int beam,
+    int run,
+    int clear,
+    int page
+  );
+  import "DPI-C" function void ndb_casad_void(
+    longint from,
+    longint to
+  );
+  import "DPI-C" function void ndb_casad_void_end(longint to);
+  import "DPI-C" function void ndb_casad_reset_counts(int chip);
+  import "DPI-C" function void ndb_casad_trip(
+    longint from,
+    longint to,
+    int chip
+  );
+  import "DPI-C" function void ndb_casad_run(longint first);
+  import "DPI-C" function void ndb_casad_swap(
+    int chip,
+    int beam,
+    longint index
+  );
+  import "DPI-C" function int ndb_casad_pending(
+    int chip,
+    int beam
+  );
+  import "DPI-C" function int ndb_casad_live(
+    int chip,
+    int beam
+  );
+  import "DPI-C" function int ndb_casad_guard_live(
+    int chip,
+    int beam
+  );
+  import "DPI-C" function longint ndb_casad_last_swap(
+    int chip,
+    int beam
+  );
+  import "DPI-C" function int ndb_casad_live_word(
+    int chip,
+    int beam,
+    int k
+  );
+  import "DPI-C" function longint ndb_casad_snapshots();
+  import "DPI-C" function longint ndb_casad_voids();
+  import "DPI-C" function longint ndb_casad_trip_snapshots();
+  import "DPI-C" function longint ndb_casad_lead(int longest);
+  import "DPI-C" function void ndb_casad_status(
+    int chip,
+    int beam,
+    output int status,
+    output int updates,
+    output int commits,
+    output int trips,
+    output int faults,
+    output int applied
+  );
+  import "DPI-C" function string ndb_casad_error();
+
   class ndb_cas_vifs;
     static virtual ndb_lane_tb_if lane[MaxChips];
     static virtual ndb_axis_tb_if axis[MaxChips];
@@ -113,6 +223,7 @@ package ndb_cascade_tb_pkg;
   `include "ndb_cascade_chip.sv"
   `include "ndb_cascade_link.sv"
   `include "ndb_cascade_env.sv"
+  `include "ndb_cascade_tests_adapt.sv"
   `include "ndb_cascade_tests.sv"
 
 endpackage

@@ -159,6 +159,18 @@ module ndb_cascade_tb_top #(
         .failures()
     );
 
+    // AD_SWAP_INDEX of each beam, every new value handed to the adaptation
+    // model, which puts the chip's next commit live from that index on
+    for (genvar b = 0; b < NumBeam; b++) begin : g_swap_index
+      longint last = -1;
+      always @(negedge clk) begin
+        longint now;
+        now = longint'(u_dut.u_regs.u_status.u_swap_index.index_q[b]);
+        if (lane_if.rst_n && now != last && now != -1) ndb_casad_swap(c, b, now);
+        last = now;
+      end
+    end
+
     initial begin
       ndb_cas_vifs::lane[c] = lane_if;
       ndb_cas_vifs::axis[c] = axis_if;
@@ -211,7 +223,7 @@ module ndb_cascade_tb_top #(
   end
 
   ndb_cas_env   env;
-  ndb_cas_tests tests;
+  ndb_cas_adapt_tests tests;
 
   always @(negedge clk) if (env != null && !env.finished) env.tick();
 

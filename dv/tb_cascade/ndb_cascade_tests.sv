@@ -1,5 +1,7 @@
 // Multi-chip tests, selected by +TEST
 class ndb_cas_tests;
+  typedef logic [31:0] words_t[$];
+
   ndb_cas_env env;
 
   function new(ndb_cas_env env);
@@ -421,76 +423,241 @@ class ndb_cas_tests;
     link.clear_faults();
   endtask
 
-  // Record words forwarded in order, and sequence errors counted on every later hop
+  // Records at a middle chip in a known state: a well-formed record alone
+  // times out at every merge and comes back as a void update, and damaged
+  // records are counted and go no further
   task automatic records();
-    logic [31:0] sent[$];
-    logic [31:0] returned[$];
+    int k;
+    int merge;
+    int lead;
+    int drops;
+    longint offsets[MaxChips];
     longint at;
-    int seq;
+    longint index;
+    logic [31:0] data;
+    logic [27:0] snap;
+    logic [27:0] snaps[$];
+    logic [31:0] words[$];
+    if (env.num_chips < 4) begin
+      ndb_log::error("cas_records needs two middle chips, four chips");
+      return;
+    end
     start(-1, 1);
-    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
-
-    // down the chain, put on the first hop by the testbench
-    at = env.cycle + 20;
-    seq = 0;
-    for (int i = 0; i < 40; i++) begin
-      logic [31:0] word;
-      word = {3'(seq), 1'(i % 8 == 0), 28'(env.rng.next())};
-      env.links[1].inject[at] = word;
-      sent.push_back(word);
-      seq++;
-      at += longint'(env.rng.range(1, 6));
-    end
-    for (int i = 0; i < 40; i++) begin
-      logic [31:0] word;
-      word = {3'(seq), 1'(i % 5 == 0), 28'(env.rng.next())};
-      env.ret_inject[at] = word;
-      returned.push_back(word);
-      seq++;
-      at += longint'(env.rng.range(1, 6));
-    end
-    env.clocks(int'(at - env.cycle) + 200);
-    env.check(env.links[env.num_chips-1].rec_seen == sent, $sformatf(
-              "words reaching the last chip: %0d of %0d, or out of order", env.links[env.num_chips-1].rec_seen.size(),
-              sent.size()));
-    env.check(env.links[1].ret_seen == returned, $sformatf(
-              "words reaching the first chip: %0d of %0d, or out of order", env.links[1].ret_seen.size(),
-              returned.size()));
+    k = 1;
     for (int c = 0; c < env.num_chips; c++) begin
-      env.expect_counter(c, AddrCasSeqErrCnt, 0, "CAS_SEQ_ERR_CNT");
-      env.expect_counter(c, AddrCasRetSeqErrCnt, 0, "CAS_RET_SEQ_ERR_CNT");
+      env.clear_cascade(c);
+      clear_record_counts(c);
+    end
+    for (int c = 1; c < env.num_chips; c++) env.chips[c].read_offset(offsets[c]);
+    env.chips[k].apb.rd(AddrCasTimeout, data);
+    merge = int'(data[CasTimeoutMergeLsb+:CasTimeoutMergeWidth]);
+    env.chips[env.num_chips-1].apb.rd(AddrCasApplyLead, data);
+    lead = int'(data[CasApplyLeadLeadLsb+:CasApplyLeadLeadWidth]);
+    for (int c = 1; c < env.num_chips; c++) begin
+      env.links[c].rec_seen.delete();
+      env.links[c].rec_seen_at.delete();
+      env.links[c].ret_seen.delete();
+      env.links[c].ret_seen_at.delete();
     end
 
-    // one word lost on the first hop and one on the last return hop
-    env.links[1].rec_drop[env.links[1].rec_passed + 3] = 1;
-    env.links[env.num_chips-1].ret_drop[env.links[env.num_chips-1].ret_passed + 3] = 1;
+    // a frozen record of beam 0 from the first chip, alone at the middle
+    // chip's merge: it leaves as a time-out void after CAS_TIMEOUT.MERGE,
+    // every later merge times out too, and the last chip sends a void update
+    snap = 28'(env.rng.next());
+    snaps.push_back(snap);
     at = env.cycle + 20;
-    for (int i = 0; i < 10; i++) begin
-      env.links[1].inject[at] = {3'(seq), 1'b1, 28'(i)};
-      env.ret_inject[at] = {3'(seq), 1'b1, 28'(i)};
-      seq++;
-      at += 3;
+    words = contribution(0, 1, snap);
+    for (int i = 0; i < 8; i++) put_rec(k, at + i, {3'(i), words[i][28:0]});
+    env.clocks(20 + 8 + env.num_chips * (merge + 40) + 2 * lead + 200);
+    for (int c = k + 1; c < env.num_chips; c++) begin
+      logic [27:0] own_snap;
+      longint first_sent;
+      own_snap = snap;
+      for (int j = 1; j < c; j++) own_snap -= 28'(offsets[j]);
+      check_contribution(c, 0, 8, 0, 28'h1C, own_snap, "time-out void of a record alone");
+      if (env.links[c].rec_seen_at.size() > 0 && c == k + 1) begin
+        first_sent = env.links[c].rec_seen_at[0] - env.hop_latency[c];
+        env.check(first_sent >= at + 7 + merge, $sformatf(
+                  "chip %0d sent the time-out void in clock %0d, the record was complete in %0d and MERGE is %0d",
+                  k, first_sent, at + 7, merge));
+      end
     end
-    env.clocks(int'(at - env.cycle) + 200);
+    check_update(snap, lead, 1, "void update of the time-out void");
     for (int c = 0; c < env.num_chips; c++) begin
-      env.expect_counter(c, AddrCasSeqErrCnt, c >= 1 ? 1 : 0, "CAS_SEQ_ERR_CNT after a lost word");
-      env.expect_counter(c, AddrCasRetSeqErrCnt,
-                         c == env.num_chips - 1 ? 0 : c == 0 ? longint'(FirstCountsRetSeqErr) : 1,
-                         "CAS_RET_SEQ_ERR_CNT after a lost word");
+      env.expect_counter(c, AddrCasMergeTimeoutCnt, c >= k ? 1 : 0, "CAS_MERGE_TIMEOUT_CNT after a record alone");
+      env.expect_counter(c, AddrCasRecDropCnt, 0, "CAS_REC_DROP_CNT after a well-formed record");
+      env.expect_counter(c, AddrCasSeqErrCnt, 0, "CAS_SEQ_ERR_CNT after a well-formed record");
+      env.expect_counter(c, AddrCasRetSeqErrCnt, 0, "CAS_RET_SEQ_ERR_CNT after a well-formed record");
+      env.expect_counter(c, AddrCasFaultCnt, 0, "CAS_FAULT_CNT after a void");
     end
 
-    // a repeated word
-    for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
-    at = env.cycle + 20;
-    seq--;
-    for (int i = 0; i < 4; i++) begin
-      env.links[1].inject[at] = {3'(seq), 1'b1, 28'(i)};
-      if (i != 1) seq++;
-      at += 3;
+    // damaged records at the middle chip's input, numbered on from word 8
+    for (int c = 1; c < env.num_chips; c++) begin
+      env.links[c].rec_seen.delete();
+      env.links[c].rec_seen_at.delete();
+      env.links[c].ret_seen.delete();
+      env.links[c].ret_seen_at.delete();
     end
-    env.clocks(int'(at - env.cycle) + 200);
-    for (int c = 1; c < env.num_chips; c++)
-      env.expect_counter(c, AddrCasSeqErrCnt, 2, "CAS_SEQ_ERR_CNT after a repeated word");
+    at = env.cycle + 20;
+    drops = 0;
+
+    // a clock without a word before the last word
+    words = contribution(0, 1, 28'(env.rng.next()));
+    for (int i = 0; i < 7; i++) put_rec(k, at + i, {3'(8 + i), words[i][28:0]});
+    drops++;
+    at += 40;
+
+    // a START word before the record is complete, then a whole record
+    words = contribution(0, 1, 28'(env.rng.next()));
+    for (int i = 0; i < 4; i++) put_rec(k, at + i, {3'(15 + i), words[i][28:0]});
+    snap = 28'(env.rng.next());
+    words = contribution(0, 1, snap);
+    for (int i = 0; i < 8; i++) put_rec(k, at + 4 + i, {3'(19 + i), words[i][28:0]});
+    drops++;
+    at += 40;
+
+    // the last word out of sequence
+    words = contribution(0, 1, 28'(env.rng.next()));
+    for (int i = 0; i < 8; i++) put_rec(k, at + i, {3'(i == 7 ? 27 + i + 1 : 27 + i), words[i][28:0]});
+    drops++;
+    at += 40;
+
+    // a word outside any record, in sequence
+    put_rec(k, at, {3'(27 + 8 + 1), 1'b0, 28'h0ABCDEF});
+    drops++;
+    at += 40;
+    env.clocks(int'(at - env.cycle) + env.num_chips * (merge + 40) + 2 * lead + 200);
+
+    env.expect_counter(k, AddrCasRecDropCnt, drops, "CAS_REC_DROP_CNT after damaged records");
+    env.expect_counter(k, AddrCasSeqErrCnt, 1, "CAS_SEQ_ERR_CNT after a word out of sequence");
+    for (int c = k + 1; c < env.num_chips; c++) begin
+      logic [27:0] own_snap;
+      own_snap = snap;
+      for (int j = 1; j < c; j++) own_snap -= 28'(offsets[j]);
+      check_contribution(c, 0, 8, 8, 28'h1C, own_snap, "the whole record after the damaged one");
+      env.expect_counter(c, AddrCasRecDropCnt, 0, "CAS_REC_DROP_CNT after the middle chip");
+      env.expect_counter(c, AddrCasSeqErrCnt, 0, "CAS_SEQ_ERR_CNT after the middle chip");
+    end
+    check_update(snap, lead, 1, "void update after the damaged records");
+
+    // an update record put on the middle chip's return input matches no
+    // held pass, and every hop above adds its CAS_OFFSET to its indices
+    for (int c = 1; c < env.num_chips; c++) begin
+      env.links[c].ret_seen.delete();
+      env.links[c].ret_seen_at.delete();
+    end
+    snap = 28'(env.rng.next());
+    env.chips[k+1].apb.rd64(AddrIndexLo, index);
+    words = update_words(1, 0, snap, 28'(index + 2 * 4000));
+    begin
+      logic [27:0] first_snap;
+      logic [27:0] first_apply;
+      int next_seq;
+      next_seq = env.links[k+2].ret_total;
+      at = env.cycle + 20;
+      for (int i = 0; i < 5; i++) put_ret(k + 1, at + i, {3'(next_seq + i), words[i][28:0]});
+      env.clocks(200);
+      first_snap = snap;
+      first_apply = 28'(index + 2 * 4000);
+      for (int j = 1; j <= k + 1; j++) begin
+        first_snap += 28'(offsets[j]);
+        first_apply += 28'(offsets[j]);
+      end
+      check_update_at(0, 1, first_snap, first_apply, "update record put on the middle chip's return input");
+    end
+    for (int c = 0; c < env.num_chips; c++) begin
+      env.expect_counter(c, AddrCasRetSeqErrCnt, 0, "CAS_RET_SEQ_ERR_CNT after the return records");
+      env.expect_counter(c, AddrCasLateUpdateCnt, 0, "CAS_LATE_UPDATE_CNT after an update for no pass");
+    end
+  endtask
+
+  task automatic clear_record_counts(int c);
+    env.chips[c].apb.wr(AddrCasRecDropCnt, 0);
+    env.chips[c].apb.wr(AddrCasStaleCnt, 0);
+    env.chips[c].apb.wr(AddrCasDisagreeCnt, 0);
+    env.chips[c].apb.wr(AddrCasMergeTimeoutCnt, 0);
+    env.chips[c].apb.wr(AddrCasLateUpdateCnt, 0);
+    env.chips[c].apb.wr(AddrCasHoldTimeoutCnt, 0);
+    env.chips[c].apb.wr(AddrCasFaultCnt, 0);
+  endtask
+
+  // Words of a void contribution record, START in bit 28
+  function automatic words_t contribution(int beam, bit frozen, logic [27:0] snap);
+    words_t words;
+    words = '{8{32'h0}};
+    words[0] = 32'h1000_0000 | 32'(beam) | 32'(1 << 2) | (frozen ? 32'(1 << 3) : 32'h0);
+    words[1] = {4'h0, snap};
+    return words;
+  endfunction
+
+  function automatic words_t update_words(bit is_void, int beam, logic [27:0] snap, logic [27:0] apply);
+    words_t words;
+    words = '{5{32'h0}};
+    words[0] = 32'h1000_0000 | 32'(beam) | (is_void ? 32'(1 << 2) : 32'h0);
+    words[1] = {4'h0, snap};
+    words[2] = {4'h0, apply};
+    return words;
+  endfunction
+
+  // The words that reached chip c on cas_in_rec since the last clear: one
+  // record of count words in consecutive clocks, numbered on from seq
+  task automatic check_contribution(int c, int from, int count, int seq, logic [27:0] word0,
+                                    logic [27:0] snap, string what);
+    env.check(env.links[c].rec_seen.size() == from + count, $sformatf(
+              "%s: %0d words reached chip %0d, expected %0d", what, env.links[c].rec_seen.size(), c,
+              from + count));
+    if (env.links[c].rec_seen.size() < from + count) return;
+    for (int i = 0; i < count; i++) begin
+      logic [31:0] word;
+      logic [31:0] expected;
+      word = env.links[c].rec_seen[from+i];
+      expected = i == 0 ? {3'(seq + i), 1'b1, word0} : i == 1 ? {3'(seq + i), 1'b0, snap} : {3'(seq + i), 29'h0};
+      env.check(word == expected, $sformatf("%s: word %0d at chip %0d 0x%08h, expected 0x%08h", what, i, c, word,
+                                            expected));
+      if (i > 0)
+        env.check(env.links[c].rec_seen_at[from+i] == env.links[c].rec_seen_at[from+i-1] + 1, $sformatf(
+                  "%s: word %0d at chip %0d not in the clock after word %0d", what, i, c, i - 1));
+    end
+  endtask
+
+  // The update record that reached the first chip last: void, snapshot and
+  // an apply index at most 2 CAS_APPLY_LEAD ahead of the first chip's index
+  task automatic check_update(logic [27:0] snap, int lead, bit is_void, string what);
+    int n;
+    logic [27:0] apply;
+    logic [27:0] ahead;
+    n = env.links[1].ret_seen.size();
+    env.check(n >= 5, $sformatf("%s: %0d return words reached the first chip", what, n));
+    if (n < 5) return;
+    apply = env.links[1].ret_seen[n-3][27:0];
+    check_update_at(n - 5, is_void, snap, apply, what);
+    ahead = apply - 28'(env.chips[0].index_of(env.links[1].ret_seen_at[n-1]));
+    env.check(ahead > 0 && ahead <= 28'(2 * lead), $sformatf(
+              "%s: APPLY %0d samples ahead of the first chip's index when the record arrived, CAS_APPLY_LEAD %0d",
+              what, ahead, lead));
+  endtask
+
+  task automatic check_update_at(int from, bit is_void, logic [27:0] snap, logic [27:0] apply, string what);
+    logic [31:0] expected[5];
+    if (env.links[1].ret_seen.size() < from + 5) begin
+      ndb_log::error($sformatf("%s: only %0d return words reached the first chip", what,
+                               env.links[1].ret_seen.size()));
+      return;
+    end
+    expected = '{{4'h1, 28'(is_void ? 4 : 0)}, {4'h0, snap}, {4'h0, apply}, 32'h0, 32'h0};
+    for (int i = 0; i < 5; i++) begin
+      logic [31:0] word;
+      word = env.links[1].ret_seen[from+i];
+      if (i > 0) begin
+        env.check(word[31:29] == env.links[1].ret_seen[from+i-1][31:29] + 3'd1, $sformatf(
+                  "%s: return word %0d out of sequence", what, i));
+        env.check(env.links[1].ret_seen_at[from+i] == env.links[1].ret_seen_at[from+i-1] + 1, $sformatf(
+                  "%s: return word %0d not in the clock after word %0d", what, i, i - 1));
+      end
+      env.check(word[28:0] == expected[i][28:0], $sformatf(
+                "%s: return word %0d at the first chip 0x%08h, expected payload 0x%08h", what, i, word,
+                expected[i]));
+    end
   endtask
 
   // One chip's soft reset mid-stream: the others run on, it rejoins at the next marker
