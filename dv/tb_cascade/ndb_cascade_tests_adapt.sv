@@ -531,7 +531,9 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
       env.check(data == 32'(ResetIrqEnable), $sformatf("chip %0d: IRQ_ENABLE 0x%08h after rst_n", c, data));
     end
 
-    // read-back of random values, reserved bits of CAS_APPLY_LEAD read zero
+    // read-back of random values in soft reset, reserved bits of
+    // CAS_APPLY_LEAD read zero, and a change outside soft reset is refused
+    for (int c = 0; c < env.num_chips; c++) env.chips[c].soft_reset(1);
     for (int i = 0; i < 8; i++) begin
       int c;
       logic [31:0] lead;
@@ -548,8 +550,20 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
       env.check(data == timeout, $sformatf("chip %0d: CAS_TIMEOUT wrote 0x%08h, read 0x%08h", c, timeout, data));
     end
     for (int c = 0; c < env.num_chips; c++) begin
+      bit err;
       env.chips[c].apb.wr(AddrCasApplyLead, 32'(SpecApplyLead));
       env.chips[c].apb.wr(AddrCasTimeout, {16'(SpecHoldTimeout), 16'(SpecMergeTimeout)});
+      env.chips[c].soft_reset(0);
+      env.chips[c].apb.write(AddrCasApplyLead, 32'(SpecApplyLead + 1), err);
+      env.check(err, $sformatf("chip %0d: CAS_APPLY_LEAD changed outside soft reset without PSLVERR", c));
+      env.chips[c].apb.write(AddrCasTimeout, {16'(SpecHoldTimeout), 16'(SpecMergeTimeout + 1)}, err);
+      env.check(err, $sformatf("chip %0d: CAS_TIMEOUT changed outside soft reset without PSLVERR", c));
+      env.chips[c].apb.rd(AddrCasApplyLead, data);
+      env.check(data == 32'(SpecApplyLead), $sformatf("chip %0d: CAS_APPLY_LEAD 0x%08h after a refused write", c,
+                                                      data));
+      env.chips[c].apb.rd(AddrCasTimeout, data);
+      env.check(data == {16'(SpecHoldTimeout), 16'(SpecMergeTimeout)}, $sformatf(
+                "chip %0d: CAS_TIMEOUT 0x%08h after a refused write", c, data));
     end
 
     // a chain with every beam frozen, then a trip request for beam 0 at the last chip
