@@ -599,7 +599,7 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     env.check(data == 32'(1) << IrqStatusCasFaultLsb, $sformatf("last chip: IRQ_ENABLE read 0x%08h", data));
     env.chips[last].apb.wr(AddrIrqStatus, ~(32'(1) << IrqStatusCasFaultLsb));
     env.chips[last].apb.rd(AddrIrqStatus, data);
-    env.check(data[IrqStatusCasFaultLsb] == 1'b1, "last chip: IRQ_STATUS.CAS_FAULT cleared by writing zero to it");
+    env.check(data[IrqStatusCasFaultLsb] == 1'b1, "last chip: IRQ_STATUS.CAS_FAULT not set after a write of zero to it");
     env.chips[last].apb.wr(AddrIrqStatus, 32'(1) << IrqStatusCasFaultLsb);
     env.chips[last].apb.rd(AddrIrqStatus, data);
     env.check(data[IrqStatusCasFaultLsb] == 1'b0, "last chip: IRQ_STATUS.CAS_FAULT not cleared by W1C");
