@@ -51,8 +51,12 @@ rtl/adapt/ndb_adapt_sums.sv
 rtl/adapt/ndb_adapt_step.sv
 rtl/adapt/ndb_adapt_tail.sv
 rtl/adapt/ndb_adapt_seq.sv
+rtl/adapt/ndb_adapt_contrib.sv
+rtl/adapt/ndb_adapt_hold.sv
+rtl/adapt/ndb_adapt_decide.sv
 rtl/adapt/ndb_adapt.sv
 rtl/adapt/ndb_commit.sv
+rtl/adapt/ndb_commit_hold.sv
 rtl/adapt/ndb_page_lock.sv
 rtl/adapt/ndb_cstore.sv
 rtl/adapt/ndb_engine_status.sv
@@ -62,6 +66,11 @@ rtl/cascade/ndb_cascade_delay.sv
 rtl/cascade/ndb_cascade_rx.sv
 rtl/cascade/ndb_cascade_elastic.sv
 rtl/cascade/ndb_cascade_sum.sv
-rtl/cascade/ndb_cascade_rec.sv
+rtl/cascade/ndb_cascade_rec_rx.sv
+rtl/cascade/ndb_cascade_rec_tx.sv
+rtl/cascade/ndb_cascade_rec_fifo.sv
+rtl/cascade/ndb_cascade_merge.sv
+rtl/cascade/ndb_cascade_ret.sv
+rtl/cascade/ndb_cascade_records.sv
 rtl/cascade/ndb_cascade.sv
 rtl/top/ndb_top.sv

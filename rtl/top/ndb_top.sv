@@ -370,6 +370,19 @@ module ndb_top
       .out     (partials)
   );
 
+  // Records between the engine and the cascade's record path
+  logic     rec_contrib_valid;
+  contrib_t rec_contrib;
+  logic     rec_merged_valid;
+  logic     rec_merged_ready;
+  contrib_t rec_merged;
+  logic     rec_decided_valid;
+  update_t  rec_decided;
+  logic     rec_update_valid;
+  update_t  rec_update;
+  index_t   rec_update_apply;
+  logic     rec_update_late;
+
   // Cascade links, partial-sum adder and final rounding
   ndb_cascade #(
       .NumBeam(NumBeam)
@@ -397,7 +410,20 @@ module ndb_top
       .ret_in_valid     (ret_in_valid),
       .ret_in_rec       (ret_in_rec),
       .ret_out_valid    (ret_out_valid),
-      .ret_out_rec      (ret_out_rec)
+      .ret_out_rec      (ret_out_rec),
+      .index            (ingest_stat.index),
+      .frame            (raw_stream.valid && raw_stream.frame),
+      .contrib_valid    (rec_contrib_valid),
+      .contrib          (rec_contrib),
+      .merged_valid     (rec_merged_valid),
+      .merged_ready     (rec_merged_ready),
+      .merged           (rec_merged),
+      .decided_valid    (rec_decided_valid),
+      .decided          (rec_decided),
+      .rec_update_valid (rec_update_valid),
+      .rec_update       (rec_update),
+      .rec_update_apply (rec_update_apply),
+      .rec_update_late  (rec_update_late)
   );
 
   logic [NumBeam-1:0]      beam_drop;
@@ -445,6 +471,7 @@ module ndb_top
       .clk          (clk),
       .rst_n        (snapshot_rst_n),
       .soft_rst     (snapshot_soft_rst),
+      .cascade      (cas_cfg.role != RoleStandalone),
       .in           (cal_stream),
       .cfg          (adapt_cfg),
       .drop         (snap_drop),
@@ -471,7 +498,21 @@ module ndb_top
       .mem          (mem_engine),
       .update_valid (update_valid),
       .update_beam  (update_beam),
-      .update_wa    (update_wa)
+      .update_wa    (update_wa),
+      .role            (cas_cfg.role),
+      .hold_timeout    (cas_cfg.timeout_hold),
+      .index           (ingest_stat.index),
+      .contrib_valid   (rec_contrib_valid),
+      .contrib         (rec_contrib),
+      .merged_valid    (rec_merged_valid),
+      .merged_ready    (rec_merged_ready),
+      .merged          (rec_merged),
+      .decided_valid   (rec_decided_valid),
+      .decided         (rec_decided),
+      .rec_update_valid(rec_update_valid),
+      .rec_update      (rec_update),
+      .rec_update_apply(rec_update_apply),
+      .rec_update_late (rec_update_late)
   );
 
   always_comb begin
