@@ -104,6 +104,7 @@ static int64_t shortest_lead;
 static uint32_t counted_updates[CHIPS][BEAMS];
 static uint32_t counted_commits[CHIPS][BEAMS];
 static uint32_t counted_trips[CHIPS][BEAMS];
+static int64_t counted_live[CHIPS][BEAMS];
 
 static char errors[ERROR_RING][256];
 static int error_head;
@@ -184,6 +185,7 @@ int ndb_casad_init(int chips, int elems, int beams) {
       last_swap[c][b] = -1;
       guard_live[c][b] = 0;
       counted_updates[c][b] = counted_commits[c][b] = counted_trips[c][b] = 0;
+      counted_live[c][b] = 0;
     }
   }
   error_head = error_tail = 0;
@@ -491,7 +493,7 @@ void ndb_casad_swap(int chip, int beam, long long index) {
 
 int ndb_casad_pending(int chip, int beam) { return fifo_size(&fifo[chip][beam]); }
 
-int ndb_casad_live(int chip, int beam) { return (int)live_count[chip][beam]; }
+int ndb_casad_live(int chip, int beam) { return (int)(live_count[chip][beam] - counted_live[chip][beam]); }
 
 int ndb_casad_guard_live(int chip, int beam) { return (int)guard_live[chip][beam]; }
 
@@ -530,7 +532,7 @@ void ndb_casad_reset_counts(int chip) {
     counted_updates[chip][b] = s.updates;
     counted_commits[chip][b] = s.commits;
     counted_trips[chip][b] = s.trips;
-    live_count[chip][b] = 0;
+    counted_live[chip][b] = live_count[chip][b];
     guard_live[chip][b] = 0;
     last_swap[chip][b] = -1;
   }

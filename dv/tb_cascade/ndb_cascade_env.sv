@@ -16,6 +16,9 @@ class ndb_cas_env;
 
   // CAS_LAG above the measured lag, inside the on-time window
   int lag_extra[MaxChips];
+
+  // CAS_TIMEOUT written with the role when not zero
+  logic [31:0] cas_timeout[MaxChips];
   int shift[MaxBeam];
   logic [31:0] ret_inject[longint];
 
@@ -38,6 +41,7 @@ class ndb_cas_env;
       chips[c].lane_vif.rst_n = 1'b1;
       hop_latency[c] = 0;
       lag_extra[c] = 0;
+      cas_timeout[c] = '0;
     end
     for (int k = 1; k < num_chips; k++) links[k] = new(k, 0);
     chips[0].link_vif.in_valid = 1'b0;
@@ -247,6 +251,7 @@ class ndb_cas_env;
     chip.soft_reset(1);
     chip.apb.wr(AddrCasCtrl, 32'(role_of(c)));
     chip.apb.wr(AddrCasLag, 32'(lag));
+    if (cas_timeout[c] != '0) chip.apb.wr(AddrCasTimeout, cas_timeout[c]);
     for (int b = 0; b < num_beam; b++) begin
       chip.apb.wr(AddrBeamCfg + 18'(4 * b), 32'(shift[b]));
       ndb_cas_set_shift(c, b, shift[b]);

@@ -233,45 +233,67 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     ndb_casad_run(2 * (env.cycle - 200));
   endtask
 
-  // Engine registers, AD_SWAP_INDEX and the active bank against the model
-  task automatic check_engines(string when);
-    for (int c = 0; c < env.num_chips; c++) begin
-      for (int b = 0; b < env.num_beam; b++) begin
-        int status, updates, commits, trips, faults, applied;
-        int mask;
-        logic [17:0] offset;
-        logic [31:0] data;
-        longint swap;
-        offset = 18'(BeamStride * b);
-        ndb_casad_status(c, b, status, updates, commits, trips, faults, applied);
-        // the acquisition setting is the last chip's alone
-        mask = c == env.num_chips - 1 ? 'hF : 'h7;
-        env.chips[c].apb.rd(AddrAdStatus + offset, data);
-        env.check((int'(data) & mask) == (status & mask), $sformatf(
-                  "chip %0d beam %0d %s: AD_STATUS 0x%0h, model 0x%0h", c, b, when, data, status));
-        env.expect_counter(c, AddrAdUpdateCnt + offset, updates, $sformatf("AD_UPDATE_CNT[%0d] %s", b, when));
-        env.expect_counter(c, AddrAdCommitCnt + offset, commits, $sformatf("AD_COMMIT_CNT[%0d] %s", b, when));
-        env.expect_counter(c, AddrAdTripCnt + offset, trips, $sformatf("AD_TRIP_CNT[%0d] %s", b, when));
-        env.check(ndb_casad_pending(c, b) == 0, $sformatf("chip %0d beam %0d %s: %0d model commits never went live",
-                                                        c, b, when, ndb_casad_pending(c, b)));
-        env.check(ndb_casad_live(c, b) == commits, $sformatf(
-                  "chip %0d beam %0d %s: %0d commits went live, the model made %0d", c, b, when,
-                  ndb_casad_live(c, b), commits));
-        if (ndb_casad_live(c, b) == 0) continue;
-        env.chips[c].apb.rd64(AddrAdSwapIndexLo + offset, swap);
-        env.check(swap == ndb_casad_last_swap(c, b), $sformatf(
-                  "chip %0d beam %0d %s: AD_SWAP_INDEX %0d, the last swap seen %0d", c, b, when, swap,
-                  ndb_casad_last_swap(c, b)));
-        for (int k = 0; k < 4 * env.num_elem; k++) begin
-          env.chips[c].apb.rd(WinWeightActiveBase + 18'(4 * (64 * b + k)), data);
-          if (data != 32'(ndb_casad_live_word(c, b, k))) begin
-            ndb_log::error($sformatf("chip %0d beam %0d %s: active weight %0d 0x%08h, last commit 0x%08h", c, b,
-                                     when, k, data, ndb_casad_live_word(c, b, k)));
-            break;
-          end
+  // Engine registers, AD_SWAP_INDEX and the active bank against the model,
+  // read on every chip at once. Between snapshots the counters hold still
+  // for about 290 clocks, too short for the active banks, which are read
+  // only once the beams are frozen.
+  task automatic check_engines(string when, bit weights = 1);
+    fork
+      begin
+        for (int c = 0; c < env.num_chips; c++) begin
+          automatic int chip_id = c;
+          fork
+            check_chip_engine(chip_id, when, weights);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
+  task automatic check_chip_engine(int c, string when, bit weights);
+    for (int b = 0; b < env.num_beam; b++) begin
+      int status, updates, commits, trips, faults, applied;
+      int mask;
+      logic [17:0] offset;
+      logic [31:0] data;
+      longint swap;
+      offset = 18'(BeamStride * b);
+      ndb_casad_status(c, b, status, updates, commits, trips, faults, applied);
+      // the acquisition setting is the last chip's alone
+      mask = c == env.num_chips - 1 ? 'hF : 'h7;
+      env.chips[c].apb.rd(AddrAdStatus + offset, data);
+      env.check((int'(data) & mask) == (status & mask), $sformatf(
+                "chip %0d beam %0d %s: AD_STATUS 0x%0h, model 0x%0h", c, b, when, data, status));
+      env.expect_counter(c, AddrAdUpdateCnt + offset, updates, $sformatf("AD_UPDATE_CNT[%0d] %s", b, when));
+      env.expect_counter(c, AddrAdCommitCnt + offset, commits, $sformatf("AD_COMMIT_CNT[%0d] %s", b, when));
+      env.expect_counter(c, AddrAdTripCnt + offset, trips, $sformatf("AD_TRIP_CNT[%0d] %s", b, when));
+      env.check(ndb_casad_pending(c, b) == 0, $sformatf("chip %0d beam %0d %s: %0d model commits not live", c, b,
+                                                      when, ndb_casad_pending(c, b)));
+      env.check(ndb_casad_live(c, b) == commits, $sformatf(
+                "chip %0d beam %0d %s: %0d commits went live, the model made %0d", c, b, when,
+                ndb_casad_live(c, b), commits));
+      if (ndb_casad_live(c, b) == 0) continue;
+      env.chips[c].apb.rd64(AddrAdSwapIndexLo + offset, swap);
+      env.check(swap == ndb_casad_last_swap(c, b), $sformatf(
+                "chip %0d beam %0d %s: AD_SWAP_INDEX %0d, the last swap seen %0d", c, b, when, swap,
+                ndb_casad_last_swap(c, b)));
+      if (!weights) continue;
+      for (int k = 0; k < 4 * env.num_elem; k++) begin
+        env.chips[c].apb.rd(WinWeightActiveBase + 18'(4 * (64 * b + k)), data);
+        if (data != 32'(ndb_casad_live_word(c, b, k))) begin
+          ndb_log::error($sformatf("chip %0d beam %0d %s: active weight %0d 0x%08h, last commit 0x%08h", c, b,
+                                   when, k, data, ndb_casad_live_word(c, b, k)));
+          break;
         end
       end
     end
+  endtask
+
+  // Waits for the quiet clocks after a snapshot's updates and brings the model up to them
+  task automatic settle();
+    wait_quiet();
+    ndb_casad_run(2 * (env.cycle - 300));
   endtask
 
   typedef struct {
@@ -371,12 +393,20 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     longint voids;
     counts_t counts[MaxChips];
     env.max_cycles = 600000;
+
+    // each merge waits 48 clocks longer than the one before, so that a
+    // time-out void from the chip before reaches it before its own time-out.
+    // HOLD covers the last chip's MERGE plus CAS_APPLY_LEAD on every chip.
+    for (int c = 0; c < env.num_chips; c++)
+      env.cas_timeout[c] = {16'(SpecHoldTimeout + 48 * env.num_chips),
+                            16'(SpecMergeTimeout + 48 * (c > 0 ? c - 1 : 0))};
     adapt_start();
     last = env.num_chips - 1;
     r = env.num_chips == 2 ? 0 : 1;
     wait_snapshots(Before);
     for (int c = 0; c < env.num_chips; c++) clear_adapt_counts(c);
-    check_engines("before the soft reset");
+    settle();
+    check_engines("before the soft reset", 0);
 
     // soft reset between two snapshots, once every update is written back
     voids = ndb_casad_voids();
@@ -410,7 +440,8 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     thaw_u = env.cycle + 400;
     common_thaw(thaw_u);
     env.wait_u(snap_after(thaw_u) + After * Interval + 600);
-    check_engines("after the thaw");
+    settle();
+    check_engines("after the thaw", 0);
     for (int c = 0; c < env.num_chips; c++) expect_counts(c, no_counts(), "after the thaw");
 
     // rst_n of the same chip: its frozen records disagree at the next merge
