@@ -233,7 +233,8 @@ bind ndb_regs ndb_regs_chk u_regs_chk (
     .irq_enable(irq_enable),
     .irq(irq),
     .soft_rst_early(soft_rst),
-    .ctrl_soft_rst(ctrl[CtrlSoftResetLsb])
+    .ctrl_soft_rst(ctrl[CtrlSoftResetLsb]),
+    .cas_cfg(cas_cfg)
 );
 
 bind ndb_top ndb_top_chk #(
@@ -350,8 +351,10 @@ bind ndb_engine ndb_adapt_chk #(
     .page_last     (page_bus.last),
     .page_do_commit(page_bus.do_commit),
     .page_beam     (page_bus.beam),
-    .commit_valid  (commit.valid),
-    .commit_beam   (commit.beam),
+    .commit_valid  (formed_bus.valid),
+    .commit_beam   (formed_bus.beam),
+    .write_valid   (commit.valid),
+    .write_beam    (commit.beam),
     .commit_owned  (commit.owned),
     .frozen        (frozen),
     .page_sel      (page_sel),
@@ -363,6 +366,32 @@ bind ndb_engine ndb_adapt_chk #(
     .mem_write     (mem.write),
     .mem_addr      (mem.addr),
     .mem_done      (mem.done)
+);
+
+bind ndb_adapt_contrib ndb_adapt_contrib_chk #(
+    .NumBeam(NumBeam)
+) u_adapt_contrib_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .contrib_valid(contrib_valid),
+    .contrib      (contrib)
+);
+
+bind ndb_adapt_hold ndb_adapt_hold_chk #(
+    .NumBeam(NumBeam)
+) u_adapt_hold_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .held        (held),
+    .fire        (fire),
+    .hold_valid  (hold_valid),
+    .hold_beam   (hold_beam),
+    .wb_valid    (wb_valid),
+    .wb_beam     (wb_beam),
+    .applied     (applied),
+    .commit_write(commit_write)
 );
 
 bind ndb_covariance ndb_covariance_chk #(
