@@ -1740,7 +1740,13 @@ cascade section of the specification without reading the RTL.
        firmware bring-up (roles, a measured lag per hop in chain order, then
        one common start), the scoreboard, and a model of each beam's holding
        register for tests with random ``tready``
-   * - ``ndb_cascade_tests.sv``
+   * - ``ndb_cascade_adapt_dpi.c``
+     - The distributed adaptation of every chip in ``ndb_cascade_adapt.c``:
+       block-diagonal pages, snapshots formed from each chip's lane stimulus
+       (``z = 8x`` with the reset equalizer), engine events, planned void
+       and tripping snapshots, and each chip's commits, which go live in its
+       full-rate model at the index that ``AD_SWAP_INDEX`` takes
+   * - ``ndb_cascade_tests.sv``, ``ndb_cascade_tests_adapt.sv``
      - The tests below
 
 ``make -C dv/tb_cascade test`` (part of ``make test``) builds both sizes and
@@ -1809,12 +1815,22 @@ reading.
        its old offset and lag, and with four chips the last chip's latency
        must meet 128 clocks
    * - ``cas_records``
-     - 40 record words down the chain and 40 back up must arrive in order at
-       the far end, with no sequence error. Then one word lost on the first
-       hop must count once on every later chip, one word lost on the last
-       return hop once on every earlier chip (the first chip by the rule of
-       ``cas_first_ret_seq``), and two repeated words twice on every later
-       chip
+     - Four chips with every beam frozen and no snapshots. A well-formed
+       frozen record put on the first middle chip's ``cas_in_rec`` must
+       leave it as one time-out void (``VOID``, ``FROZEN``, ``TIMEOUT``, its
+       snapshot index less that hop's ``CAS_OFFSET``) no earlier than
+       ``CAS_TIMEOUT.MERGE`` clocks after its last word, time out again at
+       every later merge, and come back to the first chip as a void update
+       record with its own snapshot index and an apply index at most
+       ``2·CAS_APPLY_LEAD`` ahead, words in consecutive clocks and in
+       sequence. Then four damaged records (a clock without a word before
+       the last word, a ``START`` word before the record is complete, the
+       last word out of sequence, a word outside any record) must count 4 in
+       ``CAS_REC_DROP_CNT`` and 1 in ``CAS_SEQ_ERR_CNT`` of that chip and go
+       no further, while the whole record that follows the second one goes
+       through. An update record put on the second middle chip's ``ret_in``
+       matches no held pass and must reach the first chip with both hops'
+       offsets added to its indices
    * - ``cas_soft_reset``
      - A soft reset of the first chip (two chips) or the first middle chip
        (four) for 200 clocks mid-stream. Chips before it stay clean, the
@@ -1900,12 +1916,80 @@ reading.
        the release of ``rst_n`` must each fail it once, and in clock 4 not
        at all. The expected failures are then taken back from the error
        count, and any other error fails the test
+   * - ``cas_adapt``
+     - Every chip adapts through the real links from a random start: random
+       hop latencies, shifts, stimulus, look direction and bank weights.
+       Firmware brings the chain up, reads ``CAS_OFFSET``, writes each chip's
+       page of the block-diagonal GSC (one look constraint over the array,
+       ``L = 15`` small and 31 full) and the engine settings, sets
+       ``SNAP_NEXT`` of one instant and ``SNAP_INTERVAL`` 512 on every chip,
+       and thaws every beam with clear-wa at one instant. The commit period
+       is 2 (small) or ``b + 1`` for beam ``b`` (full). After 40 snapshots
+       every beam is frozen at one instant. Every beam beat of every chip
+       must match the chain model with each chip's commits live from the
+       index ``AD_SWAP_INDEX`` took, every commit must go live on the same
+       instant on every chip, and ``AD_STATUS``, ``AD_UPDATE_CNT``,
+       ``AD_COMMIT_CNT``, ``AD_TRIP_CNT``, ``AD_SWAP_INDEX`` and the active
+       bank must match ``ndb_cascade_adapt`` on every chip. Every record
+       counter, ``SNAP_DROP_CNT``, ``LATE_CMD_CNT`` and ``CAS_FAULT`` must
+       stay zero and no beat may be incomplete
+   * - ``cas_adapt_reset``
+     - As ``cas_adapt``, with each later chip's ``CAS_TIMEOUT.MERGE`` 48
+       clocks above the one before and ``HOLD`` covering the last. After 10
+       snapshots, chip 1 (four chips) or chip 0 (two) goes into soft reset
+       for 600 clocks between two snapshots. Every beam must trip on every
+       chip with its guard commit live, ``GUARD_TRIP`` and ``TRIPPED`` set,
+       ``CAS_FAULT`` and ``irq`` on the last chip, ``CAS_FAULT_CNT`` one per
+       beam, ``CAS_MERGE_TIMEOUT_CNT`` of the next chip one per beam and void
+       snapshot, ``CAS_HOLD_TIMEOUT_CNT`` of the chip before the same, and
+       every other record counter zero. After a common thaw the chain must
+       adapt bit-exact again. Then the same chip's ``rst_n``: firmware sets
+       its role, lag, engine registers and pages again in a soft reset and
+       starts its snapshots on the chain's instants, its frozen records must
+       disagree at the next merge (``CAS_DISAGREE_CNT`` one per beam), every
+       beam must trip on every chip again, and the chain must adapt
+       bit-exact after a second common thaw
+   * - ``cas_adapt_regs``
+     - Reset values of ``CAS_APPLY_LEAD`` (96) and ``CAS_TIMEOUT`` (``MERGE``
+       112, ``HOLD`` 224) from the specification and ``ndb_regs.h``, the
+       seven record counters and ``IRQ_STATUS.CAS_FAULT`` zero, read-back of
+       random values in soft reset, and PSLVERR with no change outside it.
+       A trip request put on the last chip's ``cas_in_rec`` times out alone
+       at its merge and trips beam 0 on every chip. ``CAS_FAULT_CNT`` and
+       ``IRQ_STATUS.CAS_FAULT`` must then be set on the last chip only,
+       ``irq`` must follow ``IRQ_ENABLE`` bit 17, a write of zero must leave
+       the bit and a write of one clear it. A word outside any record must
+       count in ``CAS_REC_DROP_CNT``, and a write must clear each counter
+       that counted
    * - ``cas_null``
      - Two full-size chips with the quantized LCMV weights of the
        32-element array (dv/model/ndb_cascade_optimum.c) at shift 20. Tones
        at the user and the two interferer angles at −200, 0 and 200 MHz,
        measured on the last chip's beam 0 over 2,048 samples each. Every null
        must lie at least 50 dB below the main lobe
+
+Until the record path was built, ``cas_records`` sent arbitrary words down
+and up the chain and expected every middle chip to forward them unchanged,
+with each lost or repeated word counted on every later hop. The record
+protocol replaces that rule: a middle chip now takes only whole records,
+merges them with its own and sends its own numbering on, and the last chip
+decides instead of forwarding. An arbitrary word is therefore counted and
+dropped at the first chip that receives it, so the old checks no longer
+hold. The test keeps its name and now puts well-formed and damaged records
+at a middle chip in a known state (beams frozen, no snapshots, so its own
+record FIFO is empty) and checks what leaves it and what it counts.
+
+The adaptation tests learn where each commit went live as the top-level
+testbench does. A probe in ``ndb_cascade_tb_top.sv`` reads each chip's
+``AD_SWAP_INDEX`` flops through their hierarchical name every clock, and
+each new value puts that chip's next model commit into its full-rate model
+as a bank swap at that index. At the end the ``AD_SWAP_INDEX`` read
+through APB must equal the last value the probe saw. The model runs each
+snapshot when a swap needs it, so no commit is expected before the
+snapshot that makes it. Events, void snapshots and the snapshot that a
+reset chip's trip request meets are planned by the test in instants
+(twice the stream position), so a chip whose index restarts after
+``rst_n`` changes only its own index base.
 
 Results
 ~~~~~~~
@@ -1984,8 +2068,24 @@ Open points of these tests
   clock is not named) is not tested.
 * The backpressure test runs random ``tready`` only, without the long runs
   and held-low beams of the top-level ``backpressure`` test.
-* The records of the distributed adaptation are not built, so only the
-  forwarding and the sequence numbers are tested.
+* ``wa`` cannot be read through APB, so the adaptation tests see it
+  through the commits only. Beam 0 of the full build commits every pass,
+  so there every ``wa`` that a pass starts with is checked through ``w``,
+  to the rounding of the commit.
+* After ``rst_n`` of one chip, ``cas_adapt_reset`` checks the disagreement
+  and fault counts only. The merge and hold time-outs then depend on where
+  the reset chip's first snapshot falls against its rejoin, which the
+  model does not follow.
+* ``cas_adapt_regs`` clears by write only the counters that it makes count
+  (``CAS_FAULT_CNT``, ``CAS_MERGE_TIMEOUT_CNT``, ``CAS_REC_DROP_CNT``), and
+  ``CAS_STALE_CNT``, ``CAS_DISAGREE_CNT``, ``CAS_LATE_UPDATE_CNT`` and
+  ``CAS_HOLD_TIMEOUT_CNT`` only when they read zero.
+* ``AD_STATUS.ACQUIRING`` is compared on the last chip only, because the
+  specification gives the acquisition count to the last chip alone.
+* A late update record, a hold time-out in fault-free operation, a stale
+  record and a dropped snapshot are not provoked at the top level. The
+  model's ``disagreement_trip`` and ``void_updates`` cover them in the
+  model alone.
 
 Model of the distributed adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
