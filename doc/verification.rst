@@ -1828,7 +1828,8 @@ reading.
        last word out of sequence, a word outside any record) must count 4 in
        ``CAS_REC_DROP_CNT`` and 1 in ``CAS_SEQ_ERR_CNT`` of that chip and go
        no further, while the whole record that follows the second one goes
-       through. An update record put on the second middle chip's ``ret_in``
+       through. A well-formed record whose key lies before that one's must
+       count once in ``CAS_STALE_CNT`` and go no further. An update record put on the second middle chip's ``ret_in``
        matches no held pass and must reach the first chip with both hops'
        offsets added to its indices
    * - ``cas_soft_reset``

@@ -553,10 +553,12 @@ class ndb_cas_tests;
     drops++;
     at += 40;
 
-    // a START word before the record is complete, then a whole record
+    // a START word before the record is complete, then a whole record,
+    // whose key must come after the first record's to pass the stale check
     words = contribution(0, 1, 28'(env.rng.next()));
     for (int i = 0; i < 4; i++) put_rec(k, at + i, {3'(15 + i), words[i][28:0]});
-    snap = 28'(env.rng.next());
+    snap = snaps[0] + 28'(2 * env.rng.range(1024, 4096));
+    snaps.push_back(snap);
     words = contribution(0, 1, snap);
     for (int i = 0; i < 8; i++) put_rec(k, at + 4 + i, {3'(19 + i), words[i][28:0]});
     drops++;
@@ -585,6 +587,20 @@ class ndb_cas_tests;
       env.expect_counter(c, AddrCasSeqErrCnt, 0, "CAS_SEQ_ERR_CNT after the middle chip");
     end
     check_update(snap, lead, 1, "void update after the damaged records");
+
+    // a well-formed record whose key is not after the last pop is stale
+    for (int c = 1; c < env.num_chips; c++) begin
+      env.links[c].rec_seen.delete();
+      env.links[c].rec_seen_at.delete();
+    end
+    words = contribution(0, 1, snaps[1] - 28'(2 * 512));
+    at = env.cycle + 20;
+    for (int i = 0; i < 8; i++) put_rec(k, at + i, {3'(37 + i), words[i][28:0]});
+    env.clocks(20 + 8 + merge + 200);
+    env.expect_counter(k, AddrCasStaleCnt, 1, "CAS_STALE_CNT after a record before the last pop");
+    env.expect_counter(k, AddrCasRecDropCnt, drops, "CAS_REC_DROP_CNT after a stale record");
+    env.check(env.links[k+1].rec_seen.size() == 0, $sformatf("a stale record: chip %0d sent %0d words on", k,
+                                                             env.links[k+1].rec_seen.size()));
 
     // an update record put on the middle chip's return input matches no
     // held pass, and every hop above adds its CAS_OFFSET to its indices
