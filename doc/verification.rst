@@ -2050,6 +2050,75 @@ seed, and the reduced tests share the hop latencies that seed draws (2, 7 and
 5 clocks) except ``cas_link_errors`` (16 on every hop) and
 ``cas_late_release`` (4, 13 and 10).
 
+Results of the adaptation and record tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These were measured on the RTL of commit ``2209288`` (record path, engine
+cascade mode, registers and the checkers that follow the record protocol).
+``make -C dv/tb_cascade test JOBS=2`` gave 28 passed and 5 failed, every
+failure listed in ``dv/tb_cascade/known_fail.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Outcome
+   * - ``cas_adapt`` (small, full), ``cas_records``
+     - Passed
+   * - ``cas_adapt_reset`` (small, full), ``cas_adapt_regs``
+     - Stopped by the weight bank checker (``a_commit_owned``) at the guard
+       commit that a ``TRIP`` update record writes into a frozen beam. The
+       Apply rules of the record protocol ask for that commit on every chip
+       that takes the record, whether or not it holds a pass, so the checker
+       and the specification disagree
+   * - ``cas_soft_reset_inputs`` (small, full)
+     - Its record-word half checks the forwarding of single words after a
+       soft reset, a rule that the record protocol replaced. It needs
+       rewriting like ``cas_records``
+
+To see past the weight bank checker, the two stopped tests were also run in
+a local build that turns that checker's assertions off with ``$assertoff``
+from a bind file outside the repository (``make -C dv/tb_cascade
+build-small BUILD_small=... PARAMS="... bind file"``). There both passed
+with seed 1 on both sizes. These local runs are no substitute for the
+listed runs above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure (seed 1)
+     - Small (four chips)
+     - Full (two chips)
+   * - Commits live per beam in ``cas_adapt`` (40 snapshots)
+     - 22 (``K = 2``)
+     - 43, 22, 15, 11 (``K = 1`` to 4)
+   * - Samples from a snapshot to the swap of its commit
+     - 444 to 446
+     - 420 to 620
+   * - Beats checked per chip in ``cas_adapt``
+     - 25,232 to 25,263
+     - 59,445 and 59,460
+   * - Clocks from the soft reset to every beam tripped (``cas_adapt_reset``)
+     - 740
+     - 824
+   * - Void snapshots while the reset chip was away
+     - 2
+     - 2
+   * - Clocks from the reset chip's first snapshot to every beam tripped
+       after ``rst_n``
+     - 240
+     - 312
+
+The bit-exact check was tried once against a deliberate model error in a
+local build: with the model's acquisition leakage shift at 7 instead of the
+6 written to the chips, ``cas_adapt`` (small) failed on one LSB at the
+beats after the second commit. In the local build of commit ``2209288``
+the four new tests of the small build also passed with seeds 2 to 4 (hop
+latencies from 0 to 16), and ``cas_adapt`` and ``cas_adapt_reset`` of the
+full build with seeds 2 and 3.
+
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
