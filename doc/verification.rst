@@ -2112,7 +2112,7 @@ listed runs above.
      - 312
 
 The bit-exact check was tried once against a deliberate model error in a
-local build: with the model's acquisition leakage shift at 7 instead of the
+local build on the RTL of commit ``b76f318``: with the model's acquisition leakage shift at 7 instead of the
 6 written to the chips, ``cas_adapt`` (small) failed on one LSB at the
 beats after the second commit. In the local build of commit ``2209288``
 the four new tests of the small build also passed with seeds 2 to 4 (hop
@@ -2160,9 +2160,9 @@ Open points of these tests
 Model of the distributed adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The distributed adaptation has no RTL yet, so it is so far checked in the
-model alone, by ``cascade_adapt_test`` in ``make -C dv/model test`` (part of
-``make test``). The model and its tests were written from the Multi-chip
+The model of the distributed adaptation is checked on its own by
+``cascade_adapt_test`` in ``make -C dv/model test`` (part of ``make
+test``), and drives the adaptation tests of the cascade testbench above. The model and its tests were written from the Multi-chip
 cascade section of the specification, Distributed adaptation arithmetic
 included. They take the record protocol's timing (apply index, time-outs,
 sequence numbers) as given and inject its outcomes: a drop, a merge
