@@ -1621,6 +1621,15 @@ clock of ``A`` is abandoned, and its snapshot gets a frozen record, because
 the chips that held the tripped pass start no pass of the beam before ``A``
 and are frozen from ``A`` on.
 
+On a chip where the beam is already frozen in the clock of ``A`` (firmware
+froze it, or it has been frozen since ``rst_n``), the shadow bank belongs to
+firmware. The ``TRIP`` then clears ``wa_c`` and ``APPLIED``, sets
+``AD_STATUS.TRIPPED`` and counts ``AD_TRIP_CNT`` with the interrupt, but runs
+no commit-only pass, so nothing is written to the shadow and nothing swaps.
+For example, a chip that comes out of ``rst_n`` with every beam frozen while
+the others adapt makes every adapting beam trip, and only the chips that were
+adapting put ``w = wd_c`` live.
+
 A ``TRIP`` record that is not on time acts at once, at the first free pass
 slot, and counts in ``CAS_LATE_UPDATE_CNT``. Any other update record that is
 not on time leaves the pass unapplied and counts in ``CAS_LATE_UPDATE_CNT``.
@@ -1939,11 +1948,15 @@ The thaw that follows reloads it in either case.
        its next record disagrees and trips the beam. A late trip acts at
        once (Record protocol, Apply)
 
-A chain of one chip in the last role gives bit for bit the ``wa``, ``e``,
-``p``, ``g``, ``h`` and commits of a standalone engine on the same snapshots,
-a snapshot dropped on every chip acting as one that never came. It differs in
-three ways only: the guard tests the norm one update later, every commit
-swaps, and a trip writes only the guard commit.
+An engine in the last role whose own contribution records come back to it
+unchanged as its merged records (a chain of one, which the engine testbench
+builds by looping the engine's record ports) gives bit for bit the ``wa``,
+``e``, ``p``, ``g``, ``h`` and commits of a standalone engine on the same
+snapshots, a snapshot dropped on every chip acting as one that never came. It
+differs in three ways only: the guard tests the norm one update later, every
+commit swaps, and a trip writes only the guard commit. A real chain has at
+least two chips, because the merge of a last chip pops a record that has no
+upstream partner only by the time-out, as a void.
 
 For example, take two chips at ``APPLIED = 17`` and reset settings, with
 ``p`` marked for reload. The first chip sends ``E = (1200, −340)``, ``Q =
