@@ -449,7 +449,7 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     wait_status(all_chips(), StatusFrozen | StatusTripped, 12000, "every beam tripped after rst_n");
     env.wait_u(env.cycle + 600);
     ndb_casad_run(2 * (env.cycle - 200));
-    check_trip("after rst_n");
+    check_trip("after rst_n", r);
     merging = r == 0 ? 1 : r;
     env.expect_counter(merging, AddrCasDisagreeCnt, env.num_beam, "CAS_DISAGREE_CNT after rst_n of a chip");
     env.expect_counter(last, AddrCasFaultCnt, env.num_beam, "CAS_FAULT_CNT after rst_n of a chip");
@@ -468,9 +468,10 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     while (env.cycle % FramePeriod != (SnapPhase + 440) % FramePeriod) env.clocks(1);
   endtask
 
-  // Every beam of every chip tripped, its guard commit live, the cascade
-  // fault raised on the last chip
-  task automatic check_trip(string when);
+  // Every beam of every chip tripped, the cascade fault raised on the last
+  // chip, and a guard commit live on every chip but one whose beams were
+  // already frozen, whose shadow belongs to firmware
+  task automatic check_trip(string when, int frozen_chip = -1);
     int last;
     last = env.num_chips - 1;
     check_engines(when);
@@ -481,13 +482,19 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
                 "chip %0d %s: IRQ_STATUS.GUARD_TRIP 0x%0h, expected 0x%0h", c, when,
                 status[IrqStatusGuardTripLsb+:4], all_beams()));
       expect_fault_irq(c, c == last, when);
-      for (int b = 0; b < env.num_beam; b++)
-        env.check(ndb_casad_guard_live(c, b) > 0, $sformatf("chip %0d beam %0d %s: no guard commit went live",
-                                                           c, b, when));
+      for (int b = 0; b < env.num_beam; b++) begin
+        if (c == frozen_chip)
+          env.check(ndb_casad_guard_live(c, b) == 0, $sformatf(
+                    "chip %0d beam %0d %s: a guard commit went live on a frozen beam", c, b, when));
+        else
+          env.check(ndb_casad_guard_live(c, b) > 0, $sformatf("chip %0d beam %0d %s: no guard commit went live",
+                                                             c, b, when));
+      end
     end
     env.check(env.chips[last].apb_vif.irq == 1'b1, $sformatf(
               "%s: irq of the last chip low with CAS_FAULT enabled", when));
-    env.check(ndb_casad_trip_snapshots() > 0, $sformatf("%s: the model saw no tripping snapshot", when));
+    if (frozen_chip < 0)
+      env.check(ndb_casad_trip_snapshots() > 0, $sformatf("%s: the model saw no tripping snapshot", when));
   endtask
 
   // rst_n of chip r while the others adapt. Firmware brings it back in a soft
@@ -509,6 +516,9 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     chip.index_known = 0;
     ndb_cas_reset_chip(r);
     ndb_casad_reset_counts(r);
+
+    // rst_n leaves every beam frozen on page 0 with wa cleared
+    for (int b = 0; b < env.num_beam; b++) ndb_casad_event(2 * reset_u, 1 << r, b, RunFreeze, 1, 0);
     env.clocks(100);
     chip.lane_vif.rst_n = 1'b1;
     chip.release_cycle = env.cycle;
@@ -529,7 +539,6 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     first_snap = snap_after(env.cycle + 200);
     snap_start(1 << r, first_snap);
     ndb_casad_void_end(2 * first_snap);
-    ndb_casad_trip(2 * first_snap, 2 * (first_snap + 4 * FramePeriod), r);
     ndb_log::info($sformatf("chip %0d: rst_n at %0d, rejoined at %0d, first snapshot at %0d", r, reset_u,
                             rejoin, first_snap));
   endtask
