@@ -1947,9 +1947,10 @@ reading.
        adapt bit-exact again. Then the same chip's ``rst_n``: firmware sets
        its role, lag, engine registers and pages again in a soft reset and
        starts its snapshots on the chain's instants, its frozen records must
-       disagree at the next merge (``CAS_DISAGREE_CNT`` one per beam), every
-       beam must trip on every chip again, and the chain must adapt
-       bit-exact after a second common thaw
+       disagree at the next merge (``CAS_DISAGREE_CNT`` one per beam), and
+       every beam must trip on every chip again, with a guard commit on
+       every chip but the reset one, whose frozen beams take none. The chain
+       must adapt bit-exact after a second common thaw
    * - ``cas_adapt_regs``
      - Reset values of ``CAS_APPLY_LEAD`` (96) and ``CAS_TIMEOUT`` (``MERGE``
        112, ``HOLD`` 224) from the specification and ``ndb_regs.h``, the
@@ -2068,10 +2069,10 @@ failure listed in ``dv/tb_cascade/known_fail.txt``:
      - Passed
    * - ``cas_adapt_reset`` (small, full), ``cas_adapt_regs``
      - Stopped by the weight bank checker (``a_commit_owned``) at the guard
-       commit that a ``TRIP`` update record writes into a frozen beam. The
-       Apply rules of the record protocol ask for that commit on every chip
-       that takes the record, whether or not it holds a pass, so the checker
-       and the specification disagree
+       commit that the engine writes when a ``TRIP`` update record reaches a
+       frozen beam. The specification first asked for that commit on every
+       chip that takes the record, and now gives a beam already frozen no
+       commit-only pass, so it is the engine that is behind
    * - ``cas_soft_reset_inputs`` (small, full)
      - Its record-word half checks the forwarding of single words after a
        soft reset, a rule that the record protocol replaced. It needs
