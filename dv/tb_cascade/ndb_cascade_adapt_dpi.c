@@ -537,10 +537,3 @@ void ndb_casad_reset_counts(int chip) {
     last_swap[chip][b] = -1;
   }
 }
-
-/* wa of a beam as the model holds it, component l, 24-bit parts */
-int ndb_casad_wa(int chip, int beam, int l, int imaginary) {
-  int32_t re[NDB_ENGINE_MAX_AUX], im[NDB_ENGINE_MAX_AUX];
-  ndb_cascade_adapt_wa(model, chip, beam, re, im);
-  return imaginary ? im[l] : re[l];
-}

@@ -9,7 +9,6 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
   localparam int FullAux = 31;
   localparam int StatusFrozen = 1;
   localparam int StatusTripped = 4;
-  localparam int StatusAcquiring = 8;
 
   // reset values of the new registers, from the register table of the specification
   localparam int SpecApplyLead = 96;
@@ -53,10 +52,6 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     index = env.chips[0].index_of(u);
     for (int k = 1; k <= c; k++) index -= cas_offset[k];
     return index;
-  endfunction
-
-  function longint first_index(longint u);
-    return env.chips[0].index_of(u);
   endfunction
 
   // The next snapshot instant at or after u
