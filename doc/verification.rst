@@ -1957,7 +1957,10 @@ reading.
        seven record counters and ``IRQ_STATUS.CAS_FAULT`` zero, read-back of
        random values in soft reset, and PSLVERR with no change outside it.
        A trip request put on the last chip's ``cas_in_rec`` times out alone
-       at its merge and trips beam 0 on every chip. ``CAS_FAULT_CNT`` and
+       at its merge and trips beam 0 on every chip, where it is frozen, so
+       no guard commit may be written (``AD_COMMIT_CNT`` zero,
+       ``AD_SWAP_INDEX`` all ones) while ``AD_TRIP_CNT`` counts and
+       ``TRIPPED`` is set. ``CAS_FAULT_CNT`` and
        ``IRQ_STATUS.CAS_FAULT`` must then be set on the last chip only,
        ``irq`` must follow ``IRQ_ENABLE`` bit 17, a write of zero must leave
        the bit and a write of one clear it. A word outside any record must

@@ -619,8 +619,14 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
       env.expect_counter(c, AddrCasFaultCnt, 0, "CAS_FAULT_CNT of a chip that is not last");
       expect_fault_irq(c, 0, "a chip that is not last");
     end
+    // the beam is frozen on every chip, so the trip writes no guard commit
     for (int c = 0; c < env.num_chips; c++) begin
+      longint swap;
       env.expect_counter(c, AddrAdTripCnt, 1, "AD_TRIP_CNT[0] after the trip update");
+      env.expect_counter(c, AddrAdCommitCnt, 0, "AD_COMMIT_CNT[0] after a trip of a frozen beam");
+      env.chips[c].apb.rd64(AddrAdSwapIndexLo, swap);
+      env.check(swap == -1, $sformatf("chip %0d: AD_SWAP_INDEX[0] %0d after a trip of a frozen beam, no swap expected",
+                                      c, swap));
       env.chips[c].apb.rd(AddrAdStatus, data);
       env.check(data[2] == 1'b1 && data[0] == 1'b1, $sformatf("chip %0d: AD_STATUS[0] 0x%0h after the trip update",
                                                              c, data));
