@@ -2057,10 +2057,10 @@ seed, and the reduced tests share the hop latencies that seed draws (2, 7 and
 Results of the adaptation and record tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These were measured on the RTL of commit ``2209288`` (record path, engine
-cascade mode, registers and the checkers that follow the record protocol).
-``make -C dv/tb_cascade test JOBS=2`` gave 28 passed and 5 failed, every
-failure listed in ``dv/tb_cascade/known_fail.txt``:
+These were measured on the RTL of commit ``93d0825`` (record path, engine
+cascade mode, registers, and the checkers that follow the record
+protocol). ``make -C dv/tb_cascade test JOBS=2`` gave 28 passed and 5
+failed, every failure listed in ``dv/tb_cascade/known_fail.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -2073,20 +2073,23 @@ failure listed in ``dv/tb_cascade/known_fail.txt``:
    * - ``cas_adapt_reset`` (small, full), ``cas_adapt_regs``
      - Stopped by the weight bank checker (``a_commit_owned``) at the guard
        commit that the engine writes when a ``TRIP`` update record reaches a
-       frozen beam. The specification first asked for that commit on every
-       chip that takes the record, and now gives a beam already frozen no
-       commit-only pass, so it is the engine that is behind
+       frozen beam (after ``rst_n`` of one chip, or every beam in
+       ``cas_adapt_regs``). The specification gives a beam already frozen
+       no commit-only pass. Before that point neither test had an error,
+       so the soft reset, the trip, the counts and the common thaw of
+       ``cas_adapt_reset`` passed
    * - ``cas_soft_reset_inputs`` (small, full)
      - Its record-word half checks the forwarding of single words after a
        soft reset, a rule that the record protocol replaced. It needs
        rewriting like ``cas_records``
 
-To see past the weight bank checker, the two stopped tests were also run in
-a local build that turns that checker's assertions off with ``$assertoff``
-from a bind file outside the repository (``make -C dv/tb_cascade
-build-small BUILD_small=... PARAMS="... bind file"``). There both passed
-with seed 1 on both sizes. These local runs are no substitute for the
-listed runs above.
+In a local build that turns the weight bank checker's assertions off with
+``$assertoff`` from a bind file outside the repository (``make -C
+dv/tb_cascade build-small BUILD_small=... PARAMS="... bind file"``), the
+same chip shows the guard commit itself: after ``rst_n`` of chip 1 its
+``AD_SWAP_INDEX`` moves with no commit in the model and its beats differ
+from then on, and in ``cas_adapt_regs`` every chip counts one commit and
+swaps. These local runs add nothing to the listed results above.
 
 .. list-table::
    :header-rows: 1
@@ -2110,18 +2113,16 @@ listed runs above.
    * - Void snapshots while the reset chip was away
      - 2
      - 2
-   * - Clocks from the reset chip's first snapshot to every beam tripped
-       after ``rst_n``
-     - 240
-     - 312
 
 The bit-exact check was tried once against a deliberate model error in a
-local build on the RTL of commit ``b76f318``: with the model's acquisition leakage shift at 7 instead of the
-6 written to the chips, ``cas_adapt`` (small) failed on one LSB at the
-beats after the second commit. In the local build of commit ``2209288``
-the four new tests of the small build also passed with seeds 2 to 4 (hop
-latencies from 0 to 16), and ``cas_adapt`` and ``cas_adapt_reset`` of the
-full build with seeds 2 and 3.
+local build on the RTL of commit ``b76f318``: with the model's acquisition
+leakage shift at 7 instead of the 6 written to the chips, ``cas_adapt``
+(small) failed on one LSB at the beats after the second commit. On the RTL
+of commit ``2209288``, before the specification changed the trip of a
+frozen beam, the four new tests of the small build passed with seeds 1 to
+4 and ``cas_adapt`` and ``cas_adapt_reset`` of the full build with seeds 1
+to 3 (hop latencies from 0 to 16), in the local build with the weight bank
+checker off.
 
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
