@@ -2075,9 +2075,10 @@ failed, every failure listed in ``dv/tb_cascade/known_fail.txt``:
        commit that the engine writes when a ``TRIP`` update record reaches a
        frozen beam (after ``rst_n`` of one chip, or every beam in
        ``cas_adapt_regs``). The specification gives a beam already frozen
-       no commit-only pass. Before that point neither test had an error,
-       so the soft reset, the trip, the counts and the common thaw of
-       ``cas_adapt_reset`` passed
+       no commit-only pass. Before that point neither test had an error:
+       the reset values, read-back and PSLVERR checks of
+       ``cas_adapt_regs``, and the soft reset, trip, counts and common thaw
+       of ``cas_adapt_reset`` passed
    * - ``cas_soft_reset_inputs`` (small, full)
      - Its record-word half checks the forwarding of single words after a
        soft reset, a rule that the record protocol replaced. It needs
@@ -2119,7 +2120,8 @@ local build on the RTL of commit ``b76f318``: with the model's acquisition
 leakage shift at 7 instead of the 6 written to the chips, ``cas_adapt``
 (small) failed on one LSB at the beats after the second commit. On the RTL
 of commit ``2209288``, before the specification changed the trip of a
-frozen beam, the four new tests of the small build passed with seeds 1 to
+frozen beam and with the tests as they then were (a guard commit expected
+on every chip), the four new tests of the small build passed with seeds 1 to
 4 and ``cas_adapt`` and ``cas_adapt_reset`` of the full build with seeds 1
 to 3 (hop latencies from 0 to 16), in the local build with the weight bank
 checker off.
