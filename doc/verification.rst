@@ -1946,9 +1946,10 @@ reading.
        every other record counter zero. After a common thaw the chain must
        adapt bit-exact again. Then the same chip's ``rst_n``: firmware sets
        its role, lag, engine registers and pages again in a soft reset and
-       starts its snapshots on the chain's instants, its frozen records must
-       disagree at the next merge (``CAS_DISAGREE_CNT`` one per beam), and
-       every beam must trip on every chip again, with a guard commit on
+       starts its snapshots on the chain's instants. Its beams are frozen
+       and marked, so its records are trip requests and no merge may count
+       a disagreement (``CAS_DISAGREE_CNT`` zero). Every beam must trip on
+       every chip again (``CAS_FAULT_CNT`` one per beam), with a guard commit on
        every chip but the reset one, whose frozen beams take none. The chain
        must adapt bit-exact after a second common thaw
    * - ``cas_adapt_regs``
@@ -2150,7 +2151,8 @@ Open points of these tests
   so there every ``wa`` that a pass starts with is checked through ``w``,
   to the rounding of the commit.
 * After ``rst_n`` of one chip, ``cas_adapt_reset`` checks the disagreement
-  and fault counts only. The merge and hold time-outs then depend on where
+  and fault counts only. The model stands in for the reset chip's trip
+  requests with frozen records, which trip the beam in the same way. The merge and hold time-outs then depend on where
   the reset chip's first snapshot falls against its rejoin, which the
   model does not follow.
 * ``cas_adapt_regs`` clears by write only the counters that it makes count

@@ -381,7 +381,6 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     localparam int After = 8;
     int r;
     int last;
-    int merging;
     longint reset_u;
     longint rejoin;
     longint thaw_u;
@@ -439,14 +438,15 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     check_engines("after the thaw", 0);
     for (int c = 0; c < env.num_chips; c++) expect_counts(c, no_counts(), "after the thaw");
 
-    // rst_n of the same chip: its frozen records disagree at the next merge
+    // rst_n of the same chip: its beams are frozen and marked, so its
+    // records are trip requests, which no merge counts as a disagreement
     reset_hard(r);
     wait_status(all_chips(), StatusFrozen | StatusTripped, 12000, "every beam tripped after rst_n");
     env.wait_u(env.cycle + 600);
     ndb_casad_run(2 * (env.cycle - 200));
     check_trip("after rst_n", r);
-    merging = r == 0 ? 1 : r;
-    env.expect_counter(merging, AddrCasDisagreeCnt, env.num_beam, "CAS_DISAGREE_CNT after rst_n of a chip");
+    for (int c = 0; c < env.num_chips; c++)
+      env.expect_counter(c, AddrCasDisagreeCnt, 0, "CAS_DISAGREE_CNT after rst_n of a chip");
     env.expect_counter(last, AddrCasFaultCnt, env.num_beam, "CAS_FAULT_CNT after rst_n of a chip");
     ndb_log::info("after rst_n only the disagreement and fault counts are checked, the time-outs depend on where the reset chip's first snapshot falls");
 
