@@ -2060,8 +2060,10 @@ Results of the adaptation and record tests
 
 These were measured on the RTL of commit ``93d0825`` (record path, engine
 cascade mode, registers, and the checkers that follow the record
-protocol). ``make -C dv/tb_cascade test JOBS=2`` gave 28 passed and 5
-failed, every failure listed in ``dv/tb_cascade/known_fail.txt``:
+protocol), whose ``rtl`` and ``dv/model`` are those of ``a18181d``, the
+specification that the tests follow. ``make -C dv/tb_cascade test JOBS=2``
+gave 28 passed and 5 failed, every failure listed in
+``dv/tb_cascade/known_fail.txt``:
 
 .. list-table::
    :header-rows: 1
