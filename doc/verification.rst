@@ -2058,12 +2058,11 @@ seed, and the reduced tests share the hop latencies that seed draws (2, 7 and
 Results of the adaptation and record tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These were measured on the RTL of commit ``93d0825`` (record path, engine
+These were measured on the RTL of commit ``3576295`` (record path, engine
 cascade mode, registers, and the checkers that follow the record
-protocol), whose ``rtl`` and ``dv/model`` are those of ``a18181d``, the
-specification that the tests follow. ``make -C dv/tb_cascade test JOBS=2``
-gave 28 passed and 5 failed, every failure listed in
-``dv/tb_cascade/known_fail.txt``:
+protocol), against the specification of the same commit.
+``make -C dv/tb_cascade test JOBS=2`` gave 28 passed and 5 failed, every
+failure listed in ``dv/tb_cascade/known_fail.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -2073,27 +2072,31 @@ gave 28 passed and 5 failed, every failure listed in
      - Outcome
    * - ``cas_adapt`` (small, full), ``cas_records``
      - Passed
-   * - ``cas_adapt_reset`` (small, full), ``cas_adapt_regs``
-     - Stopped by the weight bank checker (``a_commit_owned``) at the guard
-       commit that the engine writes when a ``TRIP`` update record reaches a
-       frozen beam (after ``rst_n`` of one chip, or every beam in
-       ``cas_adapt_regs``). The specification gives a beam already frozen
-       no commit-only pass. Before that point neither test had an error:
-       the reset values, read-back and PSLVERR checks of
-       ``cas_adapt_regs``, and the soft reset, trip, counts and common thaw
-       of ``cas_adapt_reset`` passed
+   * - ``cas_adapt_reset`` (small, full)
+     - The soft reset, the trip on every chip, its counts and the common
+       thaw pass. After ``rst_n`` the reset chip, whose beams are frozen,
+       writes a guard commit and swaps when the ``TRIP`` update record
+       arrives (``AD_SWAP_INDEX`` moves with no commit in the model,
+       ``AD_COMMIT_CNT`` 1, its beats differ until its next commit), and
+       with four chips its merge counts one ``CAS_DISAGREE_CNT``, so it
+       sent frozen records where a marked beam sends trip requests. The
+       commit instants that follow are then compared one commit apart on
+       that chip, a consequence of the extra commit
+   * - ``cas_adapt_regs``
+     - Every check passes except that the trip of beam 0, frozen on every
+       chip, writes a guard commit and swaps on every chip
+       (``AD_COMMIT_CNT`` 1, ``AD_SWAP_INDEX`` 12,100). The specification
+       gives a beam already frozen no commit-only pass
    * - ``cas_soft_reset_inputs`` (small, full)
      - Its record-word half checks the forwarding of single words after a
        soft reset, a rule that the record protocol replaced. It needs
        rewriting like ``cas_records``
 
-In a local build that turns the weight bank checker's assertions off with
-``$assertoff`` from a bind file outside the repository (``make -C
-dv/tb_cascade build-small BUILD_small=... PARAMS="... bind file"``), the
-same chip shows the guard commit itself: after ``rst_n`` of chip 1 its
-``AD_SWAP_INDEX`` moves with no commit in the model and its beats differ
-from then on, and in ``cas_adapt_regs`` every chip counts one commit and
-swaps. These local runs add nothing to the listed results above.
+On the earlier RTL of commit ``93d0825`` the weight bank checker
+(``a_commit_owned``) stopped ``cas_adapt_reset`` and ``cas_adapt_regs`` at
+the same guard commit, with no error before it. A local build that turned
+that checker's assertions off with ``$assertoff`` from a bind file outside
+the repository showed the same guard commits as above.
 
 .. list-table::
    :header-rows: 1
