@@ -2863,10 +2863,12 @@ note) and the count of rows with each result. It exits non-zero on a survivor
 that is not waived, a build error, a time-out, a line not found, a failing
 baseline, a missing proof, or a row of a CI unit without a test.
 
-The four rows of the cascade unit were run with ``python3 scripts/mutants.py
-run --id M031 --id M032 --id M033 --id M034 --jobs 2`` on the small build.
-With the tests of the table below, the last such run gave 3 killed and 1
-survived in 713 s.
+The four rows first drawn in the cascade unit were run with ``python3
+scripts/mutants.py run --id M031 --id M032 --id M033 --id M034 --jobs 2`` on
+the small build, which gave 3 killed and 1 survived in 713 s. M032 (the
+record sequence check held in reset while running, killed by
+``cas_records``) left the table when the record path replaced its file,
+``ndb_cascade_rec.sv``, because its line is gone.
 
 .. list-table::
    :header-rows: 1
@@ -2880,10 +2882,6 @@ survived in 713 s.
      - Middle chip's ``sat24`` compares the wrong part
      - killed
      - ``cas_saturation``
-   * - M032
-     - Record sequence check held in reset while running
-     - killed
-     - ``cas_records``
    * - M033
      - ``arm_wait_q`` in the receive unit counts up
      - killed
