@@ -1105,32 +1105,62 @@ class ndb_cas_tests;
 
   // Record words on chip 1's ret_in and cas_in_rec in the last clock of its
   // soft reset, which takes nothing, and in the first clock after it, which
-  // takes link inputs. The soft reset ends with the CTRL write that
-  // completes in clock E, so its last clock is E - 1.
+  // runs the sequence checks but takes no record before the rejoin point.
+  // The soft reset ends with the CTRL write that completes in clock E, so
+  // its last clock is E - 1.
   task automatic soft_reset_inputs();
     int k;
     bit middle;
+    int merge;
+    int lead;
+    longint offsets[MaxChips];
     ndb_cas_chip chip;
     start(-1);
     k = 1;
     chip = env.chips[k];
     middle = chip.role == RoleMiddle;
-    for (int c = 0; c < env.num_chips; c++)
+    for (int c = 0; c < env.num_chips; c++) begin
       env.chips[c].apb.wr(AddrIrqEnable, 32'(1) << IrqStatusCasLinkErrLsb);
+      env.clear_cascade(c);
+      clear_record_counts(c);
+    end
+    for (int c = 1; c < env.num_chips; c++) env.chips[c].read_offset(offsets[c]);
+    begin
+      logic [31:0] data;
+      chip.apb.rd(AddrCasTimeout, data);
+      merge = int'(data[CasTimeoutMergeLsb+:CasTimeoutMergeWidth]);
+      env.last().apb.rd(AddrCasApplyLead, data);
+      lead = int'(data[CasApplyLeadLeadLsb+:CasApplyLeadLeadWidth]);
+    end
 
     for (int round = 0; round < 2; round++) begin
       string name;
       longint stop;
       longint first_at;
       longint start_u;
-      logic [31:0] first_word;
-      logic [31:0] second_word;
-      logic [31:0] expected[$];
+      int drops;
+      int rec_seq;
+      int ret_seq;
+      logic [27:0] snap;
+      logic [31:0] words[$];
       name = round == 0 ? "word in the last clock of the soft reset" :
           "word in the first clock after the soft reset";
       env.clear_cascade(k);
-      env.links[k].ret_seen.delete();
-      if (middle) env.links[k+1].rec_seen.delete();
+      clear_record_counts(k);
+      for (int c = k; c <= k + 1 && c < env.num_chips; c++) begin
+        env.links[c].rec_seen.delete();
+        env.links[c].rec_seen_at.delete();
+        env.links[c].ret_seen.delete();
+        env.links[c].ret_seen_at.delete();
+      end
+
+      // A middle chip's return words are numbered so that the update
+      // records forwarded to it later follow on and count no sequence
+      // error. A last chip drops every return word by its role, and the
+      // specification gives no count for that drop, so the words put on
+      // its ret_in carry no START.
+      rec_seq = 1;
+      ret_seq = middle ? env.links[k+2].ret_total + 2 : 1;
 
       env.soft_reset_all(1 << k);
       repeat (60) begin
@@ -1145,12 +1175,19 @@ class ndb_cas_tests;
       // the CTRL write is set up in the next clock, waits one and completes
       stop = env.cycle + 3;
       first_at = stop - 1 + round;
-      first_word = {3'd2, 1'b1, 28'(16 * round + 1)};
-      second_word = {3'd6, 1'b1, 28'(16 * round + 2)};
-      put_ret(k, first_at, first_word);
-      put_rec(k, first_at, first_word);
-      put_ret(k, stop + 6, second_word);
-      put_rec(k, stop + 6, second_word);
+
+      // one START word in E - 1 or E, then a whole record from E + 6 whose
+      // sequence numbers skip three after that word
+      put_rec(k, first_at, {3'(rec_seq), 1'b1, 28'(16 * round + 1)});
+      put_ret(k, first_at, {3'(ret_seq), middle, 28'(16 * round + 1)});
+      words = contribution(0, 1, 28'(env.rng.next()));
+      for (int i = 0; i < 8; i++) put_rec(k, stop + 6 + i, {3'(rec_seq + 4 + i), words[i][28:0]});
+      words = update_words(1, 0, 28'(env.rng.next()), 28'(env.rng.next()));
+      for (int i = 0; i < 5; i++)
+        put_ret(k, stop + 6 + i, {3'(ret_seq + 4 + i), i == 0 && middle, words[i][27:0]});
+      rec_seq += 12;
+      ret_seq += 9;
+
       expect_quiet_links(k, "in soft reset");
       env.clocks(1);
       expect_quiet_links(k, "in the last clock of the soft reset");
@@ -1162,18 +1199,93 @@ class ndb_cas_tests;
       chip.last_u = -1;
       env.clocks(40);
 
-      if (round == 1) expected.push_back(first_word);
-      expected.push_back(second_word);
-      env.check(env.links[k].ret_seen == expected, $sformatf(
-                "%s: chip %0d forwarded %p on ret_out, expected %p", name, k, env.links[k].ret_seen,
-                expected));
+      // Before the rejoin point every START word counts one discarded
+      // record and nothing is merged or sent. Only the word in E meets the
+      // sequence check, so only then does the record count an error.
+      drops = round == 1 ? 2 : 1;
+      if (middle) drops *= 2;
+      env.check(env.links[k].ret_seen.size() == 0, $sformatf(
+                "%s: chip %0d sent %0d words on ret_out before its rejoin point", name, k,
+                env.links[k].ret_seen.size()));
       if (middle)
-        env.check(env.links[k+1].rec_seen == expected, $sformatf(
-                  "%s: chip %0d forwarded %p on cas_out_rec, expected %p", name, k,
-                  env.links[k+1].rec_seen, expected));
+        env.check(env.links[k+1].rec_seen.size() == 0, $sformatf(
+                  "%s: chip %0d sent %0d words on cas_out_rec before its rejoin point", name, k,
+                  env.links[k+1].rec_seen.size()));
       env.expect_counter(k, AddrCasSeqErrCnt, round, {name, ": CAS_SEQ_ERR_CNT"});
       env.expect_counter(k, AddrCasRetSeqErrCnt, round, {name, ": CAS_RET_SEQ_ERR_CNT"});
-      expect_irq(k, round == 1, name);
+      env.expect_counter(k, AddrCasRecDropCnt, drops, {name, ": CAS_REC_DROP_CNT"});
+      env.expect_counter(k, AddrCasMergeTimeoutCnt, 0, {name, ": CAS_MERGE_TIMEOUT_CNT"});
+      expect_irq(k, 1, name);
+
+      if (round == 1) begin
+        longint rejoin_at;
+        longint at;
+
+        // The rejoin point is the clock in which stream position start_u
+        // leaves the ingest, a few clocks after start_u, and the link
+        // aligns one hop later. The words below keep well clear of both
+        // and of the end of the return-link discard, 256 clocks on.
+        rejoin_at = start_u;
+        while (env.cycle < rejoin_at + 20) env.clocks(1);
+
+        // an update record inside the return-link discard of a middle chip
+        if (middle) begin
+          words = update_words(1, 0, 28'(env.rng.next()), 28'(env.rng.next()));
+          for (int i = 0; i < 5; i++) put_ret(k, rejoin_at + 40 + i, {3'(ret_seq + i), words[i][28:0]});
+          ret_seq += 5;
+          drops++;
+        end
+
+        // a frozen record after the rejoin point is taken, waits alone at
+        // the merge and leaves as a time-out void, numbered from 0
+        snap = 28'(env.rng.next());
+        words = contribution(0, 1, snap);
+        at = rejoin_at + 64;
+        for (int i = 0; i < 8; i++) put_rec(k, at + i, {3'(rec_seq + i), words[i][28:0]});
+        env.clocks(int'(at - env.cycle) + 8 + env.num_chips * (merge + 40) + 2 * lead + 200);
+        if (middle)
+          check_contribution(k + 1, 0, 8, 0, 28'h1C, snap - 28'(offsets[k]),
+                             "time-out void of a record after the rejoin point");
+        env.check(env.links[k].ret_seen.size() == 5, $sformatf(
+                  "chip %0d sent %0d words on ret_out after its rejoin point, expected one update record",
+                  k, env.links[k].ret_seen.size()));
+        if (!middle && env.links[k].ret_seen.size() > 0)
+          env.check(env.links[k].ret_seen[0][31:29] == 3'd0, $sformatf(
+                    "chip %0d numbered its first return word %0d after the soft reset, expected 0", k,
+                    env.links[k].ret_seen[0][31:29]));
+        check_update(snap, lead, 1, "void update of a record taken after the rejoin point");
+        env.expect_counter(k, AddrCasMergeTimeoutCnt, 1, "after the rejoin point: CAS_MERGE_TIMEOUT_CNT");
+
+        // an update record on a middle chip's ret_in after the discard is
+        // forwarded with its indices moved by CAS_OFFSET
+        if (middle) begin
+          longint index;
+          logic [27:0] apply;
+          int from;
+          from = env.links[k].ret_seen.size();
+          snap = 28'(env.rng.next());
+          env.chips[k].apb.rd64(AddrIndexLo, index);
+          apply = 28'(index + 2 * 4000);
+          words = update_words(1, 0, snap, apply);
+          at = env.cycle + 20;
+          for (int i = 0; i < 5; i++) put_ret(k, at + i, {3'(ret_seq + 5 + i), words[i][28:0]});
+          env.clocks(200);
+          check_update_at(from, 1, snap + 28'(offsets[k]), apply + 28'(offsets[k]),
+                          "update record on the middle chip's ret_in after the discard");
+          env.check(env.links[k].ret_seen.size() == from + 5, $sformatf(
+                    "chip %0d forwarded %0d return words after the discard, expected 5", k,
+                    env.links[k].ret_seen.size() - from));
+        end
+
+        env.expect_counter(k, AddrCasSeqErrCnt, 1, "after the rejoin point: CAS_SEQ_ERR_CNT");
+        env.expect_counter(k, AddrCasRetSeqErrCnt, 1, "after the rejoin point: CAS_RET_SEQ_ERR_CNT");
+        env.expect_counter(k, AddrCasRecDropCnt, drops, "after the rejoin point: CAS_REC_DROP_CNT");
+        for (int c = 0; c < env.num_chips; c++) begin
+          if (c == k) continue;
+          env.expect_counter(c, AddrCasRetSeqErrCnt, 0, "after the rejoin point: CAS_RET_SEQ_ERR_CNT");
+          if (c > k) env.expect_counter(c, AddrCasSeqErrCnt, 0, "after the rejoin point: CAS_SEQ_ERR_CNT");
+        end
+      end
       env.wait_u(start_u + 200);
     end
   endtask
