@@ -1881,11 +1881,24 @@ reading.
      - Chip 1 in soft reset twice. Every link output bit must be zero from
        the clock after ``S`` to the last clock of the soft reset. A soft
        reset ends with the ``CTRL`` write that completes in clock ``E``, so
-       its last clock is ``E − 1``, as ``S`` is its first. Record words on
-       ``ret_in`` and ``cas_in_rec`` in clock ``E − 1`` must not be taken
-       (not forwarded, and a later word out of sequence with them counts
-       nothing), and words in clock ``E`` must be taken (forwarded, and the
-       later word counts one error on each link)
+       its last clock is ``E − 1``, as ``S`` is its first. One ``START``
+       word is put on ``cas_in_rec`` and ``ret_in`` in clock ``E − 1`` the
+       first time and in ``E`` the second, and a whole record follows from
+       ``E + 6`` with sequence numbers that skip three after that word, all
+       before the rejoin point. The word in ``E − 1`` must leave no trace,
+       while the word in ``E`` meets the sequence check, so the record
+       counts one error on each link the second time only. Every ``START``
+       word from ``E`` on must count one record in ``CAS_REC_DROP_CNT``, and
+       nothing may be merged or sent. After the second rejoin point a frozen
+       record on ``cas_in_rec`` must be taken and come back to the first
+       chip as a void update, and a middle chip must send its time-out void
+       numbered from 0. A middle chip must also count and drop an update
+       record on ``ret_in`` about 40 clocks after the rejoin point, inside
+       the 256-clock discard, and forward one that comes after the discard with
+       ``CAS_OFFSET`` added to its indices. A last chip drops return words
+       by its role and the specification gives no count for that, so the
+       words on its ``ret_in`` carry no ``START`` and meet only the sequence
+       check
    * - ``cas_first_ret_seq``
      - Return-link words with one out of sequence and the same words on
        ``cas_in_rec`` at the first chip. It must count one
@@ -1984,6 +1997,12 @@ dropped at the first chip that receives it, so the old checks no longer
 hold. The test keeps its name and now puts well-formed and damaged records
 at a middle chip in a known state (beams frozen, no snapshots, so its own
 record FIFO is empty) and checks what leaves it and what it counts.
+
+``cas_soft_reset_inputs`` expected the same forwarding of single words from
+the clock after a soft reset. Since a chip now takes whole records only, and
+none before its rejoin point, its record-word half checks instead that those
+words meet the sequence check and count as discarded records, and that
+records are taken again after the rejoin point.
 
 The adaptation tests learn where each commit went live as the top-level
 testbench does. A probe in ``ndb_cascade_tb_top.sv`` reads each chip's
@@ -2088,9 +2107,12 @@ failure listed in ``dv/tb_cascade/known_fail.txt``:
        (``AD_COMMIT_CNT`` 1, ``AD_SWAP_INDEX`` 12,100). The specification
        gives a beam already frozen no commit-only pass
    * - ``cas_soft_reset_inputs`` (small, full)
-     - Its record-word half checks the forwarding of single words after a
-       soft reset, a rule that the record protocol replaced. It needs
-       rewriting like ``cas_records``
+     - In that run its record-word half still checked the forwarding of
+       single words after a soft reset, a rule that the record protocol
+       replaced. Rewritten, it passed on its own on the RTL of commit
+       ``515fdbf`` (``make -C dv/tb_cascade run
+       TEST=cas_soft_reset_inputs`` with ``SIZE=small`` and ``SIZE=full``),
+       and ``cas_records`` passed again on the same small build
 
 On the earlier RTL of commit ``93d0825`` the weight bank checker
 (``a_commit_owned``) stopped ``cas_adapt_reset`` and ``cas_adapt_regs`` at
