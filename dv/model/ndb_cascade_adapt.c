@@ -27,6 +27,7 @@ typedef struct {
   uint32_t voids;
   uint32_t late;
   uint32_t passes;
+  int marked;
 
   /* pass held until its update record */
   int held;
@@ -156,12 +157,35 @@ void ndb_cascade_adapt_event(ndb_cascade_adapt *model, unsigned chips, int beam,
     if (clear) {
       clear_wa(state);
       state->reload = 1;
+      state->marked = 0;
     }
     if (run == NDB_RUN_FREEZE) state->frozen = 1;
     if (run == NDB_RUN_THAW) {
       state->frozen = 0;
       state->tripped = 0;
       state->reload = 1;
+    }
+  }
+}
+
+/*
+ * A reset chip loses its held passes and clears wa and the applied count,
+ * and marks every beam so that its next pass record becomes a trip request.
+ * rst_n also leaves every beam frozen on page 0.
+ */
+void ndb_cascade_adapt_chip_reset(ndb_cascade_adapt *model, int c, int hard) {
+  if (c < 0 || c >= model->chips) return;
+  for (int b = 0; b < model->num_beam; b++) {
+    beam_state *state = &model->chip[c].beam[b];
+    state->held = 0;
+    clear_wa(state);
+    state->p = 0;
+    state->reload = 1;
+    state->marked = 1;
+    if (hard) {
+      state->frozen = 1;
+      state->page = 0;
+      state->tripped = 0;
     }
   }
 }
@@ -299,6 +323,11 @@ static void contribute(ndb_cascade_adapt *model, int c, int b, uint32_t snapshot
     record->is_void = 1;
     return;
   }
+  if (state->marked) {
+    record->is_void = 1;
+    record->fault = 1;
+    return;
+  }
 
   state->passes++;
   ndb_engine_weights(page_re, page_im, ENTRIES, aux, state->wa_re, state->wa_im, state->w_re,
@@ -407,6 +436,7 @@ static void apply(ndb_cascade_adapt *model, int c, int b, const ndb_update *upda
     state->trips++;
     state->frozen = 1;
     state->tripped = 1;
+    state->marked = 0;
     return;
   }
 
@@ -465,6 +495,7 @@ void ndb_cascade_adapt_snapshot(ndb_cascade_adapt *model, uint64_t index,
 
     /* contributions */
     for (int c = 0; c < model->chips; c++) {
+      if ((faults->absent >> c) & 1u) continue;
       uint32_t snapshot = (uint32_t)own_index[c];
       if ((faults->index_error[b] >> c) & 1u) snapshot += 2;
       contribute(model, c, b, snapshot, (int)((faults->dropped >> c) & 1u), x_re[c], x_im[c],
@@ -474,7 +505,8 @@ void ndb_cascade_adapt_snapshot(ndb_cascade_adapt *model, uint64_t index,
     /* merges down the chain */
     trace->merged[0] = trace->own[0];
     for (int c = 1; c < model->chips; c++) {
-      if ((faults->timeout[b] >> c) & 1u) {
+      if ((faults->absent >> c) & 1u) continue;
+      if (((faults->absent >> (c - 1)) & 1u) || ((faults->timeout[b] >> c) & 1u)) {
         ndb_cascade_timeout(&trace->own[c], &trace->merged[c]);
       } else {
         ndb_cascade_merge(&trace->merged[c - 1], &trace->own[c], (uint32_t)model->chip[c].offset,
@@ -482,10 +514,21 @@ void ndb_cascade_adapt_snapshot(ndb_cascade_adapt *model, uint64_t index,
       }
     }
 
-    /* decision, then the write-back on every chip */
-    decide(model, b, &trace->merged[last], &trace->update, &trace->decision);
+    /*
+     * decision, then the write-back on every chip that the update record
+     * reaches. A chip cut off by an absent one gives its held pass up.
+     */
+    if (!((faults->absent >> last) & 1u)) {
+      decide(model, b, &trace->merged[last], &trace->update, &trace->decision);
+    }
     for (int c = 0; c < model->chips; c++) {
       beam_state *state = &model->chip[c].beam[b];
+      if ((faults->absent >> c) & 1u) continue;
+      if ((faults->absent >> c) != 0) {
+        if (state->held) state->late++;
+        state->held = 0;
+        continue;
+      }
       if ((faults->late[b] >> c) & 1u) {
         state->held = 0;
         state->late++;
@@ -517,6 +560,7 @@ void ndb_cascade_adapt_status(const ndb_cascade_adapt *model, int c, int beam,
   status->voids = state->voids;
   status->late = state->late;
   status->faults = state->faults;
+  status->marked = state->marked;
   status->acquiring = state->since_clear < (uint32_t)state->cfg.acq_len;
   status->countdown = state->countdown;
   status->p = state->p;

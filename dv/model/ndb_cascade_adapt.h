@@ -50,9 +50,14 @@ typedef struct {
   int32_t g_re, g_im;
 } ndb_update;
 
-/* Faults a test injects into one snapshot, as chip masks */
+/*
+ * Faults a test injects into one snapshot, as chip masks. An absent chip is
+ * in reset or has not rejoined: it takes no part, the merge after it times
+ * out, and the chips before it get no update record.
+ */
 typedef struct {
   unsigned dropped;
+  unsigned absent;
   unsigned timeout[NDB_ENGINE_MAX_BEAMS];
   unsigned late[NDB_ENGINE_MAX_BEAMS];
   unsigned index_error[NDB_ENGINE_MAX_BEAMS];
@@ -78,6 +83,7 @@ typedef struct {
   uint32_t voids;
   uint32_t late;
   uint32_t faults;
+  int marked;
   int acquiring;
   int countdown;
   uint64_t p;
@@ -99,6 +105,8 @@ int ndb_cascade_adapt_write_page(ndb_cascade_adapt *model, int chip, int beam, i
 /* Engine control on the chips of a mask, and a test's starting wa */
 void ndb_cascade_adapt_event(ndb_cascade_adapt *model, unsigned chips, int beam, int run,
                              int clear_wa, int page);
+/* rst_n (hard) or soft reset of one chip between snapshots, see Reset of one chip */
+void ndb_cascade_adapt_chip_reset(ndb_cascade_adapt *model, int chip, int hard);
 void ndb_cascade_adapt_load_wa(ndb_cascade_adapt *model, int chip, int beam, const int32_t *re,
                                const int32_t *im);
 
