@@ -66,12 +66,13 @@ void ndb_ch_event(int chips, int beam, int run, int clear_wa, int page) {
 void ndb_ch_chip_reset(int chip, int hard) { ndb_cascade_adapt_chip_reset(chain, chip, hard); }
 
 /* One snapshot of the array, x holds chip c's entries at 64c */
-void ndb_ch_snapshot(long long index, const int *x_re, const int *x_im, int dropped,
+void ndb_ch_snapshot(long long index, const int *x_re, const int *x_im, int dropped, int absent,
                      const int *timeout, const int *late) {
   const int32_t *re[CHIPS], *im[CHIPS];
   ndb_cascade_faults faults;
   memset(&faults, 0, sizeof faults);
   faults.dropped = (unsigned)dropped;
+  faults.absent = (unsigned)absent;
   for (int b = 0; b < chain_beams; b++) {
     faults.timeout[b] = (unsigned)timeout[b];
     faults.late[b] = (unsigned)late[b];
@@ -121,6 +122,15 @@ void ndb_ch_status(int chip, int beam, int *frozen, int *page, int *tripped, int
   *late = (int)status.late;
   *faults = (int)status.faults;
   *acquiring = status.acquiring;
+}
+
+void ndb_ch_wa(int chip, int beam, int *re, int *im) {
+  int32_t wa_re[NDB_ENGINE_MAX_AUX], wa_im[NDB_ENGINE_MAX_AUX];
+  ndb_cascade_adapt_wa(chain, chip, beam, wa_re, wa_im);
+  for (int l = 0; l < AUX_MAX; l++) {
+    re[l] = wa_re[l];
+    im[l] = wa_im[l];
+  }
 }
 
 /* What the last snapshot did to a beam: the update record and chip c's own and sent records */
