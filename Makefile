@@ -63,7 +63,7 @@ build_waivers = $(if $(filter pnr-%,$1),syn/pnr/lint_waivers.vlt)
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-TEST_DIRS := model tb engine_tb tb_cascade
+TEST_DIRS := model tb engine_tb tb_cascade chain_tb
 TESTS := $(addprefix test-,$(TEST_DIRS))
 
 .PHONY: all lint elab test formal model synth synth-reduced gates mutants mutants-ci clean
