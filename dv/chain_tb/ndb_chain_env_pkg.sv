@@ -291,6 +291,7 @@ package ndb_chain_env_pkg;
           desc_t d = desc_queue[c][0];
           tb.snap_valid[c] = 1'b1;
           tb.snap_has_data[c] = d.has_data;
+          tb.snap_dropped[c] = d.dropped;
           tb.snap_buffer[c] = d.buffer;
           tb.snap_index[c] = d.index;
           tb.snap_event_valid[c] = d.event_valid;
@@ -351,8 +352,9 @@ package ndb_chain_env_pkg;
     endfunction
 
     // One snapshot of the array on every chip in this clock. A chip whose
-    // buffers are both still owned by its engine drops it. Events of a
-    // dropped snapshot go alone.
+    // buffers are both still owned by its engine drops it, and in a cascade
+    // role tells its engine with a dropped descriptor that carries the
+    // snapshot's events.
     function void take_snapshot(input int x_re[ArrayEntries], input int x_im[ArrayEntries],
                                 input logic [NumBeam-1:0] ev_valid[Chips],
                                 input ectl_t ev_ops[Chips][NumBeam]);
@@ -376,7 +378,7 @@ package ndb_chain_env_pkg;
           d.has_data = 1'b0;
           d.buffer = 1'b0;
           d.dropped = 1'b1;
-          if (d.event_valid != '0) desc_queue[c].push_back(d);
+          desc_queue[c].push_back(d);
           continue;
         end
         chosen = buffer_free[c][0] ? 1'b0 : 1'b1;
@@ -856,6 +858,7 @@ package ndb_chain_env_pkg;
       tb.mem_strb[c] = '0;
       tb.snap_x[c] = '0;
       tb.snap_has_data[c] = 1'b0;
+      tb.snap_dropped[c] = 1'b0;
       tb.snap_buffer[c] = 1'b0;
       tb.snap_index[c] = '0;
       tb.snap_event_op[c] = '0;

@@ -24,6 +24,7 @@ module ndb_chain_tb;
     // snapshot former side
     assign snap_bus.valid = tb.snap_valid[c];
     assign snap_bus.has_data = tb.snap_has_data[c];
+    assign snap_bus.dropped = tb.snap_dropped[c];
     assign snap_bus.buffer = tb.snap_buffer[c];
     assign snap_bus.index = tb.snap_index[c];
     assign snap_bus.event_valid = tb.snap_event_valid[c];

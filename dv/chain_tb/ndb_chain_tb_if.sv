@@ -37,6 +37,7 @@ interface ndb_chain_tb_if;
   logic snap_valid[Chips];
   logic snap_ready[Chips];
   logic snap_has_data[Chips];
+  logic snap_dropped[Chips];
   logic snap_buffer[Chips];
   index_t snap_index[Chips];
   logic [NumBeam-1:0] snap_event_valid[Chips];
