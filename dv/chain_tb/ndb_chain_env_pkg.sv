@@ -123,6 +123,8 @@ package ndb_chain_env_pkg;
     bit debug;
     longint cycle;
     longint max_cycles;
+    longint debug_from;
+    longint debug_to;
     int errors;
     int reported;
     event step_done;
@@ -213,6 +215,8 @@ package ndb_chain_env_pkg;
       reported = 0;
       if (!$value$plusargs("TEST=%s", test_name)) test_name = "chain1_bitexact";
       debug = $test$plusargs("DEBUG");
+      if (!$value$plusargs("DEBUG_FROM=%d", debug_from)) debug_from = 0;
+      if (!$value$plusargs("DEBUG_TO=%d", debug_to)) debug_to = 64'h7FFF_FFFF_FFFF_FFFF;
       if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 64'd3_000_000;
       seed = 32'h5EED_C0DE;
       for (int i = 0; i < test_name.len(); i++) seed = seed * 31 + 32'(test_name[i]);
@@ -593,6 +597,36 @@ package ndb_chain_env_pkg;
         if (tb.fault[c]) faults[c]++;
       end
       check_decisions();
+      if (debug && cycle >= debug_from && cycle <= debug_to) trace_records();
+    endfunction
+
+    function void trace_records();
+      for (int c = 0; c < chips; c++) begin
+        if (tb.contrib_valid[c]) begin
+          contrib_t r = tb.contrib[c];
+          $display("cycle %0d: chip %0d own beam %0d snap %0d void %0d frozen %0d fault %0d applied %0d",
+                   cycle, c, r.beam, (longint'(r.snap) - base[c]) & 64'h0FFF_FFFF, r.is_void,
+                   r.frozen, r.fault, r.applied);
+        end
+        if (tb.merged_valid[c] && tb.merged_ready[c]) begin
+          contrib_t r = tb.merged[c];
+          $display("cycle %0d: chip %0d merged beam %0d snap %0d void %0d frozen %0d timeout %0d fault %0d applied %0d",
+                   cycle, c, r.beam, (longint'(r.snap) - base[c]) & 64'h0FFF_FFFF, r.is_void,
+                   r.frozen, r.timeout, r.fault, r.applied);
+        end
+        if (tb.rec_update_valid[c]) begin
+          update_t u = tb.rec_update[c];
+          $display("cycle %0d: chip %0d update beam %0d snap %0d void %0d trip %0d commit %0d apply +%0d late %0d",
+                   cycle, c, u.beam, (longint'(u.snap) - base[c]) & 64'h0FFF_FFFF, u.is_void,
+                   u.trip, u.commit, (longint'(tb.rec_update_apply[c]) - index_of(c, cycle)) / 2,
+                   tb.rec_update_late[c]);
+        end
+        if (tb.stat[c].hold_timeout) $display("cycle %0d: chip %0d hold time-out", cycle, c);
+        if (tb.disagree[c]) $display("cycle %0d: chip %0d disagreement", cycle, c);
+        if (tb.merge_timeout[c]) $display("cycle %0d: chip %0d merge time-out", cycle, c);
+        if (tb.stale[c]) $display("cycle %0d: chip %0d stale record", cycle, c);
+        if (tb.rec_drop[c]) $display("cycle %0d: chip %0d record drop", cycle, c);
+      end
     endfunction
 
     // The last chip stamps each decision with A = I + 2·CAS_APPLY_LEAD and
@@ -970,13 +1004,18 @@ package ndb_chain_env_pkg;
 
     // Pages of all chips at once, each chip on its own register bus
     task all_uc1_pages();
+      int finished = 0;
       for (int c = 0; c < chips; c++) begin
         fork
           automatic int chip = c;
-          uc1_pages(chip);
+          begin
+            uc1_pages(chip);
+            finished++;
+          end
         join_none
       end
-      wait fork;
+      // not wait fork, which would also wait for the clock loop
+      while (finished < chips) tick();
     endtask
 
     function void random_array(input int bits, output int x_re[ArrayEntries],
