@@ -15,6 +15,11 @@ RTL := $(REPO)/rtl/pkg/ndb_pkg.sv $(REPO)/rtl/pkg/ndb_regmap_pkg.sv $(REPO)/rtl/
        $(wildcard $(REPO)/rtl/if/*.sv) $(wildcard $(REPO)/rtl/common/*.sv) $(REPO)/rtl/adapt/ndb_adapt_pkg.sv \
        $(filter-out %/ndb_adapt_pkg.sv,$(wildcard $(REPO)/rtl/adapt/*.sv)) \
        $(filter-out %/ndb_cascade_pkg.sv,$(wildcard $(REPO)/rtl/cascade/*.sv)) $(REPO)/dv/models/fakeram7_256x256.sv
+# Assertion checkers of the units built here, bound as in the top level
+UNITS := ndb_engine ndb_adapt ndb_adapt_tail ndb_adapt_contrib ndb_adapt_hold ndb_recip ndb_cstore \
+         ndb_commit ndb_cascade_records ndb_ram_sp ndb_sat_counter
+CHECKERS := $(wildcard $(foreach unit,$(UNITS),$(REPO)/rtl/assert/$(unit)_chk.sv))
+BIND := $(BUILD)/ndb_chain_bind.sv
 TB := $(addprefix $(REPO)/dv/chain_tb/,ndb_chain_tb_if.sv ndb_chain_model_pkg.sv ndb_chain_env_pkg.sv \
         ndb_chain_tb.sv)
 TB_INC := $(REPO)/dv/chain_tb/ndb_chain_tests.svh
@@ -41,12 +46,19 @@ $(CLIB): $(CSRC) $(CHDR)
 	@rm -f $@
 	@ar rcs $@ $(patsubst %.c,$(@D)/%.o,$(notdir $(CSRC)))
 
+$(BIND): $(wildcard $(REPO)/rtl/assert/ndb_bind.sv)
+	@mkdir -p $(@D)
+	@awk -v units='$(UNITS)' \
+	  'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) keep[list[i]] = 1 } \
+	   $$1 == "bind" { copy = ($$2 in keep) } copy { print } /;/ { copy = 0 }' \
+	  $(REPO)/rtl/assert/ndb_bind.sv > $@
+
 # Verilator's makefile does not depend on the library, so the old binary goes first
-$(SIM): $(RTL) $(TB) $(TB_INC) $(CLIB)
+$(SIM): $(RTL) $(CHECKERS) $(BIND) $(TB) $(TB_INC) $(CLIB)
 	@mkdir -p $(BUILD)
 	@rm -f $@
 	@echo "verilator, log in $(BUILD)/build.log"
-	@verilator $(VFLAGS) $(RTL) $(TB) $(CLIB) > $(BUILD)/build.log 2>&1 || \
+	@verilator $(VFLAGS) $(RTL) $(CHECKERS) $(BIND) $(TB) $(CLIB) > $(BUILD)/build.log 2>&1 || \
 	  { grep -E '%Error' $(BUILD)/build.log | head -20; tail -5 $(BUILD)/build.log; exit 1; }
 
 test: build

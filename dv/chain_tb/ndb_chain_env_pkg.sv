@@ -124,6 +124,9 @@ package ndb_chain_env_pkg;
     longint cycle;
     longint max_cycles;
     longint debug_from;
+    int merge_setting;
+    int hold_setting;
+    bit debug_words;
     longint debug_to;
     int errors;
     int reported;
@@ -215,6 +218,9 @@ package ndb_chain_env_pkg;
       reported = 0;
       if (!$value$plusargs("TEST=%s", test_name)) test_name = "chain1_bitexact";
       debug = $test$plusargs("DEBUG");
+      debug_words = $test$plusargs("DEBUG_WORDS");
+      if (!$value$plusargs("MERGE=%d", merge_setting)) merge_setting = DefaultMerge;
+      if (!$value$plusargs("HOLD=%d", hold_setting)) hold_setting = DefaultHold;
       if (!$value$plusargs("DEBUG_FROM=%d", debug_from)) debug_from = 0;
       if (!$value$plusargs("DEBUG_TO=%d", debug_to)) debug_to = 64'h7FFF_FFFF_FFFF_FFFF;
       if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 64'd3_000_000;
@@ -621,6 +627,12 @@ package ndb_chain_env_pkg;
                    u.trip, u.commit, (longint'(tb.rec_update_apply[c]) - index_of(c, cycle)) / 2,
                    tb.rec_update_late[c]);
         end
+        if (tb.cas_in_valid[c] && debug_words)
+          $display("cycle %0d: chip %0d cas_in seq %0d start %0d payload %07h", cycle, c,
+                   tb.cas_in_rec[c][31:29], tb.cas_in_rec[c][28], tb.cas_in_rec[c][27:0]);
+        if (tb.ret_in_valid[c] && debug_words)
+          $display("cycle %0d: chip %0d ret_in seq %0d start %0d payload %07h", cycle, c,
+                   tb.ret_in_rec[c][31:29], tb.ret_in_rec[c][28], tb.ret_in_rec[c][27:0]);
         if (tb.stat[c].hold_timeout) $display("cycle %0d: chip %0d hold time-out", cycle, c);
         if (tb.disagree[c]) $display("cycle %0d: chip %0d disagreement", cycle, c);
         if (tb.merge_timeout[c]) $display("cycle %0d: chip %0d merge time-out", cycle, c);
@@ -881,8 +893,8 @@ package ndb_chain_env_pkg;
       tb.cfg[c].snap_interval = 16'd256;
       tb.role[c] = RoleStandalone;
       tb.apply_lead[c] = 16'(DefaultLead);
-      tb.timeout_merge[c] = 16'(DefaultMerge);
-      tb.timeout_hold[c] = 16'(DefaultHold);
+      tb.timeout_merge[c] = 16'(merge_setting);
+      tb.timeout_hold[c] = 16'(hold_setting);
       tb.aligned[c] = 1'b0;
       tb.offset[c] = '0;
       tb.mem_req[c] = 1'b0;
@@ -932,7 +944,8 @@ package ndb_chain_env_pkg;
       // rst_n marks every beam, and a common clear-wa takes the marks away
       send_common('1, RUN_KEEP, 1'b1, 1'b0);
       tick(16);
-      $display("chain of %0d chip(s), hops of %0d clocks", n, delay);
+      $display("chain of %0d chip(s), hops of %0d clocks, CAS_TIMEOUT.MERGE %0d, HOLD %0d", n, delay,
+               merge_setting, hold_setting);
     endtask
 
     // Register bus, req held through the clock of done and one clock after
