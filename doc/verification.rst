@@ -2249,8 +2249,243 @@ Open points of the record protocol tests
 * No test yet joins three update records on the return link with 8 lost
   words. The model did not reach that case with one fault and two beams.
 * The rejoin rule that discards return-link words for 256 clocks after an
-  ``rst_n`` and the clear-wa that removes the reset mark are not in the model,
-  so they need tests of their own once the RTL is written.
+  ``rst_n`` is not in the model, so it needs a test of its own. The reset
+  mark and the clear-wa that removes it are in the model now (see the chain
+  testbench below).
+
+Chain testbench of the distributed adaptation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/chain_tb`` checks the distributed adaptation without the rest of
+``ndb_top``. Each chip is an ``ndb_engine`` (16 elements, 4 beams) and an
+``ndb_cascade_records``, and the testbench plays everything around them: the
+snapshot former, the register bus for page writes, the sample index, the
+frame pulse and the record links. One build holds four chips, and a test
+uses one, two or four of them (the rest stay in ``rst_n``). Expected values
+come from the chain model ``ndb_cascade_adapt.c`` over DPI, and the
+tests were written from the specification and the module ports, without
+reading the RTL bodies. The assertion checkers of the engine and record
+units are bound as at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - What it does
+   * - Chips
+     - Roles first, middle and last (last alone for one chip). Each chip
+       counts its own index from its own base, 2 per clock. The bases are
+       far apart, one chip's low 28 bits wrap during a test and one base is
+       negative. ``CAS_OFFSET`` of a chip is the upstream base minus its own,
+       ``aligned`` is held high, and a frame-marked beat comes every 512
+       clocks on every chip at once. ``CAS_APPLY_LEAD``, ``CAS_TIMEOUT.MERGE``
+       and ``HOLD`` have their reset values 96, 112 and 224 unless the
+       plusargs ``+MERGE=`` and ``+HOLD=`` say otherwise
+   * - Snapshot former
+     - Every chip gets its own 64 entries of one array snapshot in the same
+       clock. A chip whose two buffers are still owned by its engine drops
+       the snapshot and hands its engine a dropped descriptor with the
+       snapshot's events. The model gets the same drops as a chip mask, so a
+       drop on some chips only shows up as a disagreement there too
+   * - Links
+     - One record-word link each way per hop, with a latency of 0 to 16
+       clocks (16 in the four-chip tests). A rule drops one chosen word of
+       the first record of a given kind and beam that crosses a given hop.
+       A chip in reset sends and takes nothing
+   * - Model
+     - The chain model with two additions for these tests: a chip can be
+       absent from a snapshot (in reset or not yet rejoined), and
+       ``ndb_cascade_adapt_chip_reset`` clears a chip's held passes, ``wa``
+       and applied counts and marks its beams, which a trip or a clear-wa
+       unmarks. The model tests in ``dv/model`` pass unchanged with them
+   * - Checks
+     - Every write-back's ``wa`` and every commit's 64 weights on every chip
+       against the model, and every commit swapping. The commit of one
+       model snapshot is written in the same clock on every chip, a commit
+       is written in the clock whose index is the ``A`` of its update
+       record, and a guard commit at or after it. The last chip's update
+       record carries ``A = I + 2·CAS_APPLY_LEAD`` of its decision clock and
+       reaches its own engine in the next clock. Every chip takes the same
+       fields and the same instant of ``A`` for each key. No commit while
+       the shadow is not owned, and ``AD_STATUS`` and the update, commit and
+       trip pulses against the model. Record errors, time-outs, late
+       updates and hold time-outs are counted per chip and each test says
+       which it expects (none in fault-free operation)
+
+Use case 1 is set up as in the model test ``uc1_converge_*`` (same scene
+seeds, constraints over the whole array, ``L = 56`` per chip). The random
+start is reached through the engines as in the engine tests: page 1 of each
+chip holds ``B_c·wa_t`` as word 0, the chain adapts on white noise for 640
+updates with ``ACQ_MU = 0``, and the first scenario snapshot switches every
+beam to page 0. Snapshots then come every 256 clocks, and the run stops once
+every beam has held within 3 dB for 1,024 updates, or after 4,096. The SINR
+is that of the joint beam of the chips' last commits, against the higher of
+the whole-array LCMV and the block-diagonal GSC optimum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``chain1_bitexact``
+     - One chip in the last role, random pages, settings (guard trips
+       included), snapshots and engine-control events, against the model's
+       chain of one
+   * - ``chain2_uc1``, ``chain4_uc1``
+     - Use case 1 on two and four chips at 16-clock hops: every beam within
+       3 dB of the optimum within 4,096 updates, every beam updated at least
+       once per 400 clocks on every chip, every chip bit-exact
+   * - ``chain4_snap64``
+     - A snapshot every 64 clocks for 800 snapshots: every drop on all
+       chips at once, no merge time-out, no trip, bit-exact
+   * - ``chain4_freeze_handover``
+     - Three common freezes sent while the beam's last pass waits for its
+       update (one with clear-wa). ``AD_STATUS.FROZEN`` may show only after
+       the commits of the passes before the freeze, and a common thaw hands
+       the beam back
+   * - ``chain4_sched_swap``
+     - Every pass commits while engine-control events come with snapshots
+       and alone between them (freeze, page switch while frozen, thaw,
+       clear-wa and page reselect while running), all common. Each commit
+       in one clock on every chip
+   * - ``chain4_lost_update``
+     - A word of a real update record lost on the hop to the first chip: its
+       hold time-out, then a disagreement and a cascade-fault trip of the
+       beam on every chip, and a common thaw. Then an update lost to the two
+       first chips and the following trip record lost to the first: the
+       first chip must trip at the next snapshot
+   * - ``chain4_leak_switch``
+     - Only the last chip's acquisition length and settings count. The
+       other chips get random ones, and the switch from ``ACQ_LEAK = 6`` to
+       ``TRK_LEAK = 3`` and back after a common clear-wa is bit-exact on
+       every chip
+   * - ``chain4_guard_trip``
+     - A small ``AD_GUARD`` on the last chip (the others' guard 0, unused):
+       repeated guard trips, each chip's guard commit in the same clock,
+       common thaws
+   * - ``chain4_soft_reset``, ``chain4_chip_rst_n``
+     - A soft reset of the second chip, or ``rst_n`` of the third, spanning
+       one snapshot at 1,024-clock snapshots, with the role set again after
+       ``rst_n``. The merge after it times out, the chips before it give up
+       their passes, the reset chip trips every beam on every chip once it
+       rejoins, and the chain runs again after a common thaw
+
+``make -C dv/chain_tb test`` builds once, runs each test of ``tests.txt`` by
+``+TEST=`` with a watchdog of 3,000,000 clocks (``MAX_CYCLES``), and lists
+failures of ``known_fail.txt`` as known issues. ``+DEBUG`` with
+``+DEBUG_FROM=`` and ``+DEBUG_TO=`` traces records, and ``+DEBUG_WORDS``
+the link words.
+
+Figures of ``make -C dv/chain_tb test``, measured on the engine at
+``1d78b40`` and the record path at ``adadf13`` (merged as ``2ef69fd``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - Two chips
+     - Four chips
+     - Limit
+   * - Target SINR (block-diagonal GSC)
+     - 18.86 dB
+     - 21.78 dB
+     -
+   * - Update from which every beam stayed within 3 dB
+     - 2,207
+     - 3,532
+     - 4,096
+   * - Worst beam's last commit below the target
+     - 2.29 dB
+     - 2.73 dB
+     - 3 dB
+   * - Longest gap between updates of a beam
+     - 309 clocks
+     - 363 clocks
+     - 400 clocks
+   * - Snapshots dropped on every chip at once
+     - 665 of 3,884
+     - 1,394 of 4,736
+     -
+   * - Snapshots dropped on some chips only
+     - 0
+     - 0
+     - 0
+
+Results on the same RTL: ``chain2_uc1``, ``chain4_uc1``,
+``chain4_leak_switch`` and ``chain4_soft_reset`` pass. The other seven fail
+and are listed in ``dv/chain_tb/known_fail.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What is seen
+   * - ``chain1_bitexact``
+     - A lone last chip has no upstream records, so its merge pops every own
+       record alone after ``CAS_TIMEOUT.MERGE`` as a time-out void. No
+       update is applied (1,440 merge time-outs for 360 snapshots of four
+       beams). This follows
+       the merge rules, and conflicts with the statement that a chain of one
+       chip in the last role gives the standalone engine's results
+   * - ``chain4_snap64``
+     - Snapshots dropped while a pass waits for its update send their void
+       records only after that pass's record, so every chip puts out 21
+       records in 22 clocks. The first chip discards one
+       (``CAS_REC_DROP_CNT``), the merges further down time out and
+       disagree, and every beam trips on every chip. The drops themselves
+       are the same on every chip. The engine checker
+       ``a_commit_unfrozen`` then fires on a guard commit of a beam
+       already frozen
+   * - ``chain4_freeze_handover``, ``chain4_sched_swap``, ``chain4_guard_trip``
+     - Bit-exact on every chip, but the last chip counts merge time-outs
+       (2, 38 and 26), as many stale records and some record drops in
+       fault-free operation. A dropped snapshot's four void records followed
+       by a frozen beam's record queue five records on the link, more than
+       the ``8·(NumBeam − 1)`` clocks that the ``CAS_TIMEOUT.MERGE`` rule of
+       Record protocol allows for. All three pass with ``+MERGE=400
+       +HOLD=600``
+   * - ``chain4_lost_update``
+     - The first half passes. After the lost trip record the first chip
+       runs the beam that the others have frozen, so its pass record leaves
+       a pass later than their frozen records. The last chip's own record
+       times out, the trip request arrives stale, the disagreement is never
+       seen, and later beams of the same snapshots go void on every chip.
+       With ``+MERGE=400`` the trip follows, but the repeated ``TRIP``
+       writes a guard commit into the shadow of the beams already frozen
+       (not owned) and ``a_commit_unfrozen`` fires
+   * - ``chain4_chip_rst_n``
+     - The reset chip's beams are frozen after ``rst_n``, its records leave a
+       pass earlier than the others' pass records, and its own merges time
+       out (20 time-outs, 20 stale records), so no trip follows and the
+       beams trip only after the common thaw. With ``+MERGE=400`` the trip
+       follows, but the ``TRIP`` writes a guard commit into the reset chip's
+       frozen shadow
+
+Open points of the chain testbench:
+
+* Three of these failures point at the specification rather than at one
+  module. The ``CAS_TIMEOUT.MERGE`` rule does not cover bursts of void
+  records or the skew between a frozen chip's and a running chip's records
+  of one snapshot, the own-FIFO bound of three snapshots does not hold
+  when dropped snapshots queue behind a held pass, and a ``TRIP`` acting on
+  every chip meets the rule that a frozen beam's shadow belongs to
+  firmware. The tests keep the specification's expectations until it is
+  settled.
+* The last chip's record drops come with its stale records when a merge
+  times out (2 and 2, but 11 and 26 in ``chain4_guard_trip``). Whether a
+  stale record should also count in ``CAS_REC_DROP_CNT`` was not settled
+  here.
+* The snapshot former, weight banks and schedule are not in this testbench,
+  so a swap is checked as the commit write clock and a commit's swap flag,
+  and firmware writes to the shadow are not made.
+* Chips with different ``AD_CFG.NUM_AUX`` are not tested. Their passes end
+  at different times, which adds to the skew above.
+* ``AD_STATUS.ACQUIRING`` of chips other than the last is not checked.
+* The uc1 tests run one random start per chain size.
 
 Coverage
 --------
