@@ -4,7 +4,7 @@ BUILD ?= $(REPO)/build/chain_tb
 JOBS ?= 2
 TIMEOUT ?= 1800
 SEED ?= 1
-MAX_CYCLES ?= 3000000
+MAX_CYCLES ?= 5000000
 
 TESTS := $(shell sed -e 's/\#.*//' tests.txt)
 KNOWN := known_fail.txt

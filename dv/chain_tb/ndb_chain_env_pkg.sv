@@ -17,6 +17,7 @@ package ndb_chain_env_pkg;
   localparam int PageCmdLimit = 80;
   localparam int UpdateGapLimit = 400;
   localparam int MaxUpdates = 4096;
+  localparam int MaxSnapshots = 12000;
   localparam int HoldUpdates = 1024;
   localparam int SettleUpdates = 640;
   localparam int FramePeriod = 512;
@@ -205,6 +206,7 @@ package ndb_chain_env_pkg;
     int gap_max[Chips][NumBeam];
     bit track;
     int track_first;
+    int track_base[NumBeam];
     real target_db;
     int reach_update[NumBeam];
     int last_commit_update[NumBeam];
@@ -223,7 +225,7 @@ package ndb_chain_env_pkg;
       if (!$value$plusargs("HOLD=%d", hold_setting)) hold_setting = DefaultHold;
       if (!$value$plusargs("DEBUG_FROM=%d", debug_from)) debug_from = 0;
       if (!$value$plusargs("DEBUG_TO=%d", debug_to)) debug_to = 64'h7FFF_FFFF_FFFF_FFFF;
-      if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 64'd3_000_000;
+      if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 64'd5_000_000;
       seed = 32'h5EED_C0DE;
       for (int i = 0; i < test_name.len(); i++) seed = seed * 31 + 32'(test_name[i]);
     endfunction
@@ -791,10 +793,12 @@ package ndb_chain_env_pkg;
       if (track && c == last) track_commit(beam, e.snapshot);
     endfunction
 
+    // The update number of a commit is the count of updates its beam had
+    // applied before it, so dropped snapshots do not count
     function void track_commit(input int beam, input int snapshot);
       int w_re[ArrayEntries];
       int w_im[ArrayEntries];
-      int updates = snapshot - track_first;
+      int updates = updates_seen[last][beam] - track_base[beam];
       real sinr;
       if (updates < 0) return;
       for (int c = 0; c < Chips; c++) begin
@@ -818,6 +822,7 @@ package ndb_chain_env_pkg;
       track = 1'b1;
       track_first = snapshots;
       for (int b = 0; b < NumBeam; b++) begin
+        track_base[b] = updates_seen[last][b];
         reach_update[b] = -1;
         last_commit_update[b] = -1;
         last_sinr[b] = -999.0;

@@ -152,7 +152,7 @@
       ectl_t ops[Chips][NumBeam];
       setting_t s;
       longint start;
-      int stop_update = MaxUpdates;
+      int stop_update = 0;
       bit done = 1'b0;
       int all_within = -1;
       real worst = -999.0;
@@ -199,17 +199,18 @@
       track_start();
       gap_start();
       start = cycle;
-      for (int u = 0; u < MaxUpdates && !done; u++) begin
+      for (int u = 0; u < MaxSnapshots && !done; u++) begin
         wait_until(start + longint'(u) * 256);
         ndb_ch_uc1_snapshot(x_re, x_im);
         if (u == 0) take_snapshot(x_re, x_im, valid, ops);
         else take_plain_snapshot(x_re, x_im);
         done = 1'b1;
         for (int b = 0; b < NumBeam; b++) begin
-          if (reach_update[b] < 0 || last_commit_update[b] - reach_update[b] < HoldUpdates)
+          if ((reach_update[b] < 0 || last_commit_update[b] - reach_update[b] < HoldUpdates) &&
+              updates_seen[last][b] - track_base[b] < MaxUpdates)
             done = 1'b0;
         end
-        if (done) stop_update = u + 1;
+        stop_update = u + 1;
       end
       wait_idle();
       gap_enable = 1'b0;
@@ -219,7 +220,8 @@
 
       $display("scenario on %0d chips: target %.2f dB (whole-array LCMV %.2f dB, block-diagonal GSC %.2f dB, bound %.2f dB), %0d updates run, %0d clipped samples, %0d common drops",
                n, target_db, ndb_ch_uc1_lcmv_db(), ndb_ch_uc1_block_db(), ndb_ch_uc1_bound_db(),
-               stop_update, ndb_ch_uc1_clipped(), common_drops);
+               updates_seen[last][0] - track_base[0], ndb_ch_uc1_clipped(), common_drops);
+      $display("%0d scenario snapshots offered", stop_update);
       for (int b = 0; b < NumBeam; b++) begin
         int gap = 0;
         for (int c = 0; c < chips; c++) if (gap_max[c][b] > gap) gap = gap_max[c][b];
