@@ -2318,10 +2318,12 @@ seeds, constraints over the whole array, ``L = 56`` per chip). The random
 start is reached through the engines as in the engine tests: page 1 of each
 chip holds ``B_c·wa_t`` as word 0, the chain adapts on white noise for 640
 updates with ``ACQ_MU = 0``, and the first scenario snapshot switches every
-beam to page 0. Snapshots then come every 256 clocks, and the run stops once
-every beam has held within 3 dB for 1,024 updates, or after 4,096. The SINR
-is that of the joint beam of the chips' last commits, against the higher of
-the whole-array LCMV and the block-diagonal GSC optimum.
+beam to page 0. Snapshots then come every 256 clocks. A commit's update
+number is the count of updates its beam had applied before it, so dropped
+snapshots do not count, and the run stops once every beam has held within
+3 dB for 1,024 updates or has had 4,096 updates (at most 12,000 snapshots).
+The SINR is that of the joint beam of the chips' last commits, against the
+higher of the whole-array LCMV and the block-diagonal GSC optimum.
 
 .. list-table::
    :header-rows: 1
@@ -2373,13 +2375,13 @@ the whole-array LCMV and the block-diagonal GSC optimum.
        rejoins, and the chain runs again after a common thaw
 
 ``make -C dv/chain_tb test`` builds once, runs each test of ``tests.txt`` by
-``+TEST=`` with a watchdog of 3,000,000 clocks (``MAX_CYCLES``), and lists
+``+TEST=`` with a watchdog of 5,000,000 clocks (``MAX_CYCLES``), and lists
 failures of ``known_fail.txt`` as known issues. ``+DEBUG`` with
-``+DEBUG_FROM=`` and ``+DEBUG_TO=`` traces records, and ``+DEBUG_WORDS``
-the link words.
+``+DEBUG_FROM=`` and ``+DEBUG_TO=`` traces records, ``+DEBUG_WORDS`` the
+link words, and ``+MERGE=`` and ``+HOLD=`` change the two time-outs.
 
 Figures of ``make -C dv/chain_tb test``, measured on the engine at
-``1d78b40`` and the record path at ``adadf13`` (merged as ``2ef69fd``):
+``17fe334`` and the record path at ``fe0a0b4`` (merged as ``30a9cf5``):
 
 .. list-table::
    :header-rows: 1
@@ -2394,29 +2396,36 @@ Figures of ``make -C dv/chain_tb test``, measured on the engine at
      - 21.78 dB
      -
    * - Update from which every beam stayed within 3 dB
-     - 2,207
-     - 3,532
+     - 2,437
+     - 4,077
      - 4,096
    * - Worst beam's last commit below the target
-     - 2.29 dB
-     - 2.73 dB
+     - 2.40 dB
+     - 2.81 dB
      - 3 dB
    * - Longest gap between updates of a beam
-     - 309 clocks
-     - 363 clocks
+     - 486 clocks
+     - 735 clocks
      - 400 clocks
    * - Snapshots dropped on every chip at once
-     - 665 of 3,884
-     - 1,394 of 4,736
+     - 2,570 of 6,421
+     - 6,631 of 10,988
      -
    * - Snapshots dropped on some chips only
      - 0
      - 0
      - 0
 
-Results on the same RTL: ``chain2_uc1``, ``chain4_uc1``,
-``chain4_leak_switch`` and ``chain4_soft_reset`` pass. The other seven fail
-and are listed in ``dv/chain_tb/known_fail.txt``:
+On the engine at ``1d78b40`` with the record path at ``adadf13`` the same
+tests passed, with update gaps of 309 and 363 clocks and 665 and 1,394
+common drops. Those runs counted a commit's update number by snapshot,
+which is never below the count of applied updates, and gave 2,207 and 3,532
+for the update from which every beam stayed within 3 dB.
+
+Results on the current RTL: ``chain4_freeze_handover``,
+``chain4_sched_swap``, ``chain4_leak_switch``, ``chain4_guard_trip`` and
+``chain4_soft_reset`` pass. The other six fail and are listed in
+``dv/chain_tb/known_fail.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -2428,60 +2437,53 @@ and are listed in ``dv/chain_tb/known_fail.txt``:
      - A lone last chip has no upstream records, so its merge pops every own
        record alone after ``CAS_TIMEOUT.MERGE`` as a time-out void. No
        update is applied (1,440 merge time-outs for 360 snapshots of four
-       beams). This follows
-       the merge rules, and conflicts with the statement that a chain of one
-       chip in the last role gives the standalone engine's results
+       beams). This follows the merge rules, and conflicts with the
+       statement that a chain of one chip in the last role gives the
+       standalone engine's results
+   * - ``chain2_uc1``, ``chain4_uc1``
+     - Bit-exact on every chip and within 3 dB in time, but a dropped
+       snapshot's void records leave one pass slot (``L + 2`` clocks) apart,
+       so a drop holds the engine as long as a pass. More snapshots drop and
+       the longest update gap is 486 and 735 clocks
    * - ``chain4_snap64``
-     - Snapshots dropped while a pass waits for its update send their void
-       records only after that pass's record, so every chip puts out 21
-       records in 22 clocks. The first chip discards one
-       (``CAS_REC_DROP_CNT``), the merges further down time out and
-       disagree, and every beam trips on every chip. The drops themselves
-       are the same on every chip. The engine checker
-       ``a_commit_unfrozen`` then fires on a guard commit of a beam
-       already frozen
-   * - ``chain4_freeze_handover``, ``chain4_sched_swap``, ``chain4_guard_trip``
-     - Bit-exact on every chip, but the last chip counts merge time-outs
-       (2, 38 and 26), as many stale records and some record drops in
-       fault-free operation. A dropped snapshot's four void records followed
-       by a frozen beam's record queue five records on the link, more than
-       the ``8·(NumBeam − 1)`` clocks that the ``CAS_TIMEOUT.MERGE`` rule of
-       Record protocol allows for. All three pass with ``+MERGE=400
-       +HOLD=600``
+     - 789 of the 800 snapshots drop, on every chip alike, and since each
+       drop holds the engine as long as a pass, the dropped descriptors pile
+       up and the chain does not finish its work
    * - ``chain4_lost_update``
      - The first half passes. After the lost trip record the first chip
        runs the beam that the others have frozen, so its pass record leaves
        a pass later than their frozen records. The last chip's own record
        times out, the trip request arrives stale, the disagreement is never
        seen, and later beams of the same snapshots go void on every chip.
-       With ``+MERGE=400`` the trip follows, but the repeated ``TRIP``
-       writes a guard commit into the shadow of the beams already frozen
-       (not owned) and ``a_commit_unfrozen`` fires
+       The test passes with ``+MERGE=400 +HOLD=600``
    * - ``chain4_chip_rst_n``
-     - The reset chip's beams are frozen after ``rst_n``, its records leave a
-       pass earlier than the others' pass records, and its own merges time
+     - The reset chip's beams are frozen after ``rst_n``, its records leave
+       a pass earlier than the others' pass records, and its own merges time
        out (20 time-outs, 20 stale records), so no trip follows and the
-       beams trip only after the common thaw. With ``+MERGE=400`` the trip
-       follows, but the ``TRIP`` writes a guard commit into the reset chip's
-       frozen shadow
+       beams trip only after the common thaw. The test passes with
+       ``+MERGE=400 +HOLD=600``
+
+On the earlier RTL ``chain4_freeze_handover``, ``chain4_sched_swap`` and
+``chain4_guard_trip`` counted merge time-outs in fault-free operation,
+because a dropped snapshot's four void records and a frozen beam's record
+left in a burst. They passed with ``+MERGE=400``. The current engine spaces
+those records, which removes the time-outs and costs the update rate above.
 
 Open points of the chain testbench:
 
-* Three of these failures point at the specification rather than at one
-  module. The ``CAS_TIMEOUT.MERGE`` rule does not cover bursts of void
-  records or the skew between a frozen chip's and a running chip's records
-  of one snapshot, the own-FIFO bound of three snapshots does not hold
-  when dropped snapshots queue behind a held pass, and a ``TRIP`` acting on
-  every chip meets the rule that a frozen beam's shadow belongs to
-  firmware. The tests keep the specification's expectations until it is
-  settled.
-* The last chip's record drops come with its stale records when a merge
-  times out (2 and 2, but 11 and 26 in ``chain4_guard_trip``). Whether a
-  stale record should also count in ``CAS_REC_DROP_CNT`` was not settled
-  here.
+* The ``CAS_TIMEOUT.MERGE`` rule of Record protocol covers neither the skew
+  between a frozen chip's and a running chip's records of one snapshot (up
+  to ``NumBeam`` passes) nor, without spaced void records, a burst of them.
+  The tests keep the reset values until the rule is settled.
+* On the record path at ``adadf13`` the last chip counted record drops
+  together with stale records when a merge timed out (2 and 2, but 11 and
+  26 in ``chain4_guard_trip``). Whether a stale record also counts in
+  ``CAS_REC_DROP_CNT`` was not settled, and it was not checked again on the
+  current record path, where those time-outs no longer occur.
 * The snapshot former, weight banks and schedule are not in this testbench,
   so a swap is checked as the commit write clock and a commit's swap flag,
-  and firmware writes to the shadow are not made.
+  firmware writes to the shadow are not made, and a dropped descriptor
+  waits in the testbench for as long as the engine leaves it.
 * Chips with different ``AD_CFG.NUM_AUX`` are not tested. Their passes end
   at different times, which adds to the skew above.
 * ``AD_STATUS.ACQUIRING`` of chips other than the last is not checked.
