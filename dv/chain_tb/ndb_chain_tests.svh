@@ -462,11 +462,15 @@
       uc1_setup(4, 3);
       wait_until((cycle / 1024 + 1) * 1024);
       thaw_all_events(1'b0, valid, ops);
-      run_snapshots(8, 1024, 1'b1, valid, ops);
+      run_snapshots(8, 2048, 1'b1, valid, ops);
 
-      // the reset spans the next snapshot and ends 276 clocks after it
-      snap_at = cycle + 1024;
-      tick(700);
+      // The reset spans the next snapshot and ends 700 clocks after it. The
+      // chip rejoins at the frame 1,024 clocks after the snapshot and takes
+      // return words again 256 clocks later, so every update record of that
+      // snapshot is lost to the chips before it and their held passes time
+      // out.
+      snap_at = cycle + 2048;
+      tick(1400);
       $display("cycle %0d: chip %0d %s", cycle, victim, hard ? "rst_n" : "soft reset");
       if (hard) tb.rst_n[victim] = 1'b0;
       else tb.soft_rst[victim] = 1'b1;
@@ -476,7 +480,7 @@
       absent_mask = 1 << victim;
       no_events(valid, ops);
       wait_until(snap_at);
-      run_snapshots(1, 276, 1'b1, valid, ops);
+      run_snapshots(1, 700, 1'b1, valid, ops);
 
       // release, and after rst_n the role is set again in a soft reset
       if (hard) begin
@@ -502,16 +506,16 @@
       if (victim + 1 < chips) set_offset(victim + 1);
       absent_mask = 0;
       $display("cycle %0d: chip %0d rejoins", cycle, victim);
-      wait_until(snap_at + 1024);
+      wait_until(snap_at + 2048);
 
-      run_snapshots(4, 1024, 1'b1, valid, ops);
+      run_snapshots(4, 2048, 1'b1, valid, ops);
       for (int c = 0; c < chips; c++) begin
         for (int b = 0; b < NumBeam; b++) begin
           if (!tb.stat[c].tripped[b]) error($sformatf("chip %0d: beam %0d not tripped after the reset", c, b));
         end
       end
       common_events('1, make_op(RUN_THAW, 1'b0, 1'b0), valid, ops);
-      run_snapshots(12, 1024, 1'b1, valid, ops);
+      run_snapshots(12, 2048, 1'b1, valid, ops);
       wait_idle();
       check_status("end");
       expect_count("cascade faults", last, faults[last], model_faults());
