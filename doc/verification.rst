@@ -2280,7 +2280,7 @@ units are bound as at the top level.
        negative. ``CAS_OFFSET`` of a chip is the upstream base minus its own,
        ``aligned`` is held high, and a frame-marked beat comes every 512
        clocks on every chip at once. ``CAS_APPLY_LEAD``, ``CAS_TIMEOUT.MERGE``
-       and ``HOLD`` have their reset values 96, 112 and 224 unless the
+       and ``HOLD`` have their reset values 96, 512 and 640 unless the
        plusargs ``+MERGE=`` and ``+HOLD=`` say otherwise
    * - Snapshot former
      - Every chip gets its own 64 entries of one array snapshot in the same
@@ -2341,7 +2341,10 @@ higher of the whole-array LCMV and the block-diagonal GSC optimum.
        once per 400 clocks on every chip, every chip bit-exact
    * - ``chain4_snap64``
      - A snapshot every 64 clocks for 800 snapshots: every drop on all
-       chips at once, no merge time-out, no trip, bit-exact
+       chips at once, no merge time-out, no trip, bit-exact. The reset
+       ``CAS_TIMEOUT.MERGE`` of 512 is above the ``2·SNAP_INTERVAL`` that
+       Record protocol allows at this interval, and no setting meets both
+       of its bounds, so the test keeps the reset values
    * - ``chain4_freeze_handover``
      - Three common freezes sent while the beam's last pass waits for its
        update (one with clear-wa). ``AD_STATUS.FROZEN`` may show only after
@@ -2369,8 +2372,9 @@ higher of the whole-array LCMV and the block-diagonal GSC optimum.
        common thaws
    * - ``chain4_soft_reset``, ``chain4_chip_rst_n``
      - A soft reset of the second chip, or ``rst_n`` of the third, spanning
-       one snapshot at 1,024-clock snapshots, with the role set again after
-       ``rst_n``. The merge after it times out, the chips before it give up
+       one snapshot at 2,048-clock snapshots, with the role set again after
+       ``rst_n``. The reset chip takes return words again only after every
+       update record of that snapshot has passed it. The merge after it times out, the chips before it give up
        their passes, the reset chip trips every beam on every chip once it
        rejoins, and the chain runs again after a common thaw
 
@@ -2381,7 +2385,8 @@ failures of ``known_fail.txt`` as known issues. ``+DEBUG`` with
 link words, and ``+MERGE=`` and ``+HOLD=`` change the two time-outs.
 
 Figures of ``make -C dv/chain_tb test``, measured on the engine at
-``17fe334`` and the record path at ``fe0a0b4`` (merged as ``30a9cf5``):
+``17fe334`` (its later commit ``8835838`` changes only formal files) and the
+record path at ``fe0a0b4``, merged as ``8be04ee``:
 
 .. list-table::
    :header-rows: 1
@@ -2423,9 +2428,9 @@ which is never below the count of applied updates, and gave 2,207 and 3,532
 for the update from which every beam stayed within 3 dB.
 
 Results on the current RTL: ``chain4_freeze_handover``,
-``chain4_sched_swap``, ``chain4_leak_switch``, ``chain4_guard_trip`` and
-``chain4_soft_reset`` pass. The other six fail and are listed in
-``dv/chain_tb/known_fail.txt``:
+``chain4_sched_swap``, ``chain4_lost_update``, ``chain4_leak_switch``,
+``chain4_guard_trip``, ``chain4_soft_reset`` and ``chain4_chip_rst_n`` pass.
+The other four fail and are listed in ``dv/chain_tb/known_fail.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -2449,37 +2454,32 @@ Results on the current RTL: ``chain4_freeze_handover``,
      - 789 of the 800 snapshots drop, on every chip alike, and since each
        drop holds the engine as long as a pass, the dropped descriptors pile
        up and the chain does not finish its work
-   * - ``chain4_lost_update``
-     - The first half passes. After the lost trip record the first chip
-       runs the beam that the others have frozen, so its pass record leaves
-       a pass later than their frozen records. The last chip's own record
-       times out, the trip request arrives stale, the disagreement is never
-       seen, and later beams of the same snapshots go void on every chip.
-       The test passes with ``+MERGE=400 +HOLD=600``
-   * - ``chain4_chip_rst_n``
-     - The reset chip's beams are frozen after ``rst_n``, its records leave
-       a pass earlier than the others' pass records, and its own merges time
-       out (20 time-outs, 20 stale records), so no trip follows and the
-       beams trip only after the common thaw. The test passes with
-       ``+MERGE=400 +HOLD=600``
 
-On the earlier RTL ``chain4_freeze_handover``, ``chain4_sched_swap`` and
-``chain4_guard_trip`` counted merge time-outs in fault-free operation,
-because a dropped snapshot's four void records and a frozen beam's record
-left in a burst. They passed with ``+MERGE=400``. The current engine spaces
-those records, which removes the time-outs and costs the update rate above.
+The earlier RTL and the earlier reset values of ``CAS_TIMEOUT`` (``MERGE``
+112, ``HOLD`` 224) failed more tests. A dropped snapshot's four void
+records and a frozen beam's record left in a burst and timed out at the
+last chip in ``chain4_freeze_handover``, ``chain4_sched_swap`` and
+``chain4_guard_trip``, and in ``chain4_snap64`` bursts of 21 records in 22
+clocks overflowed the first chip. In ``chain4_lost_update`` and
+``chain4_chip_rst_n`` a frozen chip's records left a pass ahead of a running
+chip's, its merge timed out and the disagreement was never seen. A repeated
+``TRIP`` wrote a guard commit into the shadow of a beam already frozen,
+which the engine now owns again until that commit. All of these passed with
+``+MERGE=400 +HOLD=600``, and the specification now has the ``W`` term in
+the ``CAS_TIMEOUT.MERGE`` rule and a reset value of 512.
 
 Open points of the chain testbench:
 
-* The ``CAS_TIMEOUT.MERGE`` rule of Record protocol covers neither the skew
-  between a frozen chip's and a running chip's records of one snapshot (up
-  to ``NumBeam`` passes) nor, without spaced void records, a burst of them.
-  The tests keep the reset values until the rule is settled.
+* Snapshots every 64 clocks cannot meet both bounds of the
+  ``CAS_TIMEOUT.MERGE`` rule on four chips, so ``chain4_snap64`` runs
+  outside the rule until the specification settles that case.
 * On the record path at ``adadf13`` the last chip counted record drops
   together with stale records when a merge timed out (2 and 2, but 11 and
-  26 in ``chain4_guard_trip``). Whether a stale record also counts in
-  ``CAS_REC_DROP_CNT`` was not settled, and it was not checked again on the
-  current record path, where those time-outs no longer occur.
+  26 in ``chain4_guard_trip``). This was not checked again on the current
+  record path, where those time-outs no longer occur.
+* The model's absent chip gives up every held pass of the chips before it.
+  That holds only while the reset chip discards the snapshot's update
+  records, so the reset tests place the reset to make it so.
 * The snapshot former, weight banks and schedule are not in this testbench,
   so a swap is checked as the commit write clock and a commit's swap flag,
   firmware writes to the shadow are not made, and a dropped descriptor
