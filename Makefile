@@ -63,7 +63,7 @@ build_waivers = $(if $(filter pnr-%,$1),syn/pnr/lint_waivers.vlt)
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 
-TEST_DIRS := model tb engine_tb tb_cascade chain_tb
+TEST_DIRS := model tb engine_tb tb_cascade records_tb chain_tb
 TESTS := $(addprefix test-,$(TEST_DIRS))
 
 .PHONY: all lint elab test formal model synth synth-reduced gates mutants mutants-ci clean
@@ -85,12 +85,12 @@ $(LINT_SLANG): lint-slang-%:
 	$(SLANG) $(SLANG_LINT) $(call build_files,$*) --top $(call build_top,$*) \
 	  $(addprefix -G ,$(call build_params,$*)) 2>&1 | tee $(BUILD)/lint/slang-$*.log
 
-# The firmware's register header must compile cleanly as C and as C++
+# The firmware's register header must compile cleanly as C and as C++, and
+# dv/ndb_regs_check.c fails to compile on a value that differs from the
+# specification
 lint-header:
-	printf '#include "ndb_regs.h"\nint main(void) { return NDB_ID_RESET == 0u; }\n' | \
-	  gcc -std=c99 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c -
-	printf '#include "ndb_regs.h"\nint main() { return NDB_ID_RESET == 0u; }\n' | \
-	  g++ -std=c++11 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c++ -
+	gcc -std=c99 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c dv/ndb_regs_check.c
+	g++ -std=c++11 -pedantic -Wall -Wextra -Werror -Iinclude -fsyntax-only -x c++ dv/ndb_regs_check.c
 
 # Elaboration, one Yosys run per build, side by side under make -j
 ELAB := $(addprefix elab-,$(BUILDS))
@@ -134,10 +134,11 @@ xinit:
 # data files that the test runs leave beside their logs. Of the multi-chip
 # tests only the small build carries counters.
 .PHONY: coverage
-coverage: test-tb test-engine_tb test-tb_cascade
+coverage: test-tb test-engine_tb test-tb_cascade test-records_tb
 	$(PYTHON) dv/coverage/coverage.py --root . --suite dv/tb=build/tb/logs \
 	  --suite dv/engine_tb=build/engine_tb/logs \
-	  --suite dv/tb_cascade:small=build/tb_cascade_small/logs --out $(BUILD)/coverage
+	  --suite dv/tb_cascade:small=build/tb_cascade_small/logs \
+	  --suite dv/records_tb=build/records_tb/logs --out $(BUILD)/coverage
 
 # Full-size synthesis and slow-corner timing, writes syn/results.rst
 synth:
