@@ -24,8 +24,8 @@ package ndb_chain_env_pkg;
   localparam int StallLimit = 20000;
   localparam int GuardOff = -1;
   localparam int DefaultLead = 96;
-  localparam int DefaultMerge = 512;
-  localparam int DefaultHold = 640;
+  localparam int DefaultMerge = 112;
+  localparam int DefaultHold = 224;
 
   // A snapshot's descriptor reaches the engine some clocks after its sample
   // was at the ingest output

@@ -170,7 +170,7 @@ void ndb_cascade_adapt_event(ndb_cascade_adapt *model, unsigned chips, int beam,
 
 /*
  * A reset chip loses its held passes and clears wa and the applied count,
- * and marks every beam so that its next pass record becomes a trip request.
+ * and marks every beam so that each of its records becomes a trip request.
  * rst_n also leaves every beam frozen on page 0.
  */
 void ndb_cascade_adapt_chip_reset(ndb_cascade_adapt *model, int c, int hard) {
@@ -319,13 +319,13 @@ static void contribute(ndb_cascade_adapt *model, int c, int b, uint32_t snapshot
   record->applied = state->since_clear & APPLIED_MASK;
   record->frozen = state->frozen;
   state->held = 0;
-  if (state->frozen || dropped) {
-    record->is_void = 1;
-    return;
-  }
   if (state->marked) {
     record->is_void = 1;
     record->fault = 1;
+    return;
+  }
+  if (state->frozen || dropped) {
+    record->is_void = 1;
     return;
   }
 
@@ -425,6 +425,7 @@ static void apply(ndb_cascade_adapt *model, int c, int b, const ndb_update *upda
     state->updates++;
     state->trips++;
     state->tripped = 1;
+    state->marked = 0;
     return;
   }
 
