@@ -54,7 +54,7 @@ comma := ,
 PNR_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
 BUILDS := full reduced $(addprefix pnr-,$(PNR_UNITS))
 reduced_PARAMS := $(REDUCED_PARAMS)
-pnr_params = $(subst $(comma), ,$(shell awk '$$1 == "$(1)" { print $$2 }' syn/pnr/units.txt))
+pnr_params = $(filter-out -,$(subst $(comma), ,$(shell awk '$$1 == "$(1)" { print $$2 }' syn/pnr/units.txt)))
 build_top = $(if $(filter pnr-%,$1),ndb_pnr_$(1:pnr-%=%),$(TOP))
 build_params = $(if $(filter pnr-%,$1),$(call pnr_params,$(1:pnr-%=%)),$($1_PARAMS))
 build_files = $(if $(filter pnr-%,$1),syn/pnr/ndb_pnr_wrap.sv)

@@ -17,6 +17,7 @@ declare -A PARAMS UTILIZATION
 while read -r unit params utilization; do
   [[ -z $unit || $unit == \#* ]] && continue
   ORDER+=("$unit")
+  [[ $params == - ]] && params=
   PARAMS[$unit]=${params//[=,]/ }
   UTILIZATION[$unit]=$utilization
 done < "$UNIT_LIST"

@@ -1159,6 +1159,21 @@ module ndb_pnr_engine_sums
   ndb_adapt_sums #(.NumElem(NumElem)) u_unit (.*);
 endmodule
 
+// Engine tail's start norm, laid out on its own
+module ndb_pnr_engine_norm
+  import ndb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic st_valid,
+    input logic st_first,
+    input cplx24_t st_wa,
+    output logic [55:0] sum_n
+);
+  ndb_adapt_norm u_unit (.*);
+endmodule
+
 // Engine tail's step stage, laid out on its own
 module ndb_pnr_engine_step
   import ndb_pkg::*;
@@ -1302,6 +1317,7 @@ module ndb_pnr_engine_contrib
     input logic signed [27:0] con_e_im,
     input logic [55:0] con_q,
     input logic [55:0] con_norm,
+    input logic [NumBeam-1:0] abandon,
     output logic contrib_valid,
     output contrib_t contrib,
     output logic pass_end,

@@ -224,10 +224,10 @@ weakness found, with its reason.
   locks, the reset stage and `ndb_engine_status`) closed before the record
   path of the distributed adaptation was added to both. None of these is
   laid out again yet, nor are the runs added with the record path
-  (cascade_merge, cascade_records, engine_contrib, engine_hold, engine_decide
-  and engine_commit_hold). engine_sums is 25,307 cells in a quick Yosys
-  synthesis since the start norm moved into it, and cascade_merge 25,217,
-  both slightly over the size of a run. It also closes for equalizer at
+  (cascade_merge, cascade_records, engine_contrib, engine_hold, engine_decide,
+  engine_commit_hold and engine_norm). cascade_merge is 25,217 cells in a
+  quick Yosys synthesis, slightly over the size of a run, and engine_sums is
+  back at 17,796 since the start norm moved on into engine_norm. It also closes for equalizer at
   `ad478d6` and for the combiner at one tap at `1e5dbe2` (20,210 cells, WC
   setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 0 DRC,
   0 unrouted, 129 minutes with a detailed route that was resumed after the
