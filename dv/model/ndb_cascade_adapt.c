@@ -316,15 +316,24 @@ static void contribute(ndb_cascade_adapt *model, int c, int b, uint32_t snapshot
   memset(record, 0, sizeof *record);
   record->beam = b;
   record->snapshot = snapshot & INDEX_MASK;
-  record->applied = state->since_clear & APPLIED_MASK;
-  record->frozen = state->frozen;
   state->held = 0;
+
+  /* a marked beam sends a trip request instead of any of its records */
   if (state->marked) {
+    record->applied = state->since_clear & APPLIED_MASK;
+    record->frozen = state->frozen;
     record->is_void = 1;
     record->fault = 1;
     return;
   }
-  if (state->frozen || dropped) {
+  if (dropped) {
+    /* a dropped record carries no state of the beam */
+    record->is_void = 1;
+    return;
+  }
+  record->applied = state->since_clear & APPLIED_MASK;
+  record->frozen = state->frozen;
+  if (state->frozen) {
     record->is_void = 1;
     return;
   }
