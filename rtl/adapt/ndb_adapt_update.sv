@@ -290,19 +290,36 @@ module ndb_adapt_update
   logic [1:0] u15_beam;
   logic [5:0] u15_num_aux;
 
-  // Trips of update records wait for a clock without a finished write-back
+  // Trips of update records wait for a clock without a finished write-back.
+  // A trip also waits for the write-back of its own beam that an earlier
+  // update record started, which would otherwise write wa after the clear.
   logic [NumBeam-1:0] trip_wait;
+  logic [NumBeam-1:0] wb_pending;
   logic wb_done;
   logic trip_any;
   logic [1:0] trip_beam;
 
   assign wb_done = u_valid[14] && u_tag[14].last;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      wb_pending <= '0;
+    end else begin
+      for (int beam = 0; beam < NumBeam; beam++) begin
+        if (cascade && result_valid && 32'(result_slot) == beam) begin
+          wb_pending[beam] <= 1'b1;
+        end else if (wb_done && u_tag[14].beam == 2'(beam)) begin
+          wb_pending[beam] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     trip_any  = 1'b0;
     trip_beam = '0;
     for (int beam = NumBeam - 1; beam >= 0; beam--) begin
-      if (trip_wait[beam]) begin
+      if (trip_wait[beam] && !wb_pending[beam]) begin
         trip_any  = 1'b1;
         trip_beam = 2'(beam);
       end
