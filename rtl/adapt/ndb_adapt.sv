@@ -134,8 +134,8 @@ module ndb_adapt
   logic signed [ SumWidth-1:0]                  con_e_im;
   logic        [ AccWidth-1:0]                  con_q;
   logic        [ AccWidth-1:0]                  con_norm;
-  logic                                         record_end;
-  logic        [          1:0]                  record_end_beam;
+  logic                                         pass_end;
+  logic        [          1:0]                  pass_end_beam;
 
   // Held passes
   logic                                         wb_valid;
@@ -351,8 +351,8 @@ module ndb_adapt
       .abandon        (hold_trip),
       .contrib_valid  (contrib_valid),
       .contrib        (contrib),
-      .record_end     (record_end),
-      .record_end_beam(record_end_beam)
+      .pass_end       (pass_end),
+      .pass_end_beam  (pass_end_beam)
   );
 
   // Held passes and their update records
@@ -364,12 +364,11 @@ module ndb_adapt
       .flush           (soft_rst),
       .hold_timeout    (hold_timeout),
       .index           (index),
-      .hold_valid      (rec_push),
-      .hold_pass       (rec_kind == KindPass),
+      .hold_valid      (rec_push && rec_kind == KindPass),
       .hold_beam       (rec_beam),
       .hold_snap       (rec_snap),
-      .record_end      (record_end),
-      .record_end_beam (record_end_beam),
+      .pass_end        (pass_end),
+      .pass_end_beam   (pass_end_beam),
       .rec_update_valid(rec_update_valid && cascade),
       .rec_update      (rec_update),
       .rec_update_apply(rec_update_apply),

@@ -18,7 +18,6 @@ module ndb_adapt_beams
 
     // Sequencer
     input logic                 start_pass,
-    input logic                 start_record,
     input logic   [        1:0] pick_beam,
     input index_t               cur_index,
     input logic                 start_guard,
@@ -108,11 +107,8 @@ module ndb_adapt_beams
       trip_pulse <= '0;
       for (int beam = 0; beam < NumBeam; beam++) begin
         // Pass start
-        // In cascade roles every record keeps its beam busy until its update
-        if ((start_pass || start_record) && pick_beam == 2'(beam)) begin
-          busy[beam] <= 1'b1;
-        end
         if (start_pass && pick_beam == 2'(beam)) begin
+          busy[beam] <= 1'b1;
           if (!cascade) begin
             reload_mark[beam] <= 1'b0;
             if (acq_count[beam] != '1) begin
@@ -147,11 +143,18 @@ module ndb_adapt_beams
         end
 
         // Tail finished; a trip clears wa there and asks for a guard pass
-        // here. In cascade roles a trip may come for a beam without a pass,
-        // even a frozen one, which the engine owns again until its guard
-        // commit is written.
+        // here. In cascade roles a trip may come for a beam without a pass.
+        // On a frozen beam the shadow bank is firmware's, so the trip is
+        // reported at once and runs no guard pass.
         if (tail_done_valid && tail_done_beam == 2'(beam)) begin
-          if (tail_done_trip) begin
+          if (tail_done_trip && cascade && frozen[beam]) begin
+            tripped[beam]    <= 1'b1;
+            trip_pulse[beam] <= 1'b1;
+            acq_count[beam]  <= '0;
+            countdown[beam]  <= '0;
+            marked[beam]     <= 1'b0;
+            applied[beam]    <= '0;
+          end else if (tail_done_trip) begin
             frozen[beam]     <= 1'b0;
             busy[beam]       <= 1'b1;
             guard_req[beam]  <= 1'b1;

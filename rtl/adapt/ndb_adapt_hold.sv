@@ -1,9 +1,10 @@
 // Held passes of a cascade role and their update records
 //
-// Each beam holds the key of its latest record, from the record's decision
-// until its update record is applied, released or given up, and for a pass
-// also the pass. The beam's next record waits meanwhile, so that every record
-// shows the updates of all earlier ones. An update record with the held key
+// Each beam holds the key of its latest pass, from the pass start until its
+// update record is applied, released or given up. The beam's next pass waits
+// meanwhile, so that every pass record shows the updates of all earlier ones.
+// Other records hold nothing, and their update records find no key. An update
+// record with the held key
 // waits for its apply index A, and in the clock whose index is A we start the
 // write-back and the held commit, or release the key. A trip acts at A whether
 // or not a key is held. We compare A with the index of the next clock and
@@ -21,13 +22,12 @@ module ndb_adapt_hold
     input logic   [15:0] hold_timeout,
     input index_t        index,
 
-    // A record decided, and the clock it left
+    // A pass started, and the clock its record left
     input logic        hold_valid,
-    input logic        hold_pass,
     input logic [ 1:0] hold_beam,
     input logic [27:0] hold_snap,
-    input logic        record_end,
-    input logic [ 1:0] record_end_beam,
+    input logic        pass_end,
+    input logic [ 1:0] pass_end_beam,
 
     // Update records
     input logic    rec_update_valid,
@@ -60,7 +60,6 @@ module ndb_adapt_hold
   } action_t;
 
   logic    [NumBeam-1:0]       held;
-  logic    [NumBeam-1:0]       held_pass;
   logic    [NumBeam-1:0][27:0] held_snap;
   logic    [NumBeam-1:0]       answered;
   logic    [NumBeam-1:0]       timer_run;
@@ -148,7 +147,7 @@ module ndb_adapt_hold
         if (timer_run[beam] && timer[beam] != '1) begin
           timer[beam] <= timer[beam] + 1'b1;
         end
-        if (record_end && record_end_beam == 2'(beam)) begin
+        if (pass_end && pass_end_beam == 2'(beam)) begin
           timer_run[beam] <= 1'b1;
           timer[beam]     <= '0;
         end
@@ -183,7 +182,6 @@ module ndb_adapt_hold
 
         if (hold_valid && hold_beam == 2'(beam)) begin
           held[beam]      <= 1'b1;
-          held_pass[beam] <= hold_pass;
           held_snap[beam] <= hold_snap;
           answered[beam]  <= 1'b0;
           timer_run[beam] <= 1'b0;
@@ -212,13 +210,11 @@ module ndb_adapt_hold
       trip_valid <= trip_fire;
       late_update <= rec_update_valid && rec_update_late;
       expired_wait <= expired_wait + ExpiredWidth'($countones(
-          give_up & held_pass
+          give_up
       )) - ExpiredWidth'(expired_wait != '0);
       for (int beam = 0; beam < NumBeam; beam++) begin
         if (fire[beam] && !trip_fire[beam]) begin
-          // A real update of a record without a pass cannot come from a
-          // consistent chain, and it only releases the key
-          if (fire_action[beam].is_void || !held_pass[beam]) begin
+          if (fire_action[beam].is_void) begin
             release_pass[beam] <= 1'b1;
           end else begin
             wb_valid           <= 1'b1;
@@ -235,7 +231,7 @@ module ndb_adapt_hold
 
   always_ff @(posedge clk) begin
     for (int beam = NumBeam - 1; beam >= 0; beam--) begin
-      if (fire[beam] && held_pass[beam]) begin
+      if (fire[beam]) begin
         wb_beam    <= 2'(beam);
         wb_gain.re <= fire_action[beam].g_re;
         wb_gain.im <= fire_action[beam].g_im;

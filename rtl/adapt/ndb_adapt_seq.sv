@@ -10,7 +10,7 @@
 // In cascade roles every beam of a snapshot gets a contribution record in beam
 // order: a pass, or a frozen, dropped or trip-request record. A pass uses the
 // u buffer of its beam and keeps the beam busy until its update record is
-// written back, released or given up.
+// written back, released or given up. The other records need no update.
 module ndb_adapt_seq
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
@@ -267,9 +267,11 @@ module ndb_adapt_seq
         end else if (!pick_any) begin
           finish_snapshot = 1'b1;
         end else if (cascade) begin
-          // Every record of a beam waits for the beam's previous update, so
-          // that its APPLIED and FROZEN include it
-          if (rec_ready && !busy[BeamIndexWidth'(pick_beam)]) begin
+          // Only a pass waits for the beam's previous update, and the kind
+          // is decided again once it ends, because a trip can freeze the beam.
+          // A freeze is applied only to an idle beam, so a frozen record's
+          // state is final without the wait.
+          if (rec_ready && (!busy[BeamIndexWidth'(pick_beam)] || pick_skip)) begin
             skip_beam  = pick_skip;
             start_pass = !pick_skip;
           end
@@ -412,12 +414,14 @@ module ndb_adapt_seq
         rec_frozen  <= frozen[BeamIndexWidth'(pick_beam)];
         if (start_pass) begin
           rec_kind <= KindPass;
-        end else if (cur_dropped) begin
-          rec_kind <= KindDropped;
-        end else if (frozen[BeamIndexWidth'(pick_beam)]) begin
-          rec_kind <= KindFrozen;
-        end else begin
+        end else if (marked[BeamIndexWidth'(pick_beam)]) begin
           rec_kind <= KindFault;
+        end else if (cur_dropped) begin
+          rec_kind    <= KindDropped;
+          rec_applied <= '0;
+          rec_frozen  <= 1'b0;
+        end else begin
+          rec_kind <= KindFrozen;
         end
       end
       if (skip_beam) begin
@@ -506,7 +510,6 @@ module ndb_adapt_seq
       .cascade          (cascade),
       .cfg              (cfg),
       .start_pass       (start_pass),
-      .start_record     (skip_beam),
       .pick_beam        (pick_beam),
       .cur_index        (cur_index),
       .start_guard      (start_guard),
