@@ -3,8 +3,10 @@
 // The sequencer queues one record per snapshot and beam, already in key
 // order. A pass record waits at the head for its e, q and start norm, which
 // the step stage hands over in pass order. Every other kind leaves as soon as
-// it reaches the head. A trip that acts on a beam abandons the beam's passes
-// whose records have not left, and their snapshots get frozen records.
+// it reaches the head, and records leave at most once every 8 clocks, the
+// time a record takes on the link. A trip that acts on a beam abandons the
+// beam's passes whose records have not left, and their snapshots get frozen
+// records.
 module ndb_adapt_contrib
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
@@ -40,12 +42,19 @@ module ndb_adapt_contrib
     output logic     contrib_valid,
     output contrib_t contrib,
 
-    // A record has left, its hold time starts
-    output logic       record_end,
-    output logic [1:0] record_end_beam
+    // A pass record has left, its hold time starts
+    output logic       pass_end,
+    output logic [1:0] pass_end_beam
 );
 
-  localparam int unsigned Depth = 8;
+  // The largest burst comes when a pass waits for its beam's update. The
+  // records of its snapshot, of the two descriptors that the sequencer queues
+  // and of the dropped snapshot that the former holds then arrive together,
+  // 4 * NumBeam records, rounded up to a power of two here. A full queue
+  // only holds the sequencer back.
+  localparam int unsigned Depth = 4 * (1 << $clog2(NumBeam));
+  localparam int unsigned PaceClocks = 8;
+  localparam int unsigned PaceWidth = $clog2(PaceClocks);
   localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
   localparam int unsigned PtrWidth = $clog2(Depth);
   localparam int unsigned SumDepth = 4;
@@ -79,10 +88,22 @@ module ndb_adapt_contrib
   entry_t head;
   sums_t head_sums;
   logic emit;
+  logic [PaceWidth-1:0] pace;
 
   assign head = queue[rd_ptr];
   assign head_sums = sums[sums_rd_ptr];
-  assign emit = count != '0 && (head.kind != KindPass || sums_count != '0);
+  assign emit = count != '0 && pace == '0 && (head.kind != KindPass || sums_count != '0);
+
+  // Link pace
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pace <= '0;
+    end else if (emit) begin
+      pace <= PaceWidth'(PaceClocks - 1);
+    end else if (pace != '0) begin
+      pace <= pace - 1'b1;
+    end
+  end
 
   // The push decided in this clock lands one clock later
   assign rec_ready = (32'(count) + 32'(rec_push)) < Depth;
@@ -165,10 +186,10 @@ module ndb_adapt_contrib
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       contrib_valid <= 1'b0;
-      record_end    <= 1'b0;
+      pass_end      <= 1'b0;
     end else begin
       contrib_valid <= emit;
-      record_end    <= emit;
+      pass_end      <= emit && head.kind == KindPass && !abandoned[rd_ptr];
     end
   end
 
@@ -192,7 +213,7 @@ module ndb_adapt_contrib
         contrib.q    <= '0;
         contrib.norm <= '0;
       end
-      record_end_beam <= head.beam;
+      pass_end_beam <= head.beam;
     end
   end
 
