@@ -991,11 +991,13 @@ package ndb_engine_env_pkg;
     endtask
 
     // A soft reset of a chip in the last role marks every beam, and a marked
-    // beam that adapts sends a trip request for its next snapshot, which trips
-    // it. The chain model has no marks. The test gives it the soft reset's
-    // clears as clear-wa events and freezes the marked beams there, and it
-    // expects each trip's update (wa = 0) and guard commit (w = word 0 of the
-    // beam's page, as the test wrote it) itself.
+    // beam sends a trip request for its next snapshot instead of its pass or
+    // frozen record, which trips it. On a frozen beam the trip clears wa and
+    // sets TRIPPED but runs no guard commit. A clear-wa also ends the mark.
+    // The chain model has no marks. The test gives it the soft reset's clears
+    // as clear-wa events and freezes the marked beams there, and it expects
+    // each trip's update (wa = 0) and, for a beam that adapted, its guard
+    // commit (w = word 0 of the beam's page, as the test wrote it) itself.
     task test_cascade_mark();
       int x_re[64];
       int x_im[64];
@@ -1003,6 +1005,7 @@ package ndb_engine_env_pkg;
       int word0_im[NumBeam][2][64];
       int re[64];
       int im[64];
+      int pages[NumBeam];
       bit rejected;
       bit marked_run[NumBeam];
       setting_t s;
@@ -1035,7 +1038,7 @@ package ndb_engine_env_pkg;
       end
       tick(2);
 
-      // Beam 3 stays frozen through the soft reset and keeps its mark
+      // Beam 3 stays frozen through the soft reset
       send_all(RUN_THAW, 1'b1, 1'b0);
       begin
         ectl_t ops[NumBeam];
@@ -1051,7 +1054,8 @@ package ndb_engine_env_pkg;
       wait_idle();
       check_status("before the soft reset");
 
-      // Soft reset, and its clears in the model
+      // Soft reset, and its clears in the model. A clear-wa ends the mark of
+      // frozen beam 3, which then sends frozen records.
       soft_reset();
       for (int b = 0; b < NumBeam; b++) begin
         int frozen, page, tripped, acquiring, updates, commits, trips;
@@ -1059,9 +1063,15 @@ package ndb_engine_env_pkg;
         ndb_em_event(b, int'(RUN_KEEP), 1, page);
         marked_run[b] = frozen == 0;
         if (marked_run[b]) begin
-          expect_mark_trip(b, page, word0_re[b][page], word0_im[b][page]);
+          expect_mark_trip(b, page, 1'b1, word0_re[b][page], word0_im[b][page]);
           ndb_em_event(b, int'(RUN_FREEZE), 0, page);
         end
+      end
+      begin
+        ectl_t ops[NumBeam];
+        for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+        ops[3] = make_op(RUN_KEEP, 1'b1, 1'b1);
+        send_events(4'b1000, ops);
       end
 
       // The marked beams trip on this snapshot
@@ -1073,30 +1083,37 @@ package ndb_engine_env_pkg;
           board.error($sformatf("beam %0d not frozen and tripped after its trip request", b));
         end
       end
+      if (!tb.stat.frozen[3] || tb.stat.tripped[3]) begin
+        board.error("beam 3 tripped although a clear-wa ended its mark");
+      end
 
-      // Beams 0 to 2 thaw with a clear-wa. Beam 3 thaws without one and is
-      // still marked, so it trips on the next snapshot.
-      begin
-        ectl_t ops[NumBeam];
-        for (int b = 0; b < 3; b++) ops[b] = make_op(RUN_THAW, 1'b1, 1'b0);
-        ops[3] = make_op(RUN_THAW, 1'b0, 1'b1);
-        send_events('1, ops);
-        expect_mark_trip(3, 1, word0_re[3][1], word0_im[3][1]);
-        ndb_em_event(3, int'(RUN_FREEZE), 0, 1);
+      // A second soft reset with every beam frozen. Each beam sends a trip
+      // request, and each trip clears wa with no guard commit.
+      soft_reset();
+      for (int b = 0; b < NumBeam; b++) begin
+        int frozen, page, tripped, acquiring, updates, commits, trips;
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        pages[b] = page;
+        ndb_em_event(b, int'(RUN_KEEP), 1, page);
+        expect_mark_trip(b, page, 1'b0, word0_re[b][page], word0_im[b][page]);
       end
       random_snapshot(x_re, x_im);
       send_snapshot(x_re, x_im);
       wait_idle();
-      if (!(tb.stat.frozen[3] && tb.stat.tripped[3])) begin
-        board.error("beam 3 not frozen and tripped after its trip request");
+      for (int b = 0; b < NumBeam; b++) begin
+        if (!(tb.stat.frozen[b] && tb.stat.tripped[b])) begin
+          board.error($sformatf("frozen beam %0d not tripped after its trip request", b));
+        end
+        if (commit.owned[b]) begin
+          board.error($sformatf("frozen beam %0d owned by the engine after its trip", b));
+        end
       end
 
-      // A thaw with a clear-wa ends the mark of beam 3, and all beams adapt
+      // A thaw with a clear-wa, and all beams adapt
       begin
         ectl_t ops[NumBeam];
-        for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
-        ops[3] = make_op(RUN_THAW, 1'b1, 1'b1);
-        send_events(4'b1000, ops);
+        for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_THAW, 1'b1, pages[b][0]);
+        send_events('1, ops);
       end
       for (int n = 0; n < 24; n++) begin
         random_snapshot(x_re, x_im);
@@ -1124,10 +1141,10 @@ package ndb_engine_env_pkg;
       end
     endfunction
 
-    // A trip the chain model does not give: an update with wa = 0 and the
-    // guard commit of word 0, swapped
-    function void expect_mark_trip(input int beam, input int page, input int w_re[64],
-                                   input int w_im[64]);
+    // A trip the chain model does not give: an update with wa = 0 and, on a
+    // beam that adapted, the guard commit of word 0, swapped
+    function void expect_mark_trip(input int beam, input int page, input bit with_guard,
+                                   input int w_re[64], input int w_im[64]);
       record_t update;
       record_t guard;
       update = '{default: 0};
@@ -1143,7 +1160,7 @@ package ndb_engine_env_pkg;
       guard.w_re = w_re;
       guard.w_im = w_im;
       board.update_queue[beam].push_back(update);
-      board.commit_queue[beam].push_back(guard);
+      if (with_guard) board.commit_queue[beam].push_back(guard);
       trip_extra[beam]++;
     endfunction
 
@@ -1220,6 +1237,13 @@ package ndb_engine_env_pkg;
     // and it decides with the same settings. Snapshots dropped on chip 0 alone
     // make records that disagree, which trip the beam. A middle chip's engine
     // does the same, its merge being outside the engine.
+    //
+    // The model applies each snapshot's updates before the next snapshot's
+    // records. The engine sends dropped and frozen records, and starts a pass
+    // after a dropped record, without waiting for the earlier update, so a
+    // trip that such a disagreement brings back can come after the next
+    // record has left. The test therefore lets every update record arrive
+    // after a drop or freeze on chip 0 alone before it sends more snapshots.
     task test_cascade_first(input ndb_cascade_pkg::cas_role_e role);
       int x_re[64];
       int x_im[64];
@@ -1231,6 +1255,7 @@ package ndb_engine_env_pkg;
       int descriptors = 50;
       int dropped_snapshots = 0;
       int chip_freezes = 0;
+      int settle_sends = 0;
 
       ndb_em_chain(2);
       reset_dut();
@@ -1269,6 +1294,10 @@ package ndb_engine_env_pkg;
             with_data = 1'b1;
           end
           send(with_data, x_re, x_im, valid, ops);
+          if (send_dropped || settle_sends != 0) begin
+            drain_records();
+            if (settle_sends != 0) settle_sends--;
+          end
           send_dropped = 1'b0;
           if (rand_range(0, 2) != 0) tick(rand_range(0, 300));
 
@@ -1285,6 +1314,7 @@ package ndb_engine_env_pkg;
             send_events(NumBeam'(1) << beam, ops);
             event_chips = 0;
             chip_freezes++;
+            settle_sends = 2;
           end
         end
         $display("phase %0d: L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d", phase, setting[0].num_aux,
@@ -1307,6 +1337,12 @@ package ndb_engine_env_pkg;
         board.error($sformatf("%0d contribution records missing", expect_contrib.size()));
       end
       check_commit_records();
+    endtask
+
+    // Every expected record of chip 0 seen and its update record applied
+    task drain_records();
+      while (expect_contrib.size() != 0 || deliver_cycle.size() != 0) @(negedge tb.clk);
+      tick(400);
     endtask
 
     task test_update_rate();
