@@ -2289,7 +2289,7 @@ units are bound as at the top level.
        negative. ``CAS_OFFSET`` of a chip is the upstream base minus its own,
        ``aligned`` is held high, and a frame-marked beat comes every 512
        clocks on every chip at once. ``CAS_APPLY_LEAD``, ``CAS_TIMEOUT.MERGE``
-       and ``HOLD`` have their reset values 96, 512 and 640 unless the
+       and ``HOLD`` have their reset values 96, 112 and 224 unless the
        plusargs ``+MERGE=`` and ``+HOLD=`` say otherwise
    * - Snapshot former
      - Every chip gets its own 64 entries of one array snapshot in the same
@@ -2306,8 +2306,10 @@ units are bound as at the top level.
      - The chain model with two additions for these tests: a chip can be
        absent from a snapshot (in reset or not yet rejoined), and
        ``ndb_cascade_adapt_chip_reset`` clears a chip's held passes, ``wa``
-       and applied counts and marks its beams, which a trip or a clear-wa
-       unmarks. The model tests in ``dv/model`` pass unchanged with them
+       and applied counts and marks its beams, so that each of their records
+       is a trip request until a trip (also of a frozen beam) or a clear-wa
+       unmarks them. The model tests in ``dv/model`` pass unchanged with
+       them
    * - Checks
      - Every write-back's ``wa`` and every commit's 64 weights on every chip
        against the model, and every commit swapping. The commit of one
@@ -2350,10 +2352,7 @@ higher of the whole-array LCMV and the block-diagonal GSC optimum.
        once per 400 clocks on every chip, every chip bit-exact
    * - ``chain4_snap64``
      - A snapshot every 64 clocks for 800 snapshots: every drop on all
-       chips at once, no merge time-out, no trip, bit-exact. The reset
-       ``CAS_TIMEOUT.MERGE`` of 512 is above the ``2·SNAP_INTERVAL`` that
-       Record protocol allows at this interval, and no setting meets both
-       of its bounds, so the test keeps the reset values
+       chips at once, no merge time-out, no trip, bit-exact
    * - ``chain4_freeze_handover``
      - Three common freezes sent while the beam's last pass waits for its
        update (one with clear-wa). ``AD_STATUS.FROZEN`` may show only after
@@ -2393,9 +2392,8 @@ failures of ``known_fail.txt`` as known issues. ``+DEBUG`` with
 ``+DEBUG_FROM=`` and ``+DEBUG_TO=`` traces records, ``+DEBUG_WORDS`` the
 link words, and ``+MERGE=`` and ``+HOLD=`` change the two time-outs.
 
-Figures of ``make -C dv/chain_tb test``, measured on the engine at
-``17fe334`` (its later commit ``8835838`` changes only formal files) and the
-record path at ``fe0a0b4``, merged as ``8be04ee``:
+Figures of ``make -C dv/chain_tb test``, measured on the engine RTL at
+``8b5c3f5`` and the record path RTL at ``76436c8``, merged as ``c49cce1``:
 
 .. list-table::
    :header-rows: 1
@@ -2436,10 +2434,10 @@ common drops. Those runs counted a commit's update number by snapshot,
 which is never below the count of applied updates, and gave 2,207 and 3,532
 for the update from which every beam stayed within 3 dB.
 
-Results on the current RTL: ``chain4_freeze_handover``,
-``chain4_sched_swap``, ``chain4_lost_update``, ``chain4_leak_switch``,
-``chain4_guard_trip``, ``chain4_soft_reset`` and ``chain4_chip_rst_n`` pass.
-The other four fail and are listed in ``dv/chain_tb/known_fail.txt``:
+Results on the same RTL: ``chain4_freeze_handover``,
+``chain4_sched_swap``, ``chain4_leak_switch``, ``chain4_guard_trip`` and
+``chain4_soft_reset`` pass. The other six fail and are listed in
+``dv/chain_tb/known_fail.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -2456,32 +2454,45 @@ The other four fail and are listed in ``dv/chain_tb/known_fail.txt``:
        standalone engine's results
    * - ``chain2_uc1``, ``chain4_uc1``
      - Bit-exact on every chip and within 3 dB in time, but a dropped
-       snapshot's void records leave one pass slot (``L + 2`` clocks) apart,
-       so a drop holds the engine as long as a pass. More snapshots drop and
-       the longest update gap is 486 and 735 clocks
+       snapshot's records wait for the beam's pending update and then leave
+       one pass slot (``L + 2`` clocks) apart, so a drop holds the engine as
+       long as a pass. More snapshots drop and the longest update gap is 486
+       and 735 clocks. Record protocol now lets dropped records leave at
+       once, one per 8 clocks
    * - ``chain4_snap64``
      - 789 of the 800 snapshots drop, on every chip alike, and since each
        drop holds the engine as long as a pass, the dropped descriptors pile
        up and the chain does not finish its work
+   * - ``chain4_lost_update``
+     - The first half passes. After the lost trip record the first chip
+       runs the beam that the others have frozen, so their frozen records
+       come a pass before its pass record and time out alone at the last
+       chip, the trip request is stale, and the beam takes only voids. The
+       Timing part of Record protocol describes this for a beam frozen on
+       some chips, while its Apply part says that the beam trips on every
+       chip. The test keeps the trip and passed with ``+MERGE=400
+       +HOLD=600`` on the engine at ``17fe334``
+   * - ``chain4_chip_rst_n``
+     - After ``rst_n`` the reset chip's beams are frozen and marked, and
+       they send frozen records where Reset of one chip asks for trip
+       requests. Its own merges time out (20 time-outs, 20 stale records)
+       and no trip follows until the common thaw
 
 The earlier RTL and the earlier reset values of ``CAS_TIMEOUT`` (``MERGE``
 112, ``HOLD`` 224) failed more tests. A dropped snapshot's four void
 records and a frozen beam's record left in a burst and timed out at the
 last chip in ``chain4_freeze_handover``, ``chain4_sched_swap`` and
 ``chain4_guard_trip``, and in ``chain4_snap64`` bursts of 21 records in 22
-clocks overflowed the first chip. In ``chain4_lost_update`` and
-``chain4_chip_rst_n`` a frozen chip's records left a pass ahead of a running
-chip's, its merge timed out and the disagreement was never seen. A repeated
-``TRIP`` wrote a guard commit into the shadow of a beam already frozen,
-which the engine now owns again until that commit. All of these passed with
-``+MERGE=400 +HOLD=600``, and the specification now has the ``W`` term in
-the ``CAS_TIMEOUT.MERGE`` rule and a reset value of 512.
+clocks overflowed the first chip. A repeated ``TRIP`` wrote a guard commit
+into the shadow of a beam already frozen, which the specification now rules
+out. With ``+MERGE=400 +HOLD=600`` these tests and ``chain4_chip_rst_n``
+passed on the engine at ``17fe334``, and with the reset values then in the
+specification (``MERGE`` 512, ``HOLD`` 640) ``chain4_chip_rst_n`` and
+``chain4_lost_update`` passed too. The specification has since returned to
+112 and 224 and made a marked beam's every record a trip request.
 
 Open points of the chain testbench:
 
-* Snapshots every 64 clocks cannot meet both bounds of the
-  ``CAS_TIMEOUT.MERGE`` rule on four chips, so ``chain4_snap64`` runs
-  outside the rule until the specification settles that case.
 * On the record path at ``adadf13`` the last chip counted record drops
   together with stale records when a merge timed out (2 and 2, but 11 and
   26 in ``chain4_guard_trip``). This was not checked again on the current
