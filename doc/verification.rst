@@ -2505,7 +2505,8 @@ Open points of the chain testbench:
   firmware writes to the shadow are not made, and a dropped descriptor
   waits in the testbench for as long as the engine leaves it.
 * Chips with different ``AD_CFG.NUM_AUX`` are not tested. Their passes end
-  at different times, which adds to the skew above.
+  at different times, so the records of one key reach a merge further
+  apart.
 * ``AD_STATUS.ACQUIRING`` of chips other than the last is not checked.
 * The uc1 tests run one random start per chain size.
 
