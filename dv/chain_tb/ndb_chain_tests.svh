@@ -171,8 +171,21 @@
         end
       end
       tick(2);
+
+      // 640 updates, not snapshots, since drops leave some snapshots unused
       thaw_all_events(1'b1, valid, ops);
-      run_snapshots(SettleUpdates, 256, 1'b0, valid, ops);
+      start = cycle;
+      for (int u = 0; u < MaxSnapshots; u++) begin
+        int fewest = MaxUpdates;
+        for (int b = 0; b < NumBeam; b++) begin
+          if (updates_seen[last][b] < fewest) fewest = updates_seen[last][b];
+        end
+        if (fewest >= SettleUpdates) break;
+        wait_until(start + longint'(u) * 256);
+        ndb_ch_noise_snapshot(chips, x_re, x_im, 3000.0);
+        if (u == 0) take_snapshot(x_re, x_im, valid, ops);
+        else take_plain_snapshot(x_re, x_im);
+      end
       wait_idle();
       for (int c = 0; c < chips; c++) begin
         for (int b = 0; b < NumBeam; b++) begin
@@ -182,11 +195,13 @@
           real error_rms;
           ndb_ch_wa(c, b, wa_re, wa_im);
           ndb_ch_uc1_start_error(c, b, wa_re, wa_im, target_rms, error_rms);
-          $display("chip %0d beam %0d: start wa rms %.4f per component, %.4f from the drawn start",
-                   c, b, target_rms, error_rms);
+          $display("chip %0d beam %0d: start wa rms %.4f per component, %.4f from the drawn start after %0d updates",
+                   c, b, target_rms, error_rms, updates_seen[last][b]);
+          // the scenario starts with 128 acquisition updates
           s = setting[c][b];
           s.acq_mu = 3;
           s.acq_leak = 6;
+          s.acq_len = updates_seen[last][b] + 128;
           apply_setting(c, b, s);
         end
       end
