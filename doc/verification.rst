@@ -2329,7 +2329,8 @@ seeds, constraints over the whole array, ``L = 56`` per chip). The random
 start is reached through the engines as in the engine tests: page 1 of each
 chip holds ``B_c·wa_t`` as word 0, the chain adapts on white noise for 640
 updates with ``ACQ_MU = 0``, and the first scenario snapshot switches every
-beam to page 0. Snapshots then come every 256 clocks. A commit's update
+beam to page 0. ``AD_ACQ_LEN`` is then set to the updates made so far plus
+128, so the scenario starts with 128 acquisition updates whatever the drops. Snapshots then come every 256 clocks. A commit's update
 number is the count of updates its beam had applied before it, so dropped
 snapshots do not count, and the run stops once every beam has held within
 3 dB for 1,024 updates or has had 4,096 updates (at most 12,000 snapshots).
@@ -2393,7 +2394,7 @@ failures of ``known_fail.txt`` as known issues. ``+DEBUG`` with
 link words, and ``+MERGE=`` and ``+HOLD=`` change the two time-outs.
 
 Figures of ``make -C dv/chain_tb test``, measured on the engine RTL at
-``8b5c3f5`` and the record path RTL at ``76436c8``, merged as ``c49cce1``:
+``f710a5a`` and the record path RTL at ``76436c8``, merged as ``6a42794``:
 
 .. list-table::
    :header-rows: 1
@@ -2408,36 +2409,35 @@ Figures of ``make -C dv/chain_tb test``, measured on the engine RTL at
      - 21.78 dB
      -
    * - Update from which every beam stayed within 3 dB
-     - 2,437
-     - 4,077
+     - 2,021
+     - not reached
      - 4,096
    * - Worst beam's last commit below the target
-     - 2.40 dB
-     - 2.81 dB
+     - 2.54 dB
+     - 4.01 dB
      - 3 dB
    * - Longest gap between updates of a beam
-     - 486 clocks
-     - 735 clocks
+     - 309 clocks
+     - 363 clocks
      - 400 clocks
-   * - Snapshots dropped on every chip at once
-     - 2,570 of 6,421
-     - 6,631 of 10,988
+   * - Scenario snapshots offered
+     - 3,678
+     - 5,810
+     -
+   * - Snapshots dropped on every chip at once (settling included)
+     - 762
+     - 1,978
      -
    * - Snapshots dropped on some chips only
      - 0
      - 0
      - 0
 
-On the engine at ``1d78b40`` with the record path at ``adadf13`` the same
-tests passed, with update gaps of 309 and 363 clocks and 665 and 1,394
-common drops. Those runs counted a commit's update number by snapshot,
-which is never below the count of applied updates, and gave 2,207 and 3,532
-for the update from which every beam stayed within 3 dB.
-
-Results on the same RTL: ``chain4_freeze_handover``,
-``chain4_sched_swap``, ``chain4_leak_switch``, ``chain4_guard_trip`` and
-``chain4_soft_reset`` pass. The other six fail and are listed in
-``dv/chain_tb/known_fail.txt``:
+Results on the same RTL: ``chain2_uc1``, ``chain4_snap64`` (657 of 800
+snapshots dropped, on every chip alike), ``chain4_freeze_handover``,
+``chain4_sched_swap``, ``chain4_leak_switch``, ``chain4_guard_trip``,
+``chain4_soft_reset`` and ``chain4_chip_rst_n`` pass. The other three fail
+and are listed in ``dv/chain_tb/known_fail.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -2452,17 +2452,13 @@ Results on the same RTL: ``chain4_freeze_handover``,
        beams). This follows the merge rules, and conflicts with the
        statement that a chain of one chip in the last role gives the
        standalone engine's results
-   * - ``chain2_uc1``, ``chain4_uc1``
-     - Bit-exact on every chip and within 3 dB in time, but a dropped
-       snapshot's records wait for the beam's pending update and then leave
-       one pass slot (``L + 2`` clocks) apart, so a drop holds the engine as
-       long as a pass. More snapshots drop and the longest update gap is 486
-       and 735 clocks. Record protocol now lets dropped records leave at
-       once, one per 8 clocks
-   * - ``chain4_snap64``
-     - 789 of the 800 snapshots drop, on every chip alike, and since each
-       drop holds the engine as long as a pass, the dropped descriptors pile
-       up and the chain does not finish its work
+   * - ``chain4_uc1``
+     - Every chip is bit-exact with the model and the update gap is within
+       its limit, but from this random start the beams end 3.8 to 4.0 dB
+       below the target after 4,096 updates. The model's own four-chip runs
+       end 2.6 to 3.1 dB below at these settings (see the model's known
+       issue), so the shortfall belongs to the algorithm at the use-case-1
+       settings and not to the RTL
    * - ``chain4_lost_update``
      - The first half passes. After the lost trip record the first chip
        runs the beam that the others have frozen, so their frozen records
@@ -2472,24 +2468,21 @@ Results on the same RTL: ``chain4_freeze_handover``,
        some chips, while its Apply part says that the beam trips on every
        chip. The test keeps the trip and passed with ``+MERGE=400
        +HOLD=600`` on the engine at ``17fe334``
-   * - ``chain4_chip_rst_n``
-     - After ``rst_n`` the reset chip's beams are frozen and marked, and
-       they send frozen records where Reset of one chip asks for trip
-       requests. Its own merges time out (20 time-outs, 20 stale records)
-       and no trip follows until the common thaw
 
-The earlier RTL and the earlier reset values of ``CAS_TIMEOUT`` (``MERGE``
-112, ``HOLD`` 224) failed more tests. A dropped snapshot's four void
-records and a frozen beam's record left in a burst and timed out at the
-last chip in ``chain4_freeze_handover``, ``chain4_sched_swap`` and
-``chain4_guard_trip``, and in ``chain4_snap64`` bursts of 21 records in 22
-clocks overflowed the first chip. A repeated ``TRIP`` wrote a guard commit
-into the shadow of a beam already frozen, which the specification now rules
-out. With ``+MERGE=400 +HOLD=600`` these tests and ``chain4_chip_rst_n``
-passed on the engine at ``17fe334``, and with the reset values then in the
-specification (``MERGE`` 512, ``HOLD`` 640) ``chain4_chip_rst_n`` and
-``chain4_lost_update`` passed too. The specification has since returned to
-112 and 224 and made a marked beam's every record a trip request.
+Earlier RTL failed more of them. Up to the engine at ``8b5c3f5`` a dropped
+snapshot's records waited for the beam's pending update and then left one
+pass slot apart, so a drop held the engine as long as a pass. The update
+gap grew to 486 and 735 clocks, ``chain4_snap64`` dropped 789 of 800
+snapshots and never finished, and a frozen chip's records after ``rst_n``
+were frozen records instead of trip requests, so ``chain4_chip_rst_n`` saw
+no trip. Before that, on the engine at ``1d78b40`` with the record path at
+``adadf13``, void records left in bursts and timed out at the last chip in
+``chain4_freeze_handover``, ``chain4_sched_swap`` and ``chain4_guard_trip``,
+bursts of 21 records in 22 clocks overflowed the first chip in
+``chain4_snap64``, and a repeated ``TRIP`` wrote a guard commit into the
+shadow of a beam already frozen, which the specification now rules out.
+Those runs counted a commit's update number by snapshot and settled for 640
+snapshots, and gave update gaps of 309 and 363 clocks.
 
 Open points of the chain testbench:
 
