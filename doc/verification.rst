@@ -2495,7 +2495,7 @@ units are bound as at the top level.
        negative. ``CAS_OFFSET`` of a chip is the upstream base minus its own,
        ``aligned`` is held high, and a frame-marked beat comes every 512
        clocks on every chip at once. ``CAS_APPLY_LEAD``, ``CAS_TIMEOUT.MERGE``
-       and ``HOLD`` have their reset values 96, 512 and 640 unless the
+       and ``HOLD`` have their reset values 96, 112 and 224 unless the
        plusargs ``+MERGE=`` and ``+HOLD=`` say otherwise
    * - Snapshot former
      - Every chip gets its own 64 entries of one array snapshot in the same
@@ -2512,8 +2512,10 @@ units are bound as at the top level.
      - The chain model with two additions for these tests: a chip can be
        absent from a snapshot (in reset or not yet rejoined), and
        ``ndb_cascade_adapt_chip_reset`` clears a chip's held passes, ``wa``
-       and applied counts and marks its beams, which a trip or a clear-wa
-       unmarks. The model tests in ``dv/model`` pass unchanged with them
+       and applied counts and marks its beams, so that each of their records
+       is a trip request until a trip (also of a frozen beam) or a clear-wa
+       unmarks them. The model tests in ``dv/model`` pass unchanged with
+       them
    * - Checks
      - Every write-back's ``wa`` and every commit's 64 weights on every chip
        against the model, and every commit swapping. The commit of one
@@ -2533,7 +2535,8 @@ seeds, constraints over the whole array, ``L = 56`` per chip). The random
 start is reached through the engines as in the engine tests: page 1 of each
 chip holds ``B_c·wa_t`` as word 0, the chain adapts on white noise for 640
 updates with ``ACQ_MU = 0``, and the first scenario snapshot switches every
-beam to page 0. Snapshots then come every 256 clocks. A commit's update
+beam to page 0. ``AD_ACQ_LEN`` is then set to the updates made so far plus
+128, so the scenario starts with 128 acquisition updates whatever the drops. Snapshots then come every 256 clocks. A commit's update
 number is the count of updates its beam had applied before it, so dropped
 snapshots do not count, and the run stops once every beam has held within
 3 dB for 1,024 updates or has had 4,096 updates (at most 12,000 snapshots).
@@ -2556,10 +2559,7 @@ higher of the whole-array LCMV and the block-diagonal GSC optimum.
        once per 400 clocks on every chip, every chip bit-exact
    * - ``chain4_snap64``
      - A snapshot every 64 clocks for 800 snapshots: every drop on all
-       chips at once, no merge time-out, no trip, bit-exact. The reset
-       ``CAS_TIMEOUT.MERGE`` of 512 is above the ``2·SNAP_INTERVAL`` that
-       Record protocol allows at this interval, and no setting meets both
-       of its bounds, so the test keeps the reset values
+       chips at once, no merge time-out, no trip, bit-exact
    * - ``chain4_freeze_handover``
      - Three common freezes sent while the beam's last pass waits for its
        update (one with clear-wa). ``AD_STATUS.FROZEN`` may show only after
@@ -2599,9 +2599,8 @@ failures of ``known_fail.txt`` as known issues. ``+DEBUG`` with
 ``+DEBUG_FROM=`` and ``+DEBUG_TO=`` traces records, ``+DEBUG_WORDS`` the
 link words, and ``+MERGE=`` and ``+HOLD=`` change the two time-outs.
 
-Figures of ``make -C dv/chain_tb test``, measured on the engine at
-``17fe334`` (its later commit ``8835838`` changes only formal files) and the
-record path at ``fe0a0b4``, merged as ``8be04ee``:
+Figures of ``make -C dv/chain_tb test``, measured on the engine RTL at
+``f710a5a`` and the record path RTL at ``76436c8``, merged as ``6a42794``:
 
 .. list-table::
    :header-rows: 1
@@ -2616,36 +2615,35 @@ record path at ``fe0a0b4``, merged as ``8be04ee``:
      - 21.78 dB
      -
    * - Update from which every beam stayed within 3 dB
-     - 2,437
-     - 4,077
+     - 2,021
+     - not reached
      - 4,096
    * - Worst beam's last commit below the target
-     - 2.40 dB
-     - 2.81 dB
+     - 2.54 dB
+     - 4.01 dB
      - 3 dB
    * - Longest gap between updates of a beam
-     - 486 clocks
-     - 735 clocks
+     - 309 clocks
+     - 363 clocks
      - 400 clocks
-   * - Snapshots dropped on every chip at once
-     - 2,570 of 6,421
-     - 6,631 of 10,988
+   * - Scenario snapshots offered
+     - 3,678
+     - 5,810
+     -
+   * - Snapshots dropped on every chip at once (settling included)
+     - 762
+     - 1,978
      -
    * - Snapshots dropped on some chips only
      - 0
      - 0
      - 0
 
-On the engine at ``1d78b40`` with the record path at ``adadf13`` the same
-tests passed, with update gaps of 309 and 363 clocks and 665 and 1,394
-common drops. Those runs counted a commit's update number by snapshot,
-which is never below the count of applied updates, and gave 2,207 and 3,532
-for the update from which every beam stayed within 3 dB.
-
-Results on the current RTL: ``chain4_freeze_handover``,
-``chain4_sched_swap``, ``chain4_lost_update``, ``chain4_leak_switch``,
-``chain4_guard_trip``, ``chain4_soft_reset`` and ``chain4_chip_rst_n`` pass.
-The other four fail and are listed in ``dv/chain_tb/known_fail.txt``:
+Results on the same RTL: ``chain2_uc1``, ``chain4_snap64`` (657 of 800
+snapshots dropped, on every chip alike), ``chain4_freeze_handover``,
+``chain4_sched_swap``, ``chain4_leak_switch``, ``chain4_guard_trip``,
+``chain4_soft_reset`` and ``chain4_chip_rst_n`` pass. The other three fail
+and are listed in ``dv/chain_tb/known_fail.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -2660,34 +2658,40 @@ The other four fail and are listed in ``dv/chain_tb/known_fail.txt``:
        beams). This follows the merge rules, and conflicts with the
        statement that a chain of one chip in the last role gives the
        standalone engine's results
-   * - ``chain2_uc1``, ``chain4_uc1``
-     - Bit-exact on every chip and within 3 dB in time, but a dropped
-       snapshot's void records leave one pass slot (``L + 2`` clocks) apart,
-       so a drop holds the engine as long as a pass. More snapshots drop and
-       the longest update gap is 486 and 735 clocks
-   * - ``chain4_snap64``
-     - 789 of the 800 snapshots drop, on every chip alike, and since each
-       drop holds the engine as long as a pass, the dropped descriptors pile
-       up and the chain does not finish its work
+   * - ``chain4_uc1``
+     - Every chip is bit-exact with the model and the update gap is within
+       its limit, but from this random start the beams end 3.8 to 4.0 dB
+       below the target after 4,096 updates. The model's own four-chip runs
+       end 2.6 to 3.1 dB below at these settings (see the model's known
+       issue), so the shortfall belongs to the algorithm at the use-case-1
+       settings and not to the RTL
+   * - ``chain4_lost_update``
+     - The first half passes. After the lost trip record the first chip
+       runs the beam that the others have frozen, so their frozen records
+       come a pass before its pass record and time out alone at the last
+       chip, the trip request is stale, and the beam takes only voids. The
+       Timing part of Record protocol describes this for a beam frozen on
+       some chips, while its Apply part says that the beam trips on every
+       chip. The test keeps the trip and passed with ``+MERGE=400
+       +HOLD=600`` on the engine at ``17fe334``
 
-The earlier RTL and the earlier reset values of ``CAS_TIMEOUT`` (``MERGE``
-112, ``HOLD`` 224) failed more tests. A dropped snapshot's four void
-records and a frozen beam's record left in a burst and timed out at the
-last chip in ``chain4_freeze_handover``, ``chain4_sched_swap`` and
-``chain4_guard_trip``, and in ``chain4_snap64`` bursts of 21 records in 22
-clocks overflowed the first chip. In ``chain4_lost_update`` and
-``chain4_chip_rst_n`` a frozen chip's records left a pass ahead of a running
-chip's, its merge timed out and the disagreement was never seen. A repeated
-``TRIP`` wrote a guard commit into the shadow of a beam already frozen,
-which the engine now owns again until that commit. All of these passed with
-``+MERGE=400 +HOLD=600``, and the specification now has the ``W`` term in
-the ``CAS_TIMEOUT.MERGE`` rule and a reset value of 512.
+Earlier RTL failed more of them. Up to the engine at ``8b5c3f5`` a dropped
+snapshot's records waited for the beam's pending update and then left one
+pass slot apart, so a drop held the engine as long as a pass. The update
+gap grew to 486 and 735 clocks, ``chain4_snap64`` dropped 789 of 800
+snapshots and never finished, and a frozen chip's records after ``rst_n``
+were frozen records instead of trip requests, so ``chain4_chip_rst_n`` saw
+no trip. Before that, on the engine at ``1d78b40`` with the record path at
+``adadf13``, void records left in bursts and timed out at the last chip in
+``chain4_freeze_handover``, ``chain4_sched_swap`` and ``chain4_guard_trip``,
+bursts of 21 records in 22 clocks overflowed the first chip in
+``chain4_snap64``, and a repeated ``TRIP`` wrote a guard commit into the
+shadow of a beam already frozen, which the specification now rules out.
+Those runs counted a commit's update number by snapshot and settled for 640
+snapshots, and gave update gaps of 309 and 363 clocks.
 
 Open points of the chain testbench:
 
-* Snapshots every 64 clocks cannot meet both bounds of the
-  ``CAS_TIMEOUT.MERGE`` rule on four chips, so ``chain4_snap64`` runs
-  outside the rule until the specification settles that case.
 * On the record path at ``adadf13`` the last chip counted record drops
   together with stale records when a merge timed out (2 and 2, but 11 and
   26 in ``chain4_guard_trip``). This was not checked again on the current
@@ -2700,7 +2704,8 @@ Open points of the chain testbench:
   firmware writes to the shadow are not made, and a dropped descriptor
   waits in the testbench for as long as the engine leaves it.
 * Chips with different ``AD_CFG.NUM_AUX`` are not tested. Their passes end
-  at different times, which adds to the skew above.
+  at different times, so the records of one key reach a merge further
+  apart.
 * ``AD_STATUS.ACQUIRING`` of chips other than the last is not checked.
 * The uc1 tests run one random start per chain size.
 
