@@ -1930,8 +1930,8 @@ freeze, and a clear-wa also sets the applied count to zero.
 20))``, ``Q = Σ_l (Re(u_l)² + Im(u_l)²)`` and ``NORM = Σ_l (Re(wa_l)² +
 Im(wa_l)²)`` of the weights the pass started with. A frozen beam sends
 ``VOID`` and ``FROZEN``, and a dropped snapshot sends ``VOID``. A void record
-has ``E``, ``Q`` and ``NORM`` zero. ``APPLIED`` and ``FROZEN`` are always the
-chip's own.
+has ``E``, ``Q`` and ``NORM`` zero. ``APPLIED`` and ``FROZEN`` are the chip's
+own, except in a dropped record, which carries both as zero (Record kinds).
 
 **Merge.** A middle or last chip merges the arriving record with its own.
 Sums are formed in chain order, the arriving sum plus the chip's own:
@@ -2010,8 +2010,10 @@ The thaw that follows reloads it in either case.
      - The held pass and its commit are dropped, ``wa_c`` and the applied
        count are cleared, and the guard pass commits ``w = wd_c`` as in
        Divergence guard, with the swap, freeze, ``TRIPPED`` and counts given
-       there. The last chip's countdown is then zero, as after a standalone
-       guard commit, so the first pass after the common thaw commits
+       there. On a chip where the beam is already frozen there is no guard
+       pass and no commit (Record protocol, Apply). The last chip's
+       countdown is then zero, as after a standalone guard commit, so the
+       first pass after the common thaw commits
    * - Real or void, arriving after ``A``
      - Not applied and counted. The chip's applied count falls behind, so
        its next record disagrees and trips the beam. A late trip acts at
