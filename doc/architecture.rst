@@ -61,7 +61,8 @@ Units
    * - Cascade
      - ``ndb_cascade``
      - Partial-sum link receive and transmit, alignment delay, elastic buffer,
-       partial-sum adder, final rounding and saturation, record-word forwarding
+       partial-sum adder, final rounding and saturation, and the record path
+       of the distributed adaptation (``ndb_cascade_records``)
    * - Weight banks
      - ``ndb_weight_bank``
      - Shadow and active bank per beam in flops, swaps at exact samples
@@ -79,8 +80,11 @@ Units
        ``ndb_adapt_seq`` and ``ndb_adapt_mac``), NLMS tail (``ndb_adapt_tail``
        with ``ndb_adapt_sums``, ``ndb_adapt_step``, ``ndb_recip``,
        ``ndb_adapt_update`` and ``ndb_adapt_update_mul``), commit path
-       (``ndb_commit``), trajectory record select and status decode
-       (``ndb_engine_status``)
+       (``ndb_commit``) with its held commits (``ndb_commit_hold``),
+       trajectory record select and status decode (``ndb_engine_status``),
+       and in cascade roles the contribution records (``ndb_adapt_contrib``),
+       held passes (``ndb_adapt_hold``), start norm (``ndb_adapt_norm``) and
+       the last chip's decisions (``ndb_adapt_decide``)
    * - Capture unit
      - ``ndb_capture``
      - 1 Mbit buffer of 256-bit columns, row packer (``ndb_capture_pack``),
@@ -274,8 +278,8 @@ number of stages and its latency.
 
 The unit is split into ``ndb_cascade_rx`` (receive and alignment),
 ``ndb_cascade_elastic``, ``ndb_cascade_delay``, ``ndb_cascade_sum`` (adder,
-transmit and final rounding) and ``ndb_cascade_rec`` (one record link), with
-``ndb_cascade`` around them. Its types are in ``ndb_cascade_pkg``.
+transmit and final rounding) and ``ndb_cascade_records`` (the record path),
+with ``ndb_cascade`` around them. Its types are in ``ndb_cascade_pkg``.
 
 **Delay.** A middle or last chip writes every combiner beat into the alignment
 RAM and reads it back ``CAS_LAG`` clocks later. The index runs on every
@@ -328,9 +332,34 @@ own combiner beat onto ``cas_out``, so its reference point is the clock in
 which the beat is on ``cas_out``. The 25-bit sum is registered for the final
 stage, which widens it by one bit before adding the rounding half.
 
-**Record words.** Each link has one ``ndb_cascade_rec``. It checks the 3-bit
-sequence number of every word and, where the role forwards, registers the
-word onto the output, one clock later.
+**Record path.** ``ndb_cascade_records`` checks the 3-bit sequence number of
+every arriving word and assembles words into records (``ndb_cascade_rec_rx``,
+one per link), sends records as 8 or 5 words in consecutive clocks
+(``ndb_cascade_rec_tx``), and keeps the merge (``ndb_cascade_merge``) with
+its own and upstream FIFOs of 16 records in flops. The merge compares the
+two heads in one clock and pops in the next, with the 56-bit sums split in
+28-bit halves across the two clocks. ``ndb_cascade_ret`` holds the last
+chip's queue of update records, which it stamps with ``A`` in the decision
+clock, and on first and middle chips it takes update records from the
+return link, turns ``APPLY`` into the full 64-bit index nearest the chip's
+own, and forwards the words one clock later with the hop offset added to
+``SNAP_INDEX`` and ``APPLY``. The merge's order, loss, duplication and
+time-out rules are proved at a small size (doc/formal.rst).
+
+**Engine in a cascade role.** The sequencer still walks snapshots and beams
+in key order, and gives each beam of a snapshot a record: a pass, or a
+frozen, dropped or trip-request record without a pass. Only a pass waits for
+its beam's previous write-back, so a dropped snapshot costs the sequencer a
+few clocks, not a pass. Records leave through a queue of 16 at most once
+every 8 clocks. Each beam has its own u buffer in a cascade role, because a
+pass holds its ``u`` from its end until its update is applied, about 250
+clocks later on four chips. The held commit of each beam sits in
+``ndb_commit_hold``. ``ndb_adapt_hold`` matches update records to held
+passes by key and acts in the clock of ``A`` (it compares ``A`` with the
+index of the next clock and registers the action). On the last chip
+``ndb_adapt_decide`` feeds merged records through the standalone step stage
+and reciprocal, which the chip's own passes no longer use, and keeps ``p``,
+the commit countdowns and the acquisition counts.
 
 **Latency.** Standalone and first chips keep the single chip's 20 clocks
 from the latest lane to the beam output (``uc2_bitexact`` in ``make test``
