@@ -2655,9 +2655,12 @@ and are listed in ``dv/chain_tb/known_fail.txt``:
      - A lone last chip has no upstream records, so its merge pops every own
        record alone after ``CAS_TIMEOUT.MERGE`` as a time-out void. No
        update is applied (1,440 merge time-outs for 360 snapshots of four
-       beams). This follows the merge rules, and conflicts with the
-       statement that a chain of one chip in the last role gives the
-       standalone engine's results
+       beams). This follows the merge rules. The specification has since
+       settled that a real chain has at least two chips and that its chain
+       of one is the engine looped on its own records, which
+       ``cascade_loop`` in the engine testbench checks, so this test's
+       set-up has to be rebuilt as that loopback. It stays listed until
+       then
    * - ``chain4_uc1``
      - Every chip is bit-exact with the model and the update gap is within
        its limit, but from this random start the beams end 3.8 to 4.0 dB
