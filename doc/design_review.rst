@@ -278,7 +278,10 @@ tests are planned in the test plan.
        translated per hop), and every chip starts the write-back there.
      - Murphi model: every chip applies the same sequence of updates, no
        deadlock, FIFOs within depth (``two_chips``, ``three_chips``). C model:
-       ``uc1_converge_2_chips``, ``uc1_converge_4_chips``. RTL not built
+       ``uc1_converge_2_chips``, ``uc1_converge_4_chips``. RTL:
+       ``chain4_snap64`` (four chips, snapshots every 64 clocks, drops equal on
+       every chip, no merge void), ``chain2_uc1`` and ``chain4_uc1`` (update
+       gap within 400 clocks) in ``dv/chain_tb``
    * - CR-2
      - Commits reached the shadow bank at a different time on each chip and
        swapped later at a separate index. A freeze showed before the armed
@@ -289,7 +292,11 @@ tests are planned in the test plan.
        next clock, and a frozen beam's shadow passes to firmware only after
        every earlier update is applied.
      - C model: commits written at the apply of their record on every chip
-       (``standalone_equivalence``, ``void_updates``). RTL not built
+       (``standalone_equivalence``, ``void_updates``). RTL:
+       ``chain4_freeze_handover`` and ``chain4_sched_swap`` (every chip
+       writes each commit in the same clock, at its apply index), and
+       ``cas_adapt`` at the top (every commit live on the same instant on
+       every chip, last chip's beams bit-exact)
    * - CR-3
      - The link carried 16 index bits, so the hop offset was known only
        modulo 65,536 samples. After a chip's reset released 1 ms late,
@@ -314,8 +321,11 @@ tests are planned in the test plan.
        on every later hop of both links). Merge and trips: the Murphi model
        (every fault ends in a common void or a trip, never in silent
        divergence, with the gap rule for 8 lost words and the reset mark
-       that it found), and ``disagreement_trip`` of the C model. RTL not
-       built
+       that it found), and ``disagreement_trip`` of the C model. RTL:
+       ``chain4_lost_update`` (a lost update record trips the beam on every
+       chip, then a lost trip record, see the known issues for its state),
+       ``chain4_soft_reset`` and ``chain4_chip_rst_n``, ``cas_adapt_reset``
+       at the top, and the record path's ``dv/records_tb`` tests
    * - CR-5
      - The leakage shift switched from acquisition to tracking on a count
        that only the last chip kept, so the first chip kept leaking or never
@@ -325,7 +335,8 @@ tests are planned in the test plan.
        (``LEAK``).
      - C model: every chip applies the record's ``LEAK``
        (``standalone_equivalence`` through the acquisition-to-tracking
-       switch, ``uc1_converge_2_chips``). RTL not built
+       switch, ``uc1_converge_2_chips``). RTL: ``chain4_leak_switch`` (the
+       same leakage on every chip across the switch)
    * - CR-6
      - A trip's commit-only pass needs a free pass slot and 65 clocks after
        the trip record, which a lead sized for ordinary commits did not
@@ -334,7 +345,8 @@ tests are planned in the test plan.
      - The commit-only pass starts at the first free pass slot at or after
        the apply index, the same on every lockstep chip.
      - Murphi model (trips apply at ``A`` on every chip), C model
-       ``guard_summed_norm``. RTL not built
+       ``guard_summed_norm``. RTL: ``chain4_guard_trip`` (every chip's guard
+       commit written in the same clock)
    * - CR-7
      - Floor to the link then one final rounding equals one rounding only for
        round half up. Convergent rounding fails (shift 5, ``G = 4``, sum 81
@@ -354,5 +366,5 @@ tests are planned in the test plan.
      - Held commits (8 kbit of flops) are budgeted, and the cascade latency
        limit is 128 clocks on the last of four chips with 16-clock hops.
      - Latency: ``cas_link_errors`` on four reduced chips with 16-clock
-       hops. The held commits are not yet built (RTL of the distributed
-       adaptation)
+       hops. Held commits: ``ndb_commit_hold`` (64 weights per beam in
+       flops), checked by every commit of the chain and top-level tests
