@@ -3,7 +3,7 @@ Release status
 
 Narmada-DBF is the 16-element, four-beam adaptive receive beamformer at
 368.64 MHz for ASAP7, with every unit of the requirements in the RTL of
-``rtl/ndb.f`` and the full-rate half of the multi-chip cascade. Each beam is a
+``rtl/ndb.f`` and the multi-chip cascade with its distributed adaptation. Each beam is a
 4-tap space-time dot product on the calibrated element stream, and the
 adaptation engine updates it as a generalized sidelobe canceller in the folded
 form ``w = wd − B·wa``. The block is not a release yet, because some release
@@ -54,7 +54,8 @@ Release checks
    * - Every feature of the requirements built, no known data corruption or
        hang
      - open
-     - the distributed adaptation of the cascade is not built
+     - the distributed adaptation of the cascade is built, with listed test
+       failures and weaknesses (README, known issues)
 
 A test is named here only where its code checks the feature against the
 reference model, the specification or a stated limit, and makes the test fail
@@ -321,15 +322,26 @@ Features
        (``dv/tb_cascade``), and the chained model's own tests
      - ``make test``
    * - Later feature: distributed adaptation of the cascade
-     - no (specified and modelled, RTL not built)
-     - Record protocol model-checked in Murphi (``two_chips``,
+     - yes, with known issues
+     - Record path: every test of ``dv/records_tb``. Engines and record paths
+       on link models (``dv/chain_tb``): ``chain2_uc1``, ``chain4_snap64``,
+       ``chain4_freeze_handover``, ``chain4_sched_swap``,
+       ``chain4_leak_switch``, ``chain4_guard_trip``, ``chain4_soft_reset``,
+       ``chain4_chip_rst_n``, ``chain4_lost_update``, and the listed
+       ``chain4_uc1`` and ``chain1_bitexact``. Engine testbench:
+       ``cascade_loop``, ``cascade_mark``, ``cascade_first``,
+       ``cascade_middle``. Top level (``dv/tb_cascade``): ``cas_adapt``,
+       ``cas_adapt_reset``, ``cas_adapt_regs``, ``cas_records``,
+       ``cas_soft_reset_inputs``. Merge proof ``ndb_cascade_merge`` in
+       ``make formal``.
+       Record protocol model-checked in Murphi (``two_chips``,
        ``three_chips``, ``two_chips_word_drop``, ``three_chips_word_drop``,
        ``no_burst_rule_divergence``). Arithmetic in the chained C model
        (``standalone_equivalence``, ``guard_one_update_later``,
        ``guard_summed_norm``, ``void_updates``, ``disagreement_trip``,
        ``record_words``, ``merged_sums``, ``uc1_converge_2_chips``,
        ``uc1_converge_4_chips``)
-     - ``make model``, ``make -C dv/model test``
+     - ``make test``, ``make formal``, ``make model``
    * - Reset stage per unit, resets timed as ordinary paths
      - yes
      - every top-level test, with the stage latency checks of
