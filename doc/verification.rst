@@ -1941,8 +1941,8 @@ reading.
        is 2 (small) or ``b + 1`` for beam ``b`` (full). After 40 snapshots
        every beam is frozen at one instant. Every beam beat of every chip
        must match the chain model with each chip's commits live from the
-       index ``AD_SWAP_INDEX`` took, every commit must go live on the same
-       instant on every chip, and ``AD_STATUS``, ``AD_UPDATE_CNT``,
+       index ``AD_SWAP_INDEX`` took, the commits of one update must go live
+       on the same instant on every chip, and ``AD_STATUS``, ``AD_UPDATE_CNT``,
        ``AD_COMMIT_CNT``, ``AD_TRIP_CNT``, ``AD_SWAP_INDEX`` and the active
        bank must match ``ndb_cascade_adapt`` on every chip. Every record
        counter, ``SNAP_DROP_CNT``, ``LATE_CMD_CNT`` and ``CAS_FAULT`` must
@@ -2081,7 +2081,10 @@ These were measured on the RTL of commit ``3576295`` (record path, engine
 cascade mode, registers, and the checkers that follow the record
 protocol), against the specification of the same commit.
 ``make -C dv/tb_cascade test JOBS=2`` gave 28 passed and 5 failed, every
-failure listed in ``dv/tb_cascade/known_fail.txt``:
+failure listed in ``dv/tb_cascade/known_fail.txt``. The adaptation tests
+were run again on the RTL of commit ``f710a5a``, in which a trip on a beam
+that is already frozen writes no guard commit, each with ``make -C
+dv/tb_cascade run`` and seed 1. The table gives the latest outcome of each.
 
 .. list-table::
    :header-rows: 1
@@ -2089,23 +2092,21 @@ failure listed in ``dv/tb_cascade/known_fail.txt``:
 
    * - Test
      - Outcome
-   * - ``cas_adapt`` (small, full), ``cas_records``
-     - Passed
+   * - ``cas_adapt`` (small, full)
+     - Passed on ``f710a5a``
+   * - ``cas_records``
+     - Passed on ``3576295`` and ``515fdbf``, not run on ``f710a5a``
    * - ``cas_adapt_reset`` (small, full)
-     - The soft reset, the trip on every chip, its counts and the common
-       thaw pass. After ``rst_n`` the reset chip, whose beams are frozen,
-       writes a guard commit and swaps when the ``TRIP`` update record
-       arrives (``AD_SWAP_INDEX`` moves with no commit in the model,
-       ``AD_COMMIT_CNT`` 1, its beats differ until its next commit), and
-       with four chips its merge counts one ``CAS_DISAGREE_CNT``, so it
-       sent frozen records where a marked beam sends trip requests. The
-       commit instants that follow are then compared one commit apart on
-       that chip, a consequence of the extra commit
+     - Passed on ``f710a5a``. After ``rst_n`` the reset chip's frozen beams
+       trip with no guard commit and its merge counts no disagreement. The
+       testbench used to pair the commits of the chips by their count, so
+       the guard commit that only the adapting chips write put the pairs one
+       commit apart after the trip. It now pairs them by the instant of the
+       snapshot whose update made them
    * - ``cas_adapt_regs``
-     - Every check passes except that the trip of beam 0, frozen on every
-       chip, writes a guard commit and swaps on every chip
-       (``AD_COMMIT_CNT`` 1, ``AD_SWAP_INDEX`` 12,100). The specification
-       gives a beam already frozen no commit-only pass
+     - Passed on ``f710a5a``. On ``3576295`` the trip of beam 0, frozen on
+       every chip, still wrote a guard commit and swapped on every chip
+       (``AD_COMMIT_CNT`` 1, ``AD_SWAP_INDEX`` 12,100)
    * - ``cas_soft_reset_inputs`` (small, full)
      - In that run its record-word half still checked the forwarding of
        single words after a soft reset, a rule that the record protocol
@@ -2119,6 +2120,9 @@ On the earlier RTL of commit ``93d0825`` the weight bank checker
 the same guard commit, with no error before it. A local build that turned
 that checker's assertions off with ``$assertoff`` from a bind file outside
 the repository showed the same guard commits as above.
+
+The figures below were measured on ``3576295``. The runs on ``f710a5a``
+printed the same values.
 
 .. list-table::
    :header-rows: 1

@@ -52,6 +52,11 @@ typedef struct {
   int64_t to;
 } range_t;
 
+typedef struct {
+  int64_t snap;
+  int64_t instant;
+} live_t;
+
 static ndb_cascade_adapt *model;
 static int num_chips;
 static int num_elem;
@@ -88,10 +93,15 @@ static int num_trips;
 static int64_t void_count;
 static int64_t trip_snaps;
 
-/* commits of the model not yet live, and the instants each went live on */
+/*
+ * Commits of the model not yet live, and the instant each went live on. The
+ * commits of one update carry the instant of its snapshot on every chip, and
+ * chips are compared by that key. Counting would go wrong after a trip,
+ * because a chip whose beam was already frozen writes no guard commit.
+ */
 static fifo_t fifo[CHIPS][BEAMS];
 static int64_t live_count[CHIPS][BEAMS];
-static int64_t *live_instant[CHIPS][BEAMS];
+static live_t *live_instant[CHIPS][BEAMS];
 static int64_t live_cap[CHIPS][BEAMS];
 static int64_t last_swap[CHIPS][BEAMS];
 static int64_t guard_live[CHIPS][BEAMS];
@@ -155,6 +165,21 @@ static void fifo_push(fifo_t *f, const commit_t *c) {
 }
 
 static int fifo_size(const fifo_t *f) { return f->tail - f->head; }
+
+/* Keys go up along a chip's list, as commits go live in snapshot order */
+static const live_t *find_live(int chip, int beam, int64_t snap) {
+  int64_t low = 0, high = live_count[chip][beam];
+  const live_t *list = live_instant[chip][beam];
+  while (low < high) {
+    int64_t mid = low + (high - low) / 2;
+    if (list[mid].snap < snap)
+      low = mid + 1;
+    else
+      high = mid;
+  }
+  if (low < live_count[chip][beam] && list[low].snap == snap) return &list[low];
+  return NULL;
+}
 
 /* Life cycle */
 
@@ -465,11 +490,11 @@ void ndb_casad_swap(int chip, int beam, long long index) {
   memcpy(live_w_re[chip][beam], commit->w_re, sizeof commit->w_re);
   memcpy(live_w_im[chip][beam], commit->w_im, sizeof commit->w_im);
 
-  /* the same commit of every chip goes live on one instant */
+  /* every chip's commit of one update goes live on one instant */
   int64_t n = live_count[chip][beam];
   if (n == live_cap[chip][beam]) {
     int64_t cap = live_cap[chip][beam] ? 2 * live_cap[chip][beam] : 256;
-    int64_t *grown = (int64_t *)realloc(live_instant[chip][beam], sizeof(int64_t) * (size_t)cap);
+    live_t *grown = (live_t *)realloc(live_instant[chip][beam], sizeof(live_t) * (size_t)cap);
     if (!grown) {
       fprintf(stderr, "ndb_cascade_adapt_dpi: out of memory\n");
       exit(2);
@@ -477,14 +502,16 @@ void ndb_casad_swap(int chip, int beam, long long index) {
     live_instant[chip][beam] = grown;
     live_cap[chip][beam] = cap;
   }
-  live_instant[chip][beam][n] = instant_of(chip, index);
+  live_instant[chip][beam][n].snap = commit->snap;
+  live_instant[chip][beam][n].instant = instant_of(chip, index);
   live_count[chip][beam] = n + 1;
   for (int c = 0; c < num_chips; c++) {
-    if (c == chip || live_count[c][beam] <= n) continue;
-    if (live_instant[c][beam][n] != live_instant[chip][beam][n])
-      report("beam %d commit %lld: live at instant %lld on chip %d, %lld on chip %d", beam,
-             (long long)n, (long long)live_instant[c][beam][n], c,
-             (long long)live_instant[chip][beam][n], chip);
+    if (c == chip) continue;
+    const live_t *other = find_live(c, beam, commit->snap);
+    if (other && other->instant != live_instant[chip][beam][n].instant)
+      report("beam %d commit of the snapshot at instant %lld: live at instant %lld on chip %d, %lld on chip %d",
+             beam, (long long)commit->snap, (long long)other->instant, c,
+             (long long)live_instant[chip][beam][n].instant, chip);
   }
   last_swap[chip][beam] = index;
 }
