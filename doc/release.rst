@@ -40,17 +40,20 @@ Release checks
        path are not laid out (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
-     - the full-size run has the reset stages and the cascade, timed with no
-       false path. The cascade and capture units are of ``1e5dbe2`` and the
-       other units' netlists of ``6796e76`` (RTL unchanged since, except the
-       engine's split into submodules with the same logic), and the top
-       level was timed again with all of them
+     - the last whole run has the reset stages and the cascade, timed with
+       no false path, with the cascade and capture units of ``1e5dbe2`` and
+       the other units' netlists of ``6796e76``. With the distributed
+       adaptation the cascade unit was synthesized alone at full size at
+       ``1fc001f`` (85,278 cells, +754.9 ps) and the engine alone at
+       ``1fc001f`` (1,272,536 cells, +500.9 ps), both before later fixes to
+       their RTL, and the top level was not timed again (README)
    * - Gate-level: the synthesized netlist passes one top-level test, and
        started from X in Icarus leaves reset with every control output known
-     - passing
-     - both checks pass on a netlist of one element and one beam of
-       ``5510632``, whose RTL is that of this revision (``make gates``,
-       doc/verification.rst)
+     - open
+     - both checks passed on a netlist of one element and one beam of
+       ``5510632`` (``make gates``, doc/verification.rst). The engine,
+       cascade, registers, snapshot former and capture drain have changed
+       since, and the checks were not run again
    * - Every feature of the requirements built, no known data corruption or
        hang
      - open
