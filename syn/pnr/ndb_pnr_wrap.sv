@@ -1415,6 +1415,8 @@ module ndb_pnr_engine_commit_hold
     input logic capture_valid,
     input logic [1:0] capture_beam,
     input logic [NumBeam-1:0] write_req,
+    output logic write_now,
+    output logic [1:0] write_beam,
     `NDB_PNR_COMMIT_PORTS(formed, input, NumElem, NumBeam),
     `NDB_PNR_COMMIT_PORTS(commit, output, NumElem, NumBeam)
 );
