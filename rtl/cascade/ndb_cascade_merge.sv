@@ -6,6 +6,10 @@
 // is registered for the output. The compare is used only while the heads are
 // as they were, so decisions come at most every other clock. A first chip
 // (alone) passes its own records through unchanged.
+//
+// A stale head that is a trip request is popped alone as one rather than
+// discarded, because a lost trip lets a chip run on unseen while an extra one
+// only trips the beam everywhere. It does not move the key of the last pop.
 module ndb_cascade_merge
   import ndb_cascade_pkg::*;
 #(
@@ -120,6 +124,8 @@ module ndb_cascade_merge
   logic                             cmp_own_first_q;
   logic                             cmp_own_stale_q;
   logic                             cmp_up_stale_q;
+  logic                             cmp_own_fault_q;
+  logic                             cmp_up_fault_q;
   logic                             cmp_own_expired_q;
   logic                             cmp_up_expired_q;
   logic       [RecPayloadWidth-1:0] cmp_e_re_q;
@@ -136,6 +142,8 @@ module ndb_cascade_merge
       cmp_own_first_q   <= 1'b0;
       cmp_own_stale_q   <= 1'b0;
       cmp_up_stale_q    <= 1'b0;
+      cmp_own_fault_q   <= 1'b0;
+      cmp_up_fault_q    <= 1'b0;
       cmp_own_expired_q <= 1'b0;
       cmp_up_expired_q  <= 1'b0;
     end else begin
@@ -150,6 +158,8 @@ module ndb_cascade_merge
       cmp_up_stale_q <= last_valid_q && !precedes(
           last_snap_q, last_beam_q, up_head.snap, up_head.beam
       );
+      cmp_own_fault_q <= own_head.fault;
+      cmp_up_fault_q <= up_head.fault;
       cmp_own_expired_q <= {1'b0, own_age} + 1'b1 >= {1'b0, timeout};
       cmp_up_expired_q <= {1'b0, up_age} + 1'b1 >= {1'b0, timeout};
     end
@@ -172,6 +182,7 @@ module ndb_cascade_merge
   logic up_alone;
   logic by_order;
   logic by_timeout;
+  logic stale_trip;
 
   assign usable   = cmp_fresh_q && cmp_own_valid_q == own_valid && cmp_up_valid_q == up_valid;
   assign out_free = !out_valid || out_ready;
@@ -184,13 +195,18 @@ module ndb_cascade_merge
     up_alone   = 1'b0;
     by_order   = 1'b0;
     by_timeout = 1'b0;
+    stale_trip = 1'b0;
     if (usable) begin
       if (alone) begin
         own_alone = own_valid && out_free;
       end else if (up_valid && cmp_up_stale_q) begin
-        drop_up = 1'b1;
+        drop_up    = !cmp_up_fault_q;
+        up_alone   = cmp_up_fault_q && out_free;
+        stale_trip = cmp_up_fault_q && out_free;
       end else if (own_valid && cmp_own_stale_q) begin
-        drop_own = 1'b1;
+        drop_own   = !cmp_own_fault_q;
+        own_alone  = cmp_own_fault_q && out_free;
+        stale_trip = cmp_own_fault_q && out_free;
       end else if (out_free) begin
         if (own_valid && up_valid) begin
           pair      = cmp_same_q;
@@ -272,10 +288,12 @@ module ndb_cascade_merge
       last_beam_q  <= '0;
     end else begin
       if (pair || own_alone || up_alone) begin
-        out_valid    <= 1'b1;
-        last_valid_q <= 1'b1;
-        last_snap_q  <= merged.snap;
-        last_beam_q  <= merged.beam;
+        out_valid <= 1'b1;
+        if (!stale_trip) begin
+          last_valid_q <= 1'b1;
+          last_snap_q  <= merged.snap;
+          last_beam_q  <= merged.beam;
+        end
       end else if (out_ready) begin
         out_valid <= 1'b0;
       end
@@ -293,7 +311,7 @@ module ndb_cascade_merge
       disagree      <= 1'b0;
       merge_timeout <= 1'b0;
     end else begin
-      stale         <= drop_up || drop_own;
+      stale         <= drop_up || drop_own || stale_trip;
       disagree      <= by_order || (pair && found && !requested);
       merge_timeout <= by_timeout;
     end
