@@ -1,5 +1,6 @@
 // Cascade record merge proof harness: key order, no record lost or repeated,
-// merged sums, and the time-out of a head that waits alone
+// no trip request discarded, merged sums, and the time-out of a head that
+// waits alone
 
 // Harness state is read by one branch only, and the proof needs its first-clock flag
 /* verilator lint_off UNUSEDSIGNAL */
@@ -128,22 +129,35 @@ module ndb_cascade_merge_prop
     end
   end
 
-  // Output order, one transfer after another
+  // Output order, one transfer after another. A trip request popped alone may
+  // come at or before the last key when its head was stale, and it leaves
+  // that key as it was.
   logic             out_take;
   logic             have_out;
   rec_index_t       out_last_snap;
   logic       [1:0] out_last_beam;
+  logic             lone_trip;
+  logic             out_lone_trip;
+  logic             out_in_order;
+  logic             out_stale_trip;
 
   assign out_take = out_valid && out_ready;
+  assign lone_trip = dut.own_pop != dut.up_pop && (dut.own_pop ? dut.own_head.fault : dut.up_head.fault);
+  assign out_in_order = !have_out || after(out_last_snap, out_last_beam, out.snap, out.beam);
+  assign out_stale_trip = out_take && out_lone_trip && !out_in_order;
 
   always_ff @(posedge clk) begin
     if (!live) begin
       have_out <= 1'b0;
-    end else if (out_take) begin
+    end else if (out_take && out_in_order) begin
       have_out      <= 1'b1;
       out_last_snap <= out.snap;
       out_last_beam <= out.beam;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dut.pair || dut.own_alone || dut.up_alone) out_lone_trip <= !alone && lone_trip;
   end
 
   // One tracked record per side, from its push to the pop that takes it out.
@@ -289,8 +303,11 @@ module ndb_cascade_merge_prop
     if (checking) begin
       a_own_fill : assert (own_fill <= FillWidth'(Depth));
       a_up_fill : assert (up_fill <= FillWidth'(Depth));
-      a_out_order :
-      assert (!(out_take && have_out) || after(out_last_snap, out_last_beam, out.snap, out.beam));
+      a_out_order : assert (!out_take || out_in_order || out_lone_trip);
+      a_own_trip_kept : assert (!own_stale_left || !own_token.fault);
+      a_up_trip_kept : assert (!up_stale_left || !up_token.fault);
+      a_own_trip_out : assert (!own_left_out || !own_token.fault || (out.fault && (alone || out.is_void)));
+      a_up_trip_out : assert (!up_left_out || !up_token.fault || (out.fault && (alone || out.is_void)));
       a_own_token_inside : assert (!own_tracking || own_ahead < own_fill);
       a_up_token_inside : assert (!up_tracking || up_ahead < up_fill);
       a_own_token_head : assert (!own_leaves || dut.own_head == own_token);
@@ -314,6 +331,7 @@ module ndb_cascade_merge_prop
     if (checking) begin
       c_pair : cover (dut.pair && !alone);
       c_stale : cover (stale);
+      c_stale_trip : cover (out_stale_trip);
       c_disagree : cover (disagree);
       c_timeout : cover (merge_timeout);
       c_own_full : cover (own_drop);
@@ -330,7 +348,7 @@ module ndb_cascade_merge_prop
   else $error("ndb_cascade_merge_prop: FIFO fill over %0d", Depth);
 
   a_out_order_sva :
-  assert property (out_take && have_out |-> after(out_last_snap, out_last_beam, out.snap, out.beam))
+  assert property (out_take && !out_lone_trip |-> out_in_order)
   else
     $error(
         "ndb_cascade_merge_prop: key %0d/%0d after %0d/%0d",
@@ -363,6 +381,22 @@ module ndb_cascade_merge_prop
   a_up_token_out_sva :
   assert property (up_left_out |-> out.snap == up_token.snap && out.beam == up_token.beam)
   else $error("ndb_cascade_merge_prop: upstream record popped but not sent");
+
+  a_own_trip_kept_sva :
+  assert property (own_stale_left |-> !own_token.fault)
+  else $error("ndb_cascade_merge_prop: own trip request discarded");
+
+  a_up_trip_kept_sva :
+  assert property (up_stale_left |-> !up_token.fault)
+  else $error("ndb_cascade_merge_prop: upstream trip request discarded");
+
+  a_own_trip_out_sva :
+  assert property (own_left_out && own_token.fault |-> out.fault && (alone || out.is_void))
+  else $error("ndb_cascade_merge_prop: own trip request sent as another kind");
+
+  a_up_trip_out_sva :
+  assert property (up_left_out && up_token.fault |-> out.fault && (alone || out.is_void))
+  else $error("ndb_cascade_merge_prop: upstream trip request sent as another kind");
 
   a_token_stale_sva :
   assert property (own_stale_left || up_stale_left |-> stale)

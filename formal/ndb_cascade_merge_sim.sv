@@ -118,6 +118,7 @@ module ndb_cascade_merge_sim
   // Antecedents reached, so that a quiet run cannot pass
   int unsigned pairs;
   int unsigned stale_heads;
+  int unsigned stale_trips;
   int unsigned own_out;
   int unsigned up_out;
   int unsigned own_waits;
@@ -128,6 +129,7 @@ module ndb_cascade_merge_sim
     if (rst_n && !clear && u_prop.started) begin
       if (u_prop.expect_valid) pairs++;
       if (u_prop.own_stale_left || u_prop.up_stale_left) stale_heads++;
+      if (u_prop.out_stale_trip) stale_trips++;
       if (u_prop.own_left_out) own_out++;
       if (u_prop.up_left_out) up_out++;
       if (!alone && u_prop.own_alone_wait && u_prop.own_waited_q &&
@@ -140,9 +142,9 @@ module ndb_cascade_merge_sim
     end
     if (clock_count == Clocks) begin
       $display(
-          "ndb_cascade_merge_sim: %0d clocks, pairs %0d, tracked records out %0d and %0d, stale %0d, time-outs %0d and %0d, full %0d",
-          Clocks, pairs, own_out, up_out, stale_heads, own_waits, up_waits, full_drops);
-      if (pairs == 0 || own_out == 0 || up_out == 0 || stale_heads == 0 || own_waits == 0 ||
+          "ndb_cascade_merge_sim: %0d clocks, pairs %0d, tracked records out %0d and %0d, stale %0d, stale trips %0d, time-outs %0d and %0d, full %0d",
+          Clocks, pairs, own_out, up_out, stale_heads, stale_trips, own_waits, up_waits, full_drops);
+      if (pairs == 0 || own_out == 0 || up_out == 0 || stale_heads == 0 || stale_trips == 0 || own_waits == 0 ||
           up_waits == 0 || full_drops == 0) begin
         $fatal(1, "ndb_cascade_merge_sim: stimulus did not reach every antecedent");
       end

@@ -609,6 +609,8 @@ bind ndb_cascade_records ndb_cascade_records_chk #(
     .up_fill      (up_fill),
     .own_valid    (u_merge.own_valid),
     .up_valid     (u_merge.up_valid),
+    .own_fault    (u_merge.own_head.fault),
+    .up_fault     (u_merge.up_head.fault),
     .own_age      (u_merge.own_age),
     .up_age       (u_merge.up_age),
     .own_pop      (u_merge.own_pop),

@@ -1,6 +1,6 @@
 // Checks on the record path of ndb_cascade: FIFO fill, words of a record in
-// consecutive clocks and in sequence, merge pops in key order, the merge
-// time-out and one update record per decision
+// consecutive clocks and in sequence, merge pops in key order, stale trip
+// requests kept, the merge time-out and one update record per decision
 module ndb_cascade_records_chk
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -27,6 +27,8 @@ module ndb_cascade_records_chk
     input logic       [FillWidth-1:0] up_fill,
     input logic                       own_valid,
     input logic                       up_valid,
+    input logic                       own_fault,
+    input logic                       up_fault,
     input logic       [         15:0] own_age,
     input logic       [         15:0] up_age,
     input logic                       own_pop,
@@ -47,9 +49,11 @@ module ndb_cascade_records_chk
 
   logic sends;
   logic merges;
+  logic lone_trip;
 
   assign sends  = role == RoleFirst || role == RoleMiddle;
   assign merges = role == RoleMiddle || role == RoleLast;
+  assign lone_trip = own_pop != up_pop && (own_pop ? own_fault : up_fault);
 
   function automatic logic after(input rec_index_t a_snap, input logic [1:0] a_beam,
                                  input rec_index_t b_snap, input logic [1:0] b_beam);
@@ -120,9 +124,10 @@ module ndb_cascade_records_chk
       !update_valid)
   else $error("ndb_cascade_records_chk: record output active in the standalone role");
 
-  // Merge order: every pop comes after the one before, so none repeats
+  // Merge order: every pop comes after the one before, so none repeats. A
+  // stale trip request is the one exception, and it leaves the key as it was.
   a_pop_order :
-  assert property (merges && popped && last_valid |-> after(
+  assert property (merges && popped && last_valid && !lone_trip |-> after(
       last_snap, last_beam, popped_snap, popped_beam
   ))
   else
@@ -133,6 +138,25 @@ module ndb_cascade_records_chk
         last_snap,
         last_beam
     );
+
+  a_stale_trip_key :
+  assert property (merges && popped && last_valid && !after(
+      last_snap, last_beam, popped_snap, popped_beam
+  ) |=> !last_valid || last_snap == $past(
+      last_snap
+  ) && last_beam == $past(
+      last_beam
+  ))
+  else $error("ndb_cascade_records_chk: stale trip request moved the key of the last pop");
+
+  // A trip request is never discarded
+  a_own_trip_kept :
+  assert property (merges && own_pop && !popped |-> !own_fault)
+  else $error("ndb_cascade_records_chk: own trip request discarded");
+
+  a_up_trip_kept :
+  assert property (merges && up_pop && !popped |-> !up_fault)
+  else $error("ndb_cascade_records_chk: upstream trip request discarded");
 
   // A head alone is popped in the first clock at which it has waited
   // CAS_TIMEOUT.MERGE clocks, once the other FIFO has been empty and the head
