@@ -1556,8 +1556,17 @@ own head can be stale too, when an upstream record timed out while the own
 FIFO was empty and the own record of an earlier key came later, and it is
 treated the same way. The merge decides in two clocks: in the first it
 compares the heads, and in the second, if the heads are still those it
-compared, it discards one stale head, counting it in ``CAS_STALE_CNT``, or
-else pops at most once, by the first of these rules that applies:
+compared, it handles one stale head, or else pops at most once, by the first
+of the rules below that applies.
+
+A stale head is counted in ``CAS_STALE_CNT`` and discarded, unless it is a
+trip request. A stale trip request is popped alone as a trip request
+(``FAULT`` and ``VOID`` set, sums zero) once the merged record can leave, and
+``CAS_DISAGREE_CNT`` does not count it. We keep it because an extra trip is
+always safe, as the common thaw restarts the beam on every chip, while a lost
+one lets a chip that missed a trip run on unseen. Its key can be at or before
+the key of the last pop, so it is the one pop that breaks key order, and it
+leaves the key of the last pop as it was. The rules for the other pops are:
 
 #. When both heads have the same key, both are popped and merged.
 #. When both heads have different keys, the head with the earlier key is
@@ -1776,7 +1785,9 @@ chip), and a trip request that waits out ``CAS_TIMEOUT.MERGE`` stays one. A
 beam that firmware freezes on one chip only sends frozen records that time
 out alone in that order, so the beam takes only voids on every chip, which
 counts merge time-outs and stale records with their interrupt but changes no
-weights.
+weights. When the partner that arrives stale is a trip request, for example
+one formed upstream from a chip that missed a trip, it is popped as a trip
+request and the beam trips on every chip, as Apply says it must.
 
 **Registers.** The record protocol has these registers.
 Their counters behave as every counter, and each count raises
@@ -1802,7 +1813,7 @@ settings.
      - Records and words discarded by a receiver or at a hop
      - 0
    * - ``CAS_STALE_CNT``
-     - Stale upstream records discarded at the merge
+     - Stale records at the merge, discarded or popped as trip requests
      - 0
    * - ``CAS_DISAGREE_CNT``
      - Trip requests formed at this chip's merge
