@@ -1302,6 +1302,55 @@ package ndb_records_env_pkg;
       expect_counts("stale heads", .stales(5), .timeouts(3));
     endtask
 
+    task automatic test_stale_trip();
+      contrib_t expected[$];
+      rec_index_t base = 28'h0000C00;
+      longint t;
+      start(RoleLast, 1'b1, 64'h0000_0000_0200_0000);
+      tb.timeout_merge = 40;
+      in_seq = 0;
+      t = cycle + 4;
+
+      // own A times out, then upstream a trip request of an earlier key and
+      // A's pass record: the trip request leaves as one, the pass is discarded
+      // because the trip request leaves the key of the last pop at A
+      begin
+        contrib_t own_a = random_pass(0, base, 5);
+        contrib_t up_trip = trip_record(0, base - 28'd256, 5, 1'b0);
+        contribs[t] = own_a;
+        expected.push_back(model_timeout(own_a));
+        void'(put_up(t + 50, up_trip));
+        expected.push_back(disagree_alone(up_trip));
+        void'(put_up(t + 70, random_pass(0, base, 5)));
+      end
+
+      // an upstream record times out while the own FIFO is empty, then an own
+      // trip request of an earlier key comes and leaves as one
+      t += 130;
+      begin
+        contrib_t up_u = random_pass(0, base + 28'd512, 5);
+        contrib_t own_trip = trip_record(0, base + 28'd256, 5, 1'b1);
+        void'(put_up(t, up_u));
+        expected.push_back(model_timeout(up_u));
+        contribs[t + 60] = own_trip;
+        expected.push_back(disagree_alone(own_trip));
+      end
+
+      // the next key merges as usual
+      t += 90;
+      begin
+        contrib_t own_c = random_pass(0, base + 28'd768, 5);
+        contrib_t up_c = random_pass(0, base + 28'd768, 5);
+        contribs[t] = own_c;
+        void'(put_up(t + 2, up_c));
+        expected.push_back(model_merge(up_c, own_c));
+      end
+
+      run_until(t + 60);
+      expect_taken(expected, "stale trip requests");
+      expect_counts("stale trip requests", .stales(3), .timeouts(2), .faults(2));
+    endtask
+
     //
     // Merge time-out
     //
@@ -2432,6 +2481,7 @@ package ndb_records_env_pkg;
         "merge_table": test_merge_table();
         "merge_order": test_merge_order();
         "stale_heads": test_stale_heads();
+        "stale_trip": test_stale_trip();
         "timeout_exact": test_timeout_exact();
         "timeout_trip": test_timeout_trip();
         "last_decision": test_last_decision();
