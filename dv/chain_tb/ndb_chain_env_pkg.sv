@@ -194,6 +194,7 @@ package ndb_chain_env_pkg;
     decision_t decisions[$];
     int decisions_checked;
     agreed_t agreed[string];
+    int records_of_key[Chips][string];
     int agreements;
     int frozen_rise[Chips][NumBeam];
     bit frozen_seen[Chips][NumBeam];
@@ -670,15 +671,21 @@ package ndb_chain_env_pkg;
       end
     endfunction
 
-    // Every chip must see one update record per key, with the same fields
-    // and the same apply instant
+    // Every chip must see the same update records for each key, with the
+    // same fields and apply instants. Most keys have one record, but a stale
+    // trip request popped at a merge adds a TRIP for a key that had one, so
+    // trips are agreed apart from the others and in their order.
     function void note_update_record(input int c);
       update_t u = tb.rec_update[c];
       longint snap = (longint'(u.snap) - base[c]) & 64'h0FFF_FFFF;
       longint apply = longint'(tb.rec_update_apply[c]) - base[c];
-      string key = $sformatf("%0d/%0d", u.beam, snap);
+      string beam_snap = $sformatf("%0d/%0d%s", u.beam, snap, u.trip ? " trip" : "");
+      string key;
       update_t normal = u;
       normal.snap = '0;
+      if (!records_of_key[c].exists(beam_snap)) records_of_key[c][beam_snap] = 0;
+      key = $sformatf("%s#%0d", beam_snap, records_of_key[c][beam_snap]);
+      records_of_key[c][beam_snap]++;
       if (tb.rec_update_late[c]) late_flags[c]++;
       if (agreed.exists(key)) begin
         if (agreed[key].update !== normal || agreed[key].apply != apply) begin
