@@ -562,9 +562,15 @@ them.
      - ``bmc``
      - pass, bounded
    * - Every record that leaves comes after the one before in key order, so
-       none leaves twice (``a_out_order``)
+       none leaves twice, except a trip request popped alone, which does not
+       move the key the next record is compared with (``a_out_order``)
      - ``bmc``
-     - pass, bounded
+     - simulation pass, bounded proof not finished
+   * - A tracked trip request is never discarded as stale, and it leaves as a
+       trip request (``a_own_trip_kept``, ``a_up_trip_kept``,
+       ``a_own_trip_out``, ``a_up_trip_out``)
+     - ``bmc``
+     - simulation pass, bounded proof not finished
    * - A tracked record stays in its FIFO until it is the head that is
        popped, that head is exactly the record pushed, and it then leaves as
        the output record with its key or as a counted stale discard
@@ -587,7 +593,12 @@ them.
 The bound of 24 clocks covers both FIFOs filling, time-outs of a head alone,
 stale discards and the tracked records leaving in every way. The cover task
 reaches a merged pair, a stale discard, a disagreement, a time-out, a refused
-push and a tracked record leaving as output. A copy of the merge with the
+push and a tracked record leaving as output. It also holds ``c_stale_trip``, a
+stale trip request leaving before the last key, which has not yet been run in
+the cover task. The simulation copy (``make -C formal sim``) counts such
+records and fails without them, and it saw 10,600 in its 1,000,000 clocks.
+The bounded passes in the table were found on the merge from before stale
+trip requests were kept, and the run on the present merge has not finished. A copy of the merge with the
 stale discard of upstream heads taken out fails ``a_out_order_sva`` in the
 simulation copy in its first 20 clocks. That copy is a deliberate test bug, made
 outside the repository.
