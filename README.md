@@ -7,12 +7,14 @@ FIR, and forms every beam as a 4-tap space-time dot product. Each beam adapts
 on chip as a generalized sidelobe canceller in the folded form
 `w = wd − B·wa`, with normalized LMS on decimated snapshots.
 
-Every unit of the requirements is built and tested at the top level, and the
-full-rate half of the multi-chip cascade is built too. The cascade's
-distributed adaptation is specified and model-checked, with no RTL yet. The
-block is not yet a release, because release checks are still open: layout of
-every unit at this revision, a full-size synthesis of the engine's latest RTL,
-and the gate-level checks on the netlist of this revision's engine.
+Every unit of the requirements is built and tested at the top level, and so
+is the multi-chip cascade, the first of the later features: partial-sum links
+and the distributed adaptation, in which every chip's engine sends its share
+of the error and power down the chain, the last chip decides the joint
+update, and every chip applies it at one common sample. The block is not yet
+a release, because release checks are still open: layout of every unit at
+one revision, a full-size synthesis of that revision, the gate-level checks
+on its netlist, and the known issues below.
 `doc/release.rst` lists every release check with its state, every feature
 with the tests that check it, and every measured figure with the make target
 that measured it.
@@ -72,8 +74,8 @@ that measured it.
   partial-sum links of 24-bit samples with 4 guard bits and the full 64-bit
   index on every beat, alignment to the frame marker with a learned
   `CAS_OFFSET`, a `CAS_LAG` delay in six 128 × 64 register-file macros, an
-  elastic buffer, link-error counters, a cascade-incomplete `tuser` bit and
-  interrupt, and record-word forwarding with sequence checks. Standalone
+  elastic buffer, link-error counters, and a cascade-incomplete `tuser` bit and
+  interrupt. Standalone
   output is bit-identical to a single chip (`make test`: every `dv/tb` test,
   and in `dv/tb_cascade` `cas_bitexact`, `cas_link_errors`, `cas_soft_reset`,
   `cas_late_release`, `cas_reset`, `cas_bank_swap`, `cas_null`, `cas_roles`,
@@ -82,13 +84,22 @@ that measured it.
   `cas_first_ret_seq`, `cas_saturation`, `cas_pairing_range`,
   `cas_missing_after_align`). Every arriving link beat is sorted at arrival
   for every `CAS_LAG` from 0 to 127.
-- Multi-chip cascade, distributed adaptation: specified (record protocol and
-  arithmetic in `doc/interface.rst`), its record protocol model-checked in
-  Murphi at two and three chips (`make model`), and its arithmetic in the C
-  model, chained over one to four chips (`make -C dv/model test`:
-  `standalone_equivalence`, `guard_summed_norm`, `void_updates`,
-  `disagreement_trip`, `uc1_converge_2_chips`, `uc1_converge_4_chips`). The
-  RTL (merge, update records, lockstep apply) is not built.
+- Multi-chip cascade, distributed adaptation: contribution records from
+  every chip's passes, merged down the chain in two 16-record FIFOs per chip,
+  the last chip's decision through the standalone NLMS arithmetic, update
+  records with an apply index `A` back up the return link, and on every chip
+  the write-back and the commit at `A` with the swap on the next clock, so
+  the engines run in lockstep. Disagreements between chips trip the beam on
+  every chip with the `CAS_FAULT` interrupt, and a reset chip rejoins through
+  trips and a common thaw. New registers `CAS_APPLY_LEAD`, `CAS_TIMEOUT` and
+  seven record counters. Record protocol model-checked in Murphi
+  (`make model`), arithmetic in the chained C model (`make -C dv/model
+  test`), the record path in its own testbench (`dv/records_tb`, 31 tests),
+  two and four engines with their record paths on link models in
+  `dv/chain_tb`, and two full-size and four reduced chips at the top
+  (`cas_adapt`, `cas_adapt_reset`, `cas_adapt_regs`, `cas_records`), all in
+  `make test`, with the merge's order, loss and time-out rules proved in
+  `make formal`.
 
 The specification is `doc/interface.rst`, with the design in
 `doc/architecture.rst`, the growth and rounding plan and the finite-precision
@@ -150,20 +161,29 @@ measured at full size unless the row says otherwise.
 | Cascade latency, last of four reduced chips, 16-clock hops | at most 128 clocks | 81 clocks (41 clocks on the last of two full-size chips; 20 clocks standalone, unchanged) | `make test` (`cas_link_errors`) |
 | Cascade output bit-exact against the chained model, two full-size and four reduced chips, random weights | every sample | every beat of every chip, none lost or duplicated while the links are up | `make test` (`cas_bitexact`) |
 | Null depth at the last chip, two full-size chips (32 elements), quantized optimum weights | at least 50 dB | 78.2 dB at 3 frequencies | `make test` (`cas_null`) |
+| Distributed adaptation, two chips of 16 elements (engine and record path on 16-clock links), use case 1 over 32 elements from a random start | every beam within 3 dB of the optimum within 4,096 updates, each updated at least once per 400 clocks | every beam within 3 dB from update 2,021, worst beam 2.54 dB below the 18.86 dB optimum, longest gap 309 clocks, every chip's `wa` and commits bit-exact | `make test` (`dv/chain_tb` `chain2_uc1`) |
+| Distributed adaptation, four chips of 16 elements on 16-clock hops, use case 1 over 64 elements | as above | longest gap 363 clocks and every chip bit-exact, but the beams end 3.8 to 4.0 dB below the 21.78 dB optimum after 4,096 updates (missed, known issues) | `make test` (`chain4_uc1`) |
+| Four chips, snapshots every 64 clocks (review finding CR-1) | drops the same on every chip, no merge void | 657 of 800 snapshots dropped, each on every chip at once, no merge time-out, no trip, bit-exact | `make test` (`chain4_snap64`) |
+| Two full-size chips adapting through the real links, last chip's beam output | every beat bit-exact, every commit live on the same instant on both chips | 59,445 and 59,460 beats bit-exact, 43, 22, 15 and 11 commits on beams 0 to 3 (K = 1 to 4), each live on the same instant on both chips | `make test` (`dv/tb_cascade` `cas_adapt`, full) |
+| Record path of one chip against the specification and the model's record arithmetic | every test passes | 31 of 31 at 4 and at 2 beams | `make test` (`dv/records_tb`) |
 | Null depth of the cascade in the finite-precision study, W = 24, G = 4 | at least 50 dB | 74.6 dB at 2 chips, 81.5 dB at 4 chips | `make -C dv/model precision` |
-| Line coverage of the shipped RTL, top-level, engine and small multi-chip testbenches | at least 90% | 99.6% (1,773 of 1,780) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.4% (841 of 855) | `make coverage` |
+| Line coverage of the shipped RTL, top-level, engine, record-path and small multi-chip testbenches | at least 90% | 99.7% (2,116 of 2,123) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.1% (1,092 of 1,113) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 34 rows (4 of the cascade drawn later): 32 killed, 2 waived (M026, M034), 0 survived | `make mutants-ci` |
-| Formal proofs | every task passes | 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), and the Verilator run of every SVA copy | `make formal` |
+| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 33 rows (4 of the cascade drawn later, of which M032 left with its line): 31 killed, 2 waived (M026, M034), 0 survived | `make mutants-ci` |
+| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, bounded at 24 clocks, with its cover task; and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | 2,544 s (42 minutes) from a clean clone with an empty HOME, measured with two layouts and a full-size synthesis running beside it: 44 top-level tests, 16 engine tests and the listed known failure, 28 multi-chip runs, the model checks with one listed known failure, coverage, X-initialization, 9 formal tasks, 34 mutant rows. Not measured on an idle machine. CI's own run of `.ci/run` on a clean checkout of `5510632`, whose code is that of this revision, passed in 1,037 s (17 minutes) on the CI machine, whose core count and load are not known here | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.61 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement; cascade and capture of `1e5dbe2`, the other units of `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
 | Worst setup slack at the slow corner, per unit at full size with 30% port budgets | no negative slack | +479 ps (covariance) to +1,330 ps (combiner), every unit positive; cascade +819 ps and capture +636 ps at `1e5dbe2` | `make synth` (syn/results.rst) |
+| Worst setup slack at the slow corner, the cascade unit with its record path and the engine with its cascade mode, each alone at full size, revision `1fc001f` (before the later fixes of both), before placement | no negative slack | cascade +754.9 ps (85,278 cells, hold +48 ps), engine +500.9 ps (1,272,536 cells, hold +55.1 ps); the top level was not timed again with them | `make synth` (`SYNTH_ONLY_UNITS=cascade`, then `engine`; results not in syn/results.rst) |
 | Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, whose snapshot RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB; run directory not kept | `make pnr` |
 | Layout of combiner (1 element, 1 beam, 1 tap, 20,210 cells), revision `1e5dbe2`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 129 minutes; run directory not kept | `make pnr` |
+| Layout of combiner again (1 element, 1 beam, 1 tap, 20,347 cells), revision `9d61583`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +968 ps, hold +49 ps, BC setup +1,654 ps, hold +20 ps, 33 minutes, 6.5 GB; run directory kept on the machine that ran it, not in `syn/pnr_results.rst` | `make pnr` (`UNITS=combiner`) |
+| Layout of engine_mac (2 lanes at 1 element, 16,945 cells) and engine_update_mul (1 element, 22,091 cells), revision `9d61583`, before the cascade changes to both modules | routed, no DRC, no negative slack at WC and BC | engine_mac WC setup +472 ps, hold +55 ps, BC setup +1,221 ps, hold +28 ps, 44 minutes, 5.2 GB; engine_update_mul WC +526/+51 ps, BC +1,239/+26 ps, 54 minutes, 6.6 GB; both 0 DRC, 0 unrouted | `make pnr` (`UNITS=engine_mac`, `UNITS=engine_update_mul`) |
+| Layout of cascade_records (the record path's receive, transmit and return at 1 beam, 8,056 cells), revision `228b3c9` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +475 ps, hold +44 ps, BC setup +810 ps, hold +44 ps, 16 minutes, 3.2 GB | `make pnr` (`UNITS=cascade_records`) |
 | Layout of beam_out (4 beams, 1,724 cells), revision `adef413` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +957 ps, hold +34 ps, BC setup +1,025 ps, hold +46 ps, 6 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of weight_bank (4 elements, 1 beam, 10,891 cells), revision `5093142` (50 ps hold margin) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +396 ps, hold +65 ps, BC setup +715 ps, hold +57 ps, 30 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_lock (page locks, reset stage, trajectory select and status decode at 4 beams, 1,512 cells), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +533 ps, hold +64 ps, BC setup +851 ps, hold +67 ps, 5 minutes, 1.6 GB | `make pnr` (syn/pnr_results.rst) |
@@ -177,7 +197,7 @@ measured at full size unless the row says otherwise.
 | Layout of engine_recip (the reciprocal at the side width of 55 bits, 22,233 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,034 ps, hold +55 ps, BC setup +1,714 ps, hold +28 ps, 28 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_cstore (the constraint store at 1 element and 1 beam, 2,536 cells, one RAM macro), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,376 ps, hold +46 ps, BC setup +1,561 ps, hold +10 ps, 10 minutes, 2.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of cascade (1 beam, 21,225 cells, 2 register-file macros), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +534 ps, hold +54 ps, BC setup +819 ps, hold +2 ps, 61 minutes, 7.5 GB (third start, see known issues) | `make pnr` (syn/pnr_results.rst) |
-| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (341,884 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `5510632`, whose RTL is that of this revision) | `make gates` (doc/verification.rst) |
+| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (341,884 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `5510632`; the engine, cascade, registers, snapshot former and capture drain have changed since, and the checks were not run again) | `make gates` (doc/verification.rst) |
 | Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `5510632`) | `make gates` (doc/verification.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
@@ -266,12 +286,39 @@ weakness found, with its reason.
   new hierarchy is therefore not yet synthesized at full size. The file names
   its revision as `1e5dbe2-dirty`, where only the results file itself
   differed.
-- The distributed adaptation of the cascade is specified and modelled but
-  has no RTL: no merge, no update records, no lockstep apply, and the
-  registers of the Record protocol subsection are not in the register map.
-  Review findings CR-1, CR-2, CR-4 (merge half), CR-5, CR-6 and CR-8 (held
-  commits) are covered by the Murphi and C models only, and the six record
-  protocol tests of the test plan wait for the RTL.
+- Distributed adaptation, listed test failures: `chain4_uc1` (four chips,
+  use case 1) is bit-exact and keeps the update gap at 363 clocks, but from
+  its random start the beams end 3.8 to 4.0 dB below the whole-array optimum
+  after 4,096 updates, against 3 dB, as the model's own four-chip runs end
+  2.6 to 3.1 dB below at the tracking step k = 7 (see the next item).
+  `chain1_bitexact` runs a lone last chip with its record unit, whose merge
+  can only time out, while the specification's chain of one is the engine
+  looped on its own records (`cascade_loop` in the engine testbench passes),
+  so the test has to be rebuilt. `chain4_lost_update` (review finding
+  CR-4): a lost update record trips the beam on every chip and the chain
+  recovers after a common thaw, and after a lost trip record the beam now
+  trips on the chip that missed it (a stale trip request at a merge is popped
+  as a trip request), but that chip's running pass delays its record of the
+  next beam by about 57 clocks, the last chip's own record times out at
+  `CAS_TIMEOUT.MERGE` = 112, and that beam takes a void where the untimed
+  model expects an update. The time-out is only required to cover
+  fault-free operation, so what a fault may cost here is for the test and
+  its model to settle. It passes with `MERGE` 400 and `HOLD` 600.
+- Distributed adaptation, weaknesses found: the C model is not timed, so
+  where one chip alone drops or freezes a snapshot the engine can send its
+  next record before the trip comes back, and the engine tests
+  `cascade_first` and `cascade_middle` wait for outstanding update records in
+  those cases, which are therefore not compared with the model. The snapshot
+  former replaces a waiting dropped snapshot with a second one, which then
+  gets no record at all; lockstep chips do the same, but the protocol's one
+  record per snapshot and beam does not hold there. A beam frozen by firmware
+  on one chip only takes voids on every chip, counted as merge time-outs and
+  stale records with their interrupt, rather than tripping. Late update
+  records, rst_n or a soft reset with passes in flight on a chip in a
+  cascade role, chips with different `AD_CFG.NUM_AUX` and trajectory records
+  in cascade roles are not tested. No mutant rows have been drawn yet for the
+  record path or the engine's cascade mode (M032, of the word forwarder that
+  the record path replaced, left the table with its line).
 - In the C model, four chips at the use-case-1 settings (tracking k = 7)
   settle 2.6 to 3.1 dB below the whole-array optimum, as a double-precision
   NLMS does too. `uc1_converge_4_chips` passes, and
