@@ -184,6 +184,7 @@ measured at full size unless the row says otherwise.
 | Layout of combiner again (1 element, 1 beam, 1 tap, 20,347 cells), revision `9d61583`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +968 ps, hold +49 ps, BC setup +1,654 ps, hold +20 ps, 33 minutes, 6.5 GB; run directory kept on the machine that ran it, not in `syn/pnr_results.rst` | `make pnr` (`UNITS=combiner`) |
 | Layout of engine_mac (2 lanes at 1 element, 16,945 cells) and engine_update_mul (1 element, 22,091 cells), revision `9d61583`, before the cascade changes to both modules | routed, no DRC, no negative slack at WC and BC | engine_mac WC setup +472 ps, hold +55 ps, BC setup +1,221 ps, hold +28 ps, 44 minutes, 5.2 GB; engine_update_mul WC +526/+51 ps, BC +1,239/+26 ps, 54 minutes, 6.6 GB; both 0 DRC, 0 unrouted | `make pnr` (`UNITS=engine_mac`, `UNITS=engine_update_mul`) |
 | Layout of cascade_records (the record path's receive, transmit and return at 1 beam, 8,056 cells), revision `228b3c9` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +475 ps, hold +44 ps, BC setup +810 ps, hold +44 ps, 16 minutes, 3.2 GB | `make pnr` (`UNITS=cascade_records`) |
+| Layout of the engine's new cascade modules at 1 beam: engine_hold (2,365 cells), engine_decide (3,819 cells, 20% utilization for its port bits), engine_contrib (5,512 cells), engine_commit_hold (1 element, 1,085 cells), revision `bebd395`, whose engine RTL is that of this revision (engine_commit_hold with the wrapper of `3abd9fb`) | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all four; WC setup/hold +1,317/+27, +281/+66, +886/+42 and +659/+42 ps; BC +1,628/+52, +719/+47, +996/+51 and +880/+52 ps; 5 to 19 minutes, at most 2.3 GB | `make pnr` (`UNITS="engine_hold engine_decide engine_contrib engine_commit_hold"`) |
 | Layout of beam_out (4 beams, 1,724 cells), revision `adef413` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +957 ps, hold +34 ps, BC setup +1,025 ps, hold +46 ps, 6 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of weight_bank (4 elements, 1 beam, 10,891 cells), revision `5093142` (50 ps hold margin) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +396 ps, hold +65 ps, BC setup +715 ps, hold +57 ps, 30 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_lock (page locks, reset stage, trajectory select and status decode at 4 beams, 1,512 cells), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +533 ps, hold +64 ps, BC setup +851 ps, hold +67 ps, 5 minutes, 1.6 GB | `make pnr` (syn/pnr_results.rst) |
@@ -243,11 +244,17 @@ weakness found, with its reason.
   engine_lock, engine_seq and engine_update (where engine_lock holds the page
   locks, the reset stage and `ndb_engine_status`) closed before the record
   path of the distributed adaptation was added to both. None of these is
-  laid out again yet, nor are the runs added with the record path
-  (cascade_merge, cascade_records, engine_contrib, engine_hold, engine_decide,
-  engine_commit_hold and engine_norm). cascade_merge is 25,217 cells in a
-  quick Yosys synthesis, slightly over the size of a run, and engine_sums is
-  back at 17,796 since the start norm moved on into engine_norm. It also closes for equalizer at
+  laid out again yet. Of the runs added with the record path,
+  cascade_records, engine_hold, engine_decide, engine_contrib and
+  engine_commit_hold close at this RTL (measured results), engine_norm was
+  in its run when this revision was committed, and cascade_merge was
+  stopped in detailed routing to free memory (13 GB) for a CI run, on RTL
+  that changed after it started, so it has no result. cascade_merge is
+  25,217 cells in a quick Yosys synthesis, slightly over the size of a run,
+  and engine_sums is back at 17,796 since the start norm moved on into
+  engine_norm. The combiner closed again at `9d61583`, and engine_mac and
+  engine_update_mul closed at `9d61583`, before this revision's changes to
+  both (measured results). Layout also closes for equalizer at
   `ad478d6` and for the combiner at one tap at `1e5dbe2` (20,210 cells, WC
   setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 0 DRC,
   0 unrouted, 129 minutes with a detailed route that was resumed after the
