@@ -43,11 +43,9 @@ Release checks
      - the last whole run has the reset stages and the cascade, timed with
        no false path, with the cascade and capture units of ``1e5dbe2`` and
        the other units' netlists of ``6796e76``. With the distributed
-       adaptation the cascade unit was synthesized alone at full size at
-       ``1fc001f`` (85,278 cells, +754.9 ps, before later fixes of the record
-       path) and the engine alone at ``ec74e82``, whose engine RTL is that of
-       this revision (1,281,199 cells, +491.5 ps), and the top level was not
-       timed again (README)
+       adaptation the cascade unit (85,262 cells, +664.8 ps) and the engine
+       (1,281,199 cells, +491.5 ps) were synthesized alone at full size with
+       this revision's RTL, and the top level was not timed again (README)
    * - Gate-level: the synthesized netlist passes one top-level test, and
        started from X in Icarus leaves reset with every control output known
      - open
