@@ -117,8 +117,8 @@ for the tools, installs what is missing, and runs the make targets below.
 
 | Command | What it does |
 |---|---|
-| `make test` | SciPy cross-check of the double-precision model, model tests of the cascade chain, top-level tests, engine tests, multi-chip tests (`dv/tb_cascade`, four reduced chips and two full-size chips) |
-| `make coverage` | line, branch and cover-point coverage of the RTL over the top-level, engine and small multi-chip testbenches, from the data files that `make test` leaves |
+| `make test` | SciPy cross-check of the double-precision model, model tests of the cascade chain, top-level tests, engine tests, record-path tests (`dv/records_tb`), chained engines on link models (`dv/chain_tb`), multi-chip tests (`dv/tb_cascade`, four reduced chips and two full-size chips) |
+| `make coverage` | line, branch and cover-point coverage of the RTL over the top-level, engine, record-path and small multi-chip testbenches, from the data files that `make test` leaves |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build and on every layout wrapper at its size in `syn/pnr/units.txt`, and the register header compiled as C and C++ |
 | `make xinit` | tests of `dv/tb/xinit_tests.txt` with three X-initialization seeds each, output and stimulus digests compared (CI runs it at full size on the test build) |
 | `make elab` | Yosys reads the same builds as `make lint` and fails on a latch, a loop, an undriven or multiply driven net |
