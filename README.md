@@ -374,7 +374,10 @@ weakness found, with its reason.
   two other builds running on the machine beside it. The 8-core figure,
   2,544 s, is of an earlier revision and over the half-hour aim, and was
   measured with two layouts and a full-size synthesis beside it, so the time
-  on an idle machine is not known.
+  on an idle machine is not known. The record merge's bounded proof (24 clocks) took over 30
+  minutes under load after the stale-trip rule was added, where the proof
+  before that rule took 11, so `make formal` now sets CI's length and no CI
+  time of this revision is known.
 - The equalizer and combiner `Taps` parameters serve layout only. No
   project simulation runs with fewer taps. The equalizer checker now takes
   the unit's tap count, and every layout configuration is linted and
