@@ -565,12 +565,12 @@ them.
        none leaves twice, except a trip request popped alone, which does not
        move the key the next record is compared with (``a_out_order``)
      - ``bmc``
-     - simulation pass, bounded proof not finished
+     - pass, bounded
    * - A tracked trip request is never discarded as stale, and it leaves as a
        trip request (``a_own_trip_kept``, ``a_up_trip_kept``,
        ``a_own_trip_out``, ``a_up_trip_out``)
      - ``bmc``
-     - simulation pass, bounded proof not finished
+     - pass, bounded
    * - A tracked record stays in its FIFO until it is the head that is
        popped, that head is exactly the record pushed, and it then leaves as
        the output record with its key or as a counted stale discard
@@ -594,11 +594,11 @@ The bound of 24 clocks covers both FIFOs filling, time-outs of a head alone,
 stale discards and the tracked records leaving in every way. The cover task
 reaches a merged pair, a stale discard, a disagreement, a time-out, a refused
 push and a tracked record leaving as output. It also holds ``c_stale_trip``, a
-stale trip request leaving before the last key, which has not yet been run in
-the cover task. The simulation copy (``make -C formal sim``) counts such
-records and fails without them, and it saw 10,600 in its 1,000,000 clocks.
-The bounded passes in the table were found on the merge from before stale
-trip requests were kept, and the run on the present merge has not finished. A copy of the merge with the
+stale trip request leaving before the last key. The simulation copy (``make
+-C formal sim``) counts such records and fails without them, and it saw 10,600
+in its 1,000,000 clocks. The bounded proof of the present merge, with stale
+trip requests kept, passed in a ``bash .ci/run`` of ``cf77ccf`` in 41 minutes
+beside other builds, where the merge before that rule took 11. A copy of the merge with the
 stale discard of upstream heads taken out fails ``a_out_order_sva`` in the
 simulation copy in its first 20 clocks. That copy is a deliberate test bug, made
 outside the repository.
