@@ -172,7 +172,7 @@ measured at full size unless the row says otherwise.
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 33 rows (4 of the cascade drawn later, of which M032 left with its line): 31 killed, 2 waived (M026, M034), 0 survived | `make mutants-ci` |
 | Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, bounded at 24 clocks, with its cover task; and the Verilator run of every SVA copy | `make formal` |
-| CI wall time, 8 cores | under 30 minutes | Not measured whole at this revision. A clean clone of `cf77ccf` with an empty HOME, beside a layout, a full-size synthesis and other builds: lint 39 s, elab 168 s, test and coverage 550 s, X-initialization 118 s, all passed; the formal step was still in the record merge's bounded proof (step 22 of 24 after 31 minutes) when this revision was committed, so the total is over the half-hour aim. A clone of `ec74e82` under more load took 1,671 s in all, with lint and elab failing on one layout wrapper that was fixed after. The earlier figure, 2,544 s, is of `7261d04` | `bash .ci/run` |
+| CI wall time, 8 cores | under 30 minutes | 3,023 s (50 minutes), over the aim, from a clean clone of `cf77ccf` (the RTL of this revision, whose later commits change documents only) with an empty HOME, with a layout, a full-size synthesis and other builds beside it: all six steps passed, lint 39 s, elab 168 s, test and coverage 550 s, X-initialization 118 s, formal 2,484 s (the record merge's bounded proof sets it), mutants 332 s | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.61 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement; cascade and capture of `1e5dbe2`, the other units of `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
@@ -376,8 +376,9 @@ weakness found, with its reason.
   measured with two layouts and a full-size synthesis beside it, so the time
   on an idle machine is not known. The record merge's bounded proof (24 clocks) took over 30
   minutes under load after the stale-trip rule was added, where the proof
-  before that rule took 11, so `make formal` now sets CI's length and no CI
-  time of this revision is known.
+  before that rule took 11, so `make formal` now sets CI's length (3,023 s
+  in all at this revision under load, over the half-hour aim). The time on
+  two cores is not measured at this revision.
 - The equalizer and combiner `Taps` parameters serve layout only. No
   project simulation runs with fewer taps. The equalizer checker now takes
   the unit's tap count, and every layout configuration is linted and
