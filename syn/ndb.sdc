@@ -1,8 +1,27 @@
 # Narmada-DBF timing constraints, ASAP7 (times in ps, loads in fF)
 
-set clock_period 2713
+# 368.64 MHz is 2,712.67 ps, rounded down to a whole picosecond
+set clock_period 2712
 
 create_clock -name clk -period $clock_period [get_ports clk]
+
+# Clock uncertainty
+# Synthesis times ideal clocks, so skew, which is not known before the clock
+# tree, is in the margins along with what the layout SDC
+# (syn/pnr/ndb_pnr.sdc) covers. The platform's libraries have one delay per
+# arc and corner, with no derating, so the local (within-die) variation that
+# the corners leave out gets a flat margin.
+# Setup, 150 ps: 30 ps peak cycle-to-cycle jitter of the 368.64 MHz reference
+# clock (the converter's clock PLL, with the jitter that supply noise adds in
+# the clock tree), 70 ps of local variation (about 3% of a path that fills the
+# cycle), and 50 ps of clock skew between launch and capture flops, about
+# what the layout runs' clock trees give.
+# Hold, 70 ps: jitter does not reach hold, which launches and captures on the
+# same edge. 20 ps of local variation of the clock branches and short data
+# paths, as in the layout SDC, and the same 50 ps of skew. Synthesis inserts no
+# hold buffers, so its hold slack only shows how much the layout must repair.
+set_clock_uncertainty -setup 150 [get_clocks clk]
+set_clock_uncertainty -hold 70 [get_clocks clk]
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]

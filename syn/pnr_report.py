@@ -6,7 +6,8 @@ import os
 import re
 import sys
 
-UNIT_LIST = os.path.join(os.path.dirname(os.path.abspath(__file__)), "pnr", "units.txt")
+PNR_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "pnr")
+UNIT_LIST = os.path.join(PNR_DIR, "units.txt")
 CHECKS = [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]
 
 INTRO = """\
@@ -18,9 +19,15 @@ syn/pnr_report.py) and is not edited by hand. Each unit's run names the
 revision it was laid out from.
 
 Each unit is laid out on its own with the OpenROAD flow for ASAP7, at the
-reduced size below, against the 2.713 ns clock of syn/pnr/ndb_pnr.sdc.
-Setup and hold are checked at the slow (WC) and fast (BC) corners on the
-routed design, with parasitics extracted by the flow.
+reduced size below, against the {period:,g} ps clock of syn/pnr/ndb_pnr.sdc
+(368.64 MHz is 2,712.67 ps), with its clock uncertainty of {setup:g} ps for
+setup (reference clock jitter and on-chip variation) and {hold:g} ps for hold
+(on-chip variation), which is in every slack below. Setup and hold are
+checked at the slow (WC) and fast (BC) corners on the routed design, with
+parasitics extracted by the flow. The flow's timing repair works on the
+worst slack of both corners, with a hold margin of {margin:g} ps over the
+uncertainty (syn/pnr/config.mk). A run laid out with other constraints says
+so in the Constraints column.
 
 Sizes
 -----
@@ -61,6 +68,26 @@ def read(path):
         sys.exit(f"pnr_report: cannot read {path}: {error}")
 
 
+def constraints(directory):
+    """Period, setup and hold uncertainty of an SDC, hold margin of a config"""
+    sdc = read(os.path.join(directory, "ndb_pnr.sdc"))
+    period = re.search(r"^set clock_period ([0-9.]+)$", sdc, re.M)
+    figures = {"period": float(period[1]) if period else None, "setup": 0.0, "hold": 0.0}
+    for check, value in re.findall(r"^set_clock_uncertainty -(setup|hold) ([0-9.]+) ", sdc, re.M):
+        figures[check] = float(value)
+    margin = re.search(r"^export HOLD_SLACK_MARGIN = (-?[0-9.]+)$",
+                       read(os.path.join(directory, "config.mk")), re.M)
+    figures["margin"] = float(margin[1]) if margin else 0.0
+    return figures
+
+
+def constraints_text(figures, current):
+    if figures == current:
+        return "as above"
+    return (f"{figures['period']:g} ps, uncertainty {figures['setup']:g}/{figures['hold']:g} ps, "
+            f"hold margin {figures['margin']:g} ps")
+
+
 def need(value, message):
     if not value:
         sys.exit(f"pnr_report: {message}")
@@ -70,7 +97,7 @@ def need(value, message):
 def table(header, body, widths):
     lines = [".. list-table::", "   :header-rows: 1", f"   :widths: {widths}", ""]
     for row in [header] + body:
-        lines += [f"   * - {row[0]}"] + [f"     - {cell}" for cell in row[1:]]
+        lines += [f"   * - {row[0]}"] + [f"     - {cell}".rstrip() for cell in row[1:]]
     return lines + [""]
 
 
@@ -129,6 +156,8 @@ def unit_figures(directory, unit):
 
 def main():
     build, report = sys.argv[1:]
+    current = constraints(PNR_DIR)
+    need(current["period"], f"no clock period in {PNR_DIR}/ndb_pnr.sdc")
 
     # Runs
     sizes, finished, unfinished = [], [], []
@@ -139,13 +168,15 @@ def main():
         need(len(fields) == 3, f"{UNIT_LIST} line not understood: {line!r}")
         unit, directory = fields[0], os.path.join(build, fields[0])
         if not os.path.isdir(directory):
-            sizes.append([unit, f"``ndb_pnr_{unit}``", fields[1].replace(",", ", "), "not run"])
+            sizes.append([unit, f"``ndb_pnr_{unit}``", fields[1].replace(",", ", "), "not run", ""])
             unfinished.append((unit, "not run"))
             continue
         params = read(os.path.join(directory, "params.txt")).split()
         pairs = ", ".join(f"{name}={value}" for name, value in zip(params[::2], params[1::2]))
         revision = read(os.path.join(directory, "revision")).strip()
-        sizes.append([unit, f"``ndb_pnr_{unit}``", pairs, f"``{revision}``"])
+        copy = os.path.join(directory, "src", "syn", "pnr")
+        used = constraints_text(constraints(copy), current) if os.path.isdir(copy) else "not known"
+        sizes.append([unit, f"``ndb_pnr_{unit}``", pairs, f"``{revision}``", used])
 
         # The flow's logs are named by step, and their names sort in flow order
         logs = glob.glob(os.path.join(directory, "flow", "logs", "asap7", unit, "base", "*.log"))
@@ -159,8 +190,9 @@ def main():
                                else f"flow stopped with status {status} in {step}"))
 
     # Sizes and results
-    out = INTRO.splitlines() + [""]
-    out += table(["Unit", "Top module", "Parameters", "Revision"], sizes, "18 26 36 20")
+    out = INTRO.format(**current).splitlines() + [""]
+    out += table(["Unit", "Top module", "Parameters", "Revision", "Constraints"], sizes,
+                 "16 22 30 14 18")
     out += ["Results", "-------", ""]
     body = [[unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}", str(figures["macros"]),
              f"{100 * figures['utilization']:.0f}"]

@@ -25,7 +25,7 @@ RESUME=${SYNTH_RESUME:-0}
 read -r -a ONLY_UNITS <<< "${SYNTH_ONLY_UNITS:-}"
 PLATFORM=$FLOW_HOME/platforms/asap7
 NLDM=$PLATFORM/lib/NLDM
-PERIOD_PS=2713
+PERIOD_PS=2712
 
 # Smallest first, so a broken flow shows up early
 UNITS=(beam_out schedule regs ingest weight_bank snapshot cascade capture covariance engine equalizer combiner)

@@ -28,17 +28,33 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
 # Corners
-# Setup and hold are both checked at the slow and the fast corner. Repair runs
-# against the slow corner.
+# Setup and hold are both checked, and both repaired, at the slow (WC) and
+# the fast (BC) corner. repair_timing, which the flow runs after clock tree
+# synthesis (cts.tcl) and after global routing (global_route.tcl), takes each
+# endpoint's worst slack over every corner (OpenSTA's vertexSlack over all
+# path analysis points, in the resizer's RepairHold::findHoldViolations), so
+# it repairs hold at BC as well as at WC, and keeps a setup check at both
+# corners on every hold buffer. WC is the first corner and so the command
+# corner: the resizer takes its estimates of buffer delays from it, but not
+# the endpoints it repairs. corner_slack.tcl prints each corner's worst slack
+# after both repairs, beside the repair's own lines in the log.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export POST_CTS_TCL = $(NDB_ROOT)/syn/pnr/corner_slack.tcl
+export POST_GLOBAL_ROUTE_TCL = $(NDB_ROOT)/syn/pnr/corner_slack.tcl
 
-# Hold is repaired at the slow corner only, so it keeps a margin there for the
-# fast corner. Without one the cascade's flops into the register-file macro
-# inputs missed hold at BC by 12 ps. A margin of 50 ps stopped the cascade run
-# in clock tree synthesis, where the resizer reached its buffer limit.
+# Hold margin
+# The clock uncertainty of ndb_pnr.sdc (20 ps for hold) is already in the
+# slack that the repair sees at both corners. The margin is on top of it: the
+# last hold repair works on global-route parasitics, and nothing repairs hold
+# after the detailed route, whose extracted parasitics shift short paths by
+# several ps. Without a margin the cascade's flops into the register-file
+# macro inputs missed hold at BC by 12 ps. 20 ps covers that shift and is as
+# large as the BC hold uncertainty. A margin of 50 ps (before the SDC had any
+# uncertainty) stopped the cascade run in clock tree synthesis, where the
+# resizer reached its buffer limit.
 export HOLD_SLACK_MARGIN = 20
 
 # RAM macros

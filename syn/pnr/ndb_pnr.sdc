@@ -1,8 +1,28 @@
 # Narmada-DBF layout constraints, one unit at a time (ASAP7, ps and fF)
 
-set clock_period 2713
+# 368.64 MHz is 2,712.67 ps, rounded down to a whole picosecond
+set clock_period 2712
 
 create_clock -name clk -period $clock_period [get_ports clk]
+
+# Clock uncertainty
+# The flow propagates the clock after clock tree synthesis, so skew is then
+# computed from the tree and is not part of these margins. They cover what
+# the flow does not model. The platform's libraries have one delay per arc and
+# corner, with no derating, so the local (within-die) variation that the WC
+# and BC corners leave out gets a flat margin here.
+# Setup, 100 ps: 30 ps peak cycle-to-cycle jitter of the 368.64 MHz reference
+# clock (the converter's clock PLL, with the jitter that supply noise adds in
+# the clock tree), and 70 ps of local variation, about 3% of a path that fills
+# the cycle, between the launch and capture clock branches and along the data
+# path.
+# Hold, 20 ps: jitter does not reach hold, which launches and captures on the
+# same edge. 20 ps covers local variation of the clock branches below their
+# common point (about 10% of a tree's insertion delay of up to 200 ps at BC)
+# and of the short data paths that hold checks. Before clock tree synthesis
+# the clock is ideal and these are the only margins.
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
