@@ -189,7 +189,8 @@ ingest aligns the lanes to the frame pulse as follows.
    write and after a loss of alignment with ``CTRL.AUTO_REALIGN`` set, the
    ingest is unaligned. Its lane FIFOs are empty and the element stream is
    invalid.
-2. Frame pulses in the first 16 clocks after ``rst_n`` or a soft reset ends are
+2. Frame pulses in clocks 0 to 15 after ``rst_n``, and in the 16 clocks from
+   the one in which the ``CTRL`` write that ends a soft reset completes, are
    ignored. The first frame pulse after that, in clock ``P``, starts an
    alignment with the ``ING_CFG.RELEASE_DELAY`` and ``FRAME_PERIOD`` of that
    clock. The lanes unmasked in clock ``P`` take part, and the others stay
@@ -265,9 +266,10 @@ Per sample the ingest sets an overrange flag when the I or Q value of any
 unmasked element is at full scale (``-2048`` or ``2047``). ``OVR_CNT[l]`` counts
 those samples per lane (0 to 2 per clock, valid beats only) and
 ``LANE_OVR[l]`` is set. A masked lane outputs zero and raises no flag. The
-effective mask is ``ELEM_MASK``. An APB write to it applies from a beat within
-4 clocks after the write. A timed mask change writes ``ELEM_MASK`` from its
-sample on, and when both meet in one clock the timed change wins.
+effective mask is ``ELEM_MASK``. An APB write to it applies from the beat at
+the ingest output in clock ``W + 2`` (``W`` as in Registers). A timed mask
+change writes ``ELEM_MASK`` from its sample on, and when both meet in one
+clock the timed change wins.
 
 Invalid beats carry zero samples into the equalizer, which shifts them into
 its delay line like any other beat. Its output for an invalid beat is the FIR
@@ -307,7 +309,8 @@ Beam ``b`` at sample ``n`` is
 with the weights active at sample ``n`` (entry ``k = 4e + t``). The sum is exact
 (at most 39 bits). A sample that saturates sets its ``tuser`` flag and counts
 in ``BEAM_SAT_CNT[b]`` (0 to 2 per clock). A write to ``BEAM_CFG[b].SHIFT``
-takes effect between two beats, so no beat mixes the old and the new shift.
+takes effect between two beats (see Registers), so no beat mixes the old and
+the new shift.
 The growth and rounding plan is in doc/precision.rst. In a cascade the
 final rounding moves behind the link adder and gives the same ``y`` in
 standalone (see Multi-chip cascade). The reset shift of 15
@@ -422,8 +425,9 @@ So commands may share an index when their targets differ, and the head can
 always arm. Let ``I`` be the index of the beat at the ingest output. The head
 arms when its index is at most ``I + SCHED_LOOKAHEAD``, and fires on the sample
 with its index. The head is examined once per clock and waits while a slot of
-one of its targets is still armed. A head whose index is below ``I + 16`` is
-late, is discarded, counts in ``LATE_CMD_CNT`` and raises
+one of its targets is still armed. A target's slot is free again from the
+clock after the one in which it fires. A head whose index is below ``I + 16``
+is late, is discarded, counts in ``LATE_CMD_CNT`` and raises
 ``IRQ_STATUS.LATE_CMD``. A lookahead below 16 is treated as 16. With 16 a head
 arms only in the clock in which ``I + 16`` equals its index, so a command on an
 odd index is late. ``EVENT_CNT`` counts fired targets. ``CMD.SCHED_FLUSH``
@@ -437,6 +441,8 @@ the first beat whose index is at least ``I + 16`` and records that index in
 ``IMM_INDEX``. It is rejected with PSLVERR when the command is invalid, the
 datapath is in soft reset, or one of its targets has a queued or armed command.
 A queued command therefore never waits behind an immediate event.
+``CMD.SCHED_FLUSH`` also cancels an immediate event whose slot has not yet
+left, in the clock before its sample.
 
 Adaptation
 ----------
@@ -450,14 +456,16 @@ Snapshots
 ~~~~~~~~~
 
 With ``ENG_CTRL.SNAP_EN`` set, the snapshot former takes a snapshot at sample
-``SNAP_NEXT`` of the calibrated stream and then at every ``2·SNAP_INTERVAL``
-samples after it (an interval below 8 is treated as 8). A snapshot at sample
-``n`` holds ``x[4e+t] = z_e[n-t]``. Writing ``SNAP_NEXT_HI`` loads the 64-bit
-next index. If the next index has already passed, the former steps it forward
-by ``2·SNAP_INTERVAL`` every three clocks without snapshots until it lies
-ahead, so firmware should always write a future index. A snapshot is dropped,
-counted in ``SNAP_DROP_CNT`` and raises ``IRQ_STATUS.SNAP_DROP`` when its beat
-is invalid or when both snapshot buffers are still owned by the engine.
+``SNAP_NEXT`` of the calibrated stream. Each snapshot lies ``2·SNAP_INTERVAL``
+samples after the previous one, with the interval in force at that previous
+snapshot (an interval below 8 is treated as 8). A snapshot at sample ``n``
+holds ``x[4e+t] = z_e[n-t]``. Writing ``SNAP_NEXT_HI`` loads the 64-bit next
+index, and ``SNAP_NEXT`` reads the value last written. If the next index has
+already passed, the former steps it forward by ``2·SNAP_INTERVAL`` every three
+clocks without snapshots until it lies ahead, so firmware should always write
+a future index. A snapshot is dropped, counted in ``SNAP_DROP_CNT`` and raises
+``IRQ_STATUS.SNAP_DROP`` when its beat is invalid or when both snapshot
+buffers are still owned by the engine.
 
 Engine-control events travel with the snapshots. An event at sample ``m`` is
 attached to the next accepted snapshot at or after ``m``. It is sent alone
@@ -474,7 +482,9 @@ Each beam has two pages of 64 words, each word 64 complex 16-bit entries
 clamped to ``4·NumElem − 1``, and 0 is taken as 1). Firmware fills the
 staging window ``WIN_STAGING`` and writes ``PAGE_CMD`` with ``READ = 0`` to
 copy it into one word, or with ``READ = 1`` to load the staging window from a
-word. PREADY stays low until the copy is done. The page store serves the
+word. Bits outside ``WORD``, ``PAGE``, ``BEAM`` and ``READ`` are ignored. A
+``BEAM`` that the build lacks completes with PSLVERR and does nothing. PREADY
+stays low until the copy is done. The page store serves the
 engine first, so a ``PAGE_CMD`` waits for a clock in which the engine does not
 read a page. The engine leaves such a clock between passes, so the wait ends
 within 80 clocks.
@@ -537,7 +547,8 @@ after ``wa`` was cleared (by ``rst_n``, soft reset, clear-wa or a guard trip),
 and the tracking one (``TRK_MU``, ``TRK_LEAK``) after that. Updates count only
 while the beam runs. A thaw keeps ``wa`` and the count of acquisition updates
 left, so a converged beam resumes with the tracking setting, and only a
-cleared ``wa`` starts a new acquisition.
+cleared ``wa`` starts a new acquisition. The ``wa_l`` above ``L`` keep their
+values, and take part again when ``L`` grows, until ``wa`` is cleared.
 
 Commits
 ~~~~~~~
@@ -554,10 +565,12 @@ and writes all 64 weights into the beam's shadow bank in one clock, counts in
 Otherwise a scheduled bank swap puts the weights live.
 
 A commit that swaps itself (every commit in auto-swap mode, and every guard
-commit) goes live from sample 0 of the beat in the clock after the commit
-write. ``AD_SWAP_INDEX`` of the beam then holds the index of that sample, the
-first one formed with the new weights, and is read coherently through its low
-word like ``FRAME_INDEX``. It reads all ones until the first such swap after
+commit) is live from sample 0 of the beat that enters the combiner in the
+clock after the write. That is index ``2w − 10`` for a write in clock ``w``,
+and ``A − 10`` for a commit applied at ``A`` in a cascade role (see Record
+protocol). ``AD_SWAP_INDEX`` of the beam holds that index, the first sample
+formed with the new weights, and is read coherently through its low word like
+``FRAME_INDEX``. It reads all ones until the first such swap after
 ``rst_n`` and keeps its value through soft reset. The swap comes at most 2,048
 samples after the index of the snapshot whose pass made the commit. A snapshot
 waits behind at most one earlier snapshot, and each needs at most 280 clocks
@@ -610,14 +623,18 @@ snapshot and swaps it live on the next clock in either swap mode, with the
 new-bank flag. The beam is then frozen, ``AD_STATUS.TRIPPED`` is set until the
 next thaw, ``AD_TRIP_CNT`` counts and ``IRQ_STATUS.GUARD_TRIP[b]`` is raised.
 The pass that tripped counts as an update with ``wa = 0``, and the guard commit
-counts in ``AD_COMMIT_CNT``. A trip clears ``wa``, so it also clears the commit countdown
-and restarts the acquisition count, and the first pass after the thaw commits.
+counts in ``AD_COMMIT_CNT``. A pass that trips still writes its own commit
+first when its countdown is zero, and that commit counts in ``AD_COMMIT_CNT``
+too and swaps in auto-swap mode like any other. A trip clears ``wa``, so it
+also clears the commit countdown and restarts the acquisition count, and the
+first pass after the thaw commits.
 
 A pass ends in the clock in which it counts in ``AD_UPDATE_CNT``, and that is
 when its trip is decided. A soft reset that begins before that clock aborts
 the pass, which then neither updates nor trips, and the beam keeps running.
-A trip that has been counted always completes, whatever clock of its sequence
-a soft reset meets:
+A pass that a soft reset aborts may already have written its commit, which
+stays and counts. A trip that has been counted always completes, whatever
+clock of its sequence a soft reset meets:
 
 * the beam stays unfrozen and owned by the engine until the guard commit has
   been written, also through the soft reset;
@@ -674,8 +691,10 @@ invalid beat at a snapshot sample are discarded. A complete block gives
 ``R_ij = sat32(rnd(Σ P_ij, N))``. In exponential mode (``MODE = 1``) each
 snapshot updates ``A_ij ← A_ij + floor((P_ij·2^16 − A_ij) / 2^a)`` with ``a =
 EXP_SHIFT``, starting from zero when enabled, and a ``CMD.COV_LATCH`` latches
-``R_ij = sat32(rnd(A_ij, 16))``. A change of ``COV_CFG`` or ``COV_INTERVAL``
-while enabled starts the estimate over as setting ``ENABLE`` does.
+``R_ij = sat32(rnd(A_ij, 16))``. With ``ENABLE`` clear it latches the estimate
+of the last snapshot. ``CMD.COV_LATCH`` is ignored in block mode. A change of
+``COV_CFG`` or ``COV_INTERVAL`` while enabled starts the estimate over as
+setting ``ENABLE`` does.
 
 A latched result sets ``COV_STATUS.VALID``, raises ``IRQ_STATUS.COV_READY`` and
 records in ``COV_INDEX`` the index of its last snapshot. ``WIN_COV`` reads entry
@@ -735,7 +754,11 @@ two given by ``CapRows``, and ``CONFIG.CAP_ROWS`` reads the row count of the
 build. Samples are stored as 32 bits (I in the low half, Q in the high half,
 raw values sign-extended to 16 bits).
 One state machine runs one mode at a time, selected by ``CAP_CTRL.MODE`` and
-started by writing 1 to ``CAP_START``.
+started by writing 1 to ``CAP_START``. A ``CAP_START`` write that starts no
+defined operation (``MODE`` 0 or 5 to 7, a value other than 1 or 2, a stop
+while idle, a start while busy) is ignored, without PSLVERR. A write to
+``CAP_CTRL``, ``CAP_LANES``, ``CAP_LENGTH`` or ``CAP_ADDR`` while busy applies
+from the next start.
 
 .. list-table::
    :header-rows: 1
@@ -858,11 +881,53 @@ PSLVERR and does nothing. A read of a write-only register returns zero, and a
 write to a read-only register or window completes with PSLVERR and changes
 nothing. An access to an unmapped address completes with PSLVERR, reads zero
 and changes nothing. In a reduced build the registers, counters and window
-words of lanes and beams that the build lacks are unmapped. Counters are
-32-bit, saturate at ``2^32 − 1``, and any write clears one. An APB access
-takes at least one wait state (PREADY low in the first access clock). The wait
-is bounded: ``PAGE_CMD`` at most 80 clocks, every other access at most 4
-clocks.
+words of lanes and beams that the build lacks are unmapped. ``ELEM_MASK`` then
+holds only the bits of the build's lanes, and the others read zero.
+``CAP_LANES`` keeps all 16 bits as written, and only the bits of the build's
+lanes select lanes. Counters are 32-bit, saturate at ``2^32 − 1``, and any
+write clears one. An APB access takes at least one wait state (PREADY low in
+the first access clock). The wait is bounded: ``PAGE_CMD`` at most 80 clocks,
+every other access at most 4 clocks.
+
+Let ``W`` be the clock in which an access completes (PREADY high). A read of a
+register or counter returns the state of clock ``W − 1``. A write to a
+register acts in clock ``W − 1``, so the register holds the new value from
+clock ``W`` on, and a counter clear and a write-one-to-clear act in the same
+clock. The accesses below act in other clocks. Window accesses are timed only
+where this page says so (see Pages and When requests meet).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Acts
+   * - ``CMD_OP`` push, ``IMM_EVENT``
+     - In clock ``W − 2``
+   * - ``PAGE_CMD``
+     - In clock ``W − 2`` for a write of a page word, ``W − 3`` for a read
+       (see Pages)
+   * - ``CMD.SCHED_FLUSH``, ``CMD.COV_LATCH``, ``CMD.COV_RELEASE``,
+       ``CAP_START``, ``ELEM_MASK`` and the load of ``SNAP_NEXT`` by a
+       ``SNAP_NEXT_HI`` write
+     - In clock ``W``
+   * - ``CMD.REALIGN``
+     - In clock ``W − 1``. A frame pulse in clock ``W − 1`` is then ignored,
+       and an attempt whose ``R`` is ``W − 1`` or later is abandoned without
+       a marker error
+   * - ``CTRL.SOFT_RESET``
+     - The soft reset holds from clock ``S`` (see Timed events at a soft
+       reset) through clock ``W − 1`` of the write that clears it
+   * - ``SCHED_LOOKAHEAD``
+     - The head uses the new value from clock ``W + 4``
+   * - ``BEAM_CFG[b].SHIFT``
+     - From the beat whose sample 0 has index ``2W − 12``, which is at the
+       combiner input in clock ``W``
+   * - ``ENG_CTRL.TRAJ_PER_UPDATE``
+     - For the passes whose weights are formed in clock ``W`` or later. In
+       standalone a pass that commits writes its commit in that clock. In a
+       cascade role a held commit offers its record under the setting of the
+       clock in which it is written, so a change between a pass and its apply
+       can give that pass two records or none
 
 .. include:: registers.rst
 
@@ -881,6 +946,12 @@ must write every page word that a beam will use, and a capture buffer row (by
 a capture, a fill or through ``WIN_CAPTURE``) before it drains, plays back or
 reads that row.
 
+``rst_n`` is also the reset of the AXI4 and AXI4-Stream ports (``ARESETn``)
+and of the APB port (``PRESETn``), so the AXI4 slave, the beam sinks and the
+APB master must be reset with it. A drain or fill that ``rst_n`` cuts can
+leave write bursts without their data and read bursts outstanding, and a slave
+that is not reset would take the next transfers as those of the old bursts.
+
 ``CTRL.SOFT_RESET`` holds the datapath in soft reset while it is 1. It clears
 the lane FIFOs and alignment, the equalizer and combiner pipelines, the
 snapshot former (except its next snapshot index), the engine-control events not
@@ -891,7 +962,9 @@ keeps configuration, both weight and equalizer banks, pages, counters, each
 beam's page and freeze state, the covariance readout copy and the sample
 index. APB accesses work as usual during soft reset, except that pushes and
 immediate events are rejected. A beat held in a beam output stays
-valid until it is accepted. No new beat is taken until the soft reset ends, and
+valid until it is accepted. A beat that the soft reset clears in flight may or
+may not have counted in ``OVR_CNT``, ``EQ_SAT_CNT``, ``BEAM_SAT_CNT`` and
+``CAS_INCOMPLETE_CNT``. No new beat is taken until the soft reset ends, and
 the first beat after it is the first valid beat of the next alignment.
 
 A soft reset loses no new-bank flag. A flag whose beat has not reached its
@@ -1537,12 +1610,15 @@ link while it is unaligned, before the rejoin point, or on the return link in
 the discard after it, see Reset of one chip), each ``START`` word that
 arrives counts one record there, and the other words are discarded without a
 count. A middle chip forwards every return-link word that it takes, also one
-of a broken record, one clock after it arrives. It adds the offset to the
-words in positions 1 and 2 of the record being received and leaves ``SEQ``
-and ``START`` as they came. A middle chip whose partial-sum link is unaligned
-still takes update records and gives them to its own engine, but forwards
-none of their words. An update record that it takes whole but could not
-forward whole counts once, in the clock of its last word. A broken record
+of a broken record, one clock after it arrives, when its partial-sum link is
+aligned in the clock in which the word arrives, counting the clock of the
+marker beat that aligns it. It adds the offset to the words in positions 1
+and 2 of the record being received and leaves ``SEQ`` and ``START`` as they
+came. While its partial-sum link is unaligned it still takes update records
+and gives them to its own engine. A record that straddles a change of
+alignment therefore goes up in part, and the next chip discards it as
+broken. An update record that it takes whole but could not forward whole
+counts once, in the clock of its last word. A broken record
 counts only as broken. Discards that fall in one clock (for example on both links) count one a
 clock in the clocks that follow, so ``CAS_REC_DROP_CNT`` can trail them by a
 few clocks.
@@ -1680,7 +1756,10 @@ A ``TRIP`` record acts on every chip that takes it, whether or not that chip
 holds a pass with its key. A pass of the beam that is still running in the
 clock of ``A`` is abandoned, and its snapshot gets a frozen record, because
 the chips that held the tripped pass start no pass of the beam before ``A``
-and are frozen from ``A`` on.
+and are frozen from ``A`` on. A ``TRIP`` counts one update in
+``AD_UPDATE_CNT`` only when it discards a held pass of the beam, whatever that
+pass's key. On a frozen beam, on a beam that holds no pass, and for a running
+pass that it abandons, it counts none.
 
 On a chip where the beam is already frozen in the clock of ``A`` (firmware
 froze it, or it has been frozen since ``rst_n``), the shadow bank belongs to
@@ -1729,6 +1808,10 @@ merge long before its partner, because a trip request that times out stays
 one. A clear-wa event applied at one instant on every chip also clears the
 mark, which firmware uses at bring-up after a common ``rst_n`` by sending
 the clear-wa with the thaw at or before the first snapshot.
+
+An update whose ``A`` is the clock ``S`` in which a soft reset begins is
+still applied, with its commit and swap. Whether records that a soft reset
+cuts count in ``CAS_REC_DROP_CNT`` is not specified.
 
 The reset chip takes part in records again from its rejoin point, the first
 frame-marked beat at its ingest output after the reset ends. Before that
@@ -2011,20 +2094,23 @@ The thaw that follows reloads it in either case.
    * - Real
      - ``wa_l ← sat24(wa_l − rnd(wa_l, LEAK) + rnd(u_l·G, H))`` with the
        chip's own ``u_l`` (the leakage term left out for ``LEAK = 0``).
-       The applied count and ``AD_UPDATE_CNT`` count. With ``COMMIT`` the
-       held ``w`` is written and swaps on the next clock, and
-       ``AD_COMMIT_CNT`` counts
+       The applied count counts at ``A``, and ``AD_UPDATE_CNT`` when the
+       write-back ends, so an update that a soft reset cuts is not counted.
+       With ``COMMIT`` the held ``w`` is written and swaps on the next clock,
+       and ``AD_COMMIT_CNT`` counts
    * - Void
      - The held pass is dropped. Nothing else changes: no ``wa``, ``p``,
        countdown, applied count, counter or commit
    * - Trip
      - The held pass and its commit are dropped, ``wa_c`` and the applied
        count are cleared, and the guard pass commits ``w = wd_c`` as in
-       Divergence guard, with the swap, freeze, ``TRIPPED`` and counts given
-       there. On a chip where the beam is already frozen there is no guard
-       pass and no commit (Record protocol, Apply). The last chip's
-       countdown is then zero, as after a standalone guard commit, so the
-       first pass after the common thaw commits
+       Divergence guard, with the swap, freeze, ``TRIPPED``, ``AD_COMMIT_CNT``
+       and ``AD_TRIP_CNT`` given there. ``AD_UPDATE_CNT`` counts one only
+       when a held pass is discarded (Record protocol, Apply). On a chip
+       where the beam is already frozen there is no guard pass and no commit
+       (Record protocol, Apply). The last chip's countdown is then zero, as
+       after a standalone guard commit, so the first pass after the common
+       thaw commits
    * - Real or void, arriving after ``A``
      - Not applied and counted. The chip's applied count falls behind, so
        its next record disagrees and trips the beam. A late trip acts at
