@@ -924,8 +924,8 @@ where this page says so (see Pages and When requests meet).
        combiner input in clock ``W``
    * - ``ENG_CTRL.TRAJ_PER_UPDATE``
      - For the passes whose weights are formed in clock ``W`` or later. In
-       standalone a pass that commits writes its commit in that clock. In a
-       cascade role a held commit offers its record under the setting of the
+       standalone a pass that commits writes its commit in the clock in which
+       its weights are formed. In a cascade role a held commit offers its record under the setting of the
        clock in which it is written, so a change between a pass and its apply
        can give that pass two records or none
 
