@@ -395,14 +395,18 @@ bind ndb_adapt_hold ndb_adapt_hold_chk #(
 );
 
 bind ndb_covariance ndb_covariance_chk #(
-    .Rows(Rows)
+    .NumElem(NumElem),
+    .Rows   (Rows)
 ) u_covariance_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .soft_rst    (soft_rst),
     .take        (take),
     .snap_pending(snap_pending_q),
+    .pass_start  (start_snap),
     .issuing     (issuing_q && !pass_q.hold),
+    .operand_next(ctl_q[0].valid && !ctl_q[0].hold && !ctl_q[0].last),
+    .operand     (pass_x_q),
     .acc_read    (ctl_q[ReadStage].valid && !ctl_q[ReadStage].zero),
     .acc_write   (ctl_q[WriteStage].valid && ctl_q[WriteStage].acc_write),
     .read_issue  (read_issue),

@@ -1,25 +1,29 @@
-// Checks on ndb_covariance: snapshot timing, accumulator port, hold and window
+// Checks on ndb_covariance: snapshots and pass operands, accumulator port, hold and window
 module ndb_covariance_chk #(
-    parameter int unsigned Rows = 9
+    parameter int unsigned NumElem = 16,
+    parameter int unsigned Rows    = 9
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic soft_rst,
-    input logic take,
-    input logic snap_pending,
-    input logic issuing,  // rows of a snapshot pass
-    input logic acc_read,
-    input logic acc_write,
-    input logic read_issue,
-    input logic flip,
-    input logic release_copy,
-    input logic mem_req,
-    input logic mem_done,
-    input logic held,
-    input logic valid,
-    input logic ready,
-    input logic missed,
-    input logic [63:0] index
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     soft_rst,
+    input logic                     take,
+    input logic                     snap_pending,
+    input logic                     pass_start,
+    input logic                     issuing,       // rows of a snapshot pass
+    input logic                     operand_next,  // a snapshot pass row with more to come
+    input logic [NumElem-1:0][31:0] operand,
+    input logic                     acc_read,
+    input logic                     acc_write,
+    input logic                     read_issue,
+    input logic                     flip,
+    input logic                     release_copy,
+    input logic                     mem_req,
+    input logic                     mem_done,
+    input logic                     held,
+    input logic                     valid,
+    input logic                     ready,
+    input logic                     missed,
+    input logic [       63:0]       index
 );
 
   localparam int unsigned WindowBound = 3;
@@ -28,12 +32,17 @@ module ndb_covariance_chk #(
   // clocks after the last soft-reset clock
   localparam int unsigned PassClocks = Rows + 12;
 
-  // A snapshot is taken only once the previous one has started its pass, and
-  // never while a snapshot pass issues rows from the snapshot register. A latch
-  // pass does not use the register.
+  // A take may replace the pending snapshot only in the clock its pass starts
+  // and copies it. A take while a pass is under way is fine, because the pass
+  // reads its own copy.
   a_snapshot_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> !snap_pending && !issuing)
+  assert property (@(posedge clk) disable iff (!rst_n) take && snap_pending |-> pass_start)
   else $error("ndb_covariance_chk: snapshot taken before the previous pass started");
+
+  // Every row of a snapshot pass multiplies the same fixed operand
+  a_operand_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) operand_next |=> $stable(operand))
+  else $error("ndb_covariance_chk: snapshot operand changed within a pass");
 
   // One access per clock on the accumulator RAMs
   a_acc_port :
@@ -120,6 +129,9 @@ module ndb_covariance_chk #(
 
   c_soft_reset_in_pass :
   cover property (@(posedge clk) disable iff (!rst_n) soft_rst && issuing);
+
+  c_take_in_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) take && issuing);
 
   c_swap_against_read :
   cover property (@(posedge clk) disable iff (!rst_n) flip && read_issue);

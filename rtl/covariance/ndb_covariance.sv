@@ -1,12 +1,13 @@
 // Covariance estimator, upper triangle of x·xᴴ in block or exponential mode
 //
 // Each snapshot (tap 0 of every element) starts a pass of NumElem/2 + 1 rows
-// over NumElem MAC lanes, with the snapshot rotated by one element per row, and
-// every lane reads, updates and writes back its accumulator for the row. A
-// block end or latch request rounds the result into the back bank of the
-// readout copy, and the banks swap at the end of the pass unless a window read
-// holds the front bank. A soft reset aborts every pass in flight, so a result
-// pass that has not swapped the banks by then leaves no trace.
+// over NumElem MAC lanes. The pass works on its own copy of the snapshot, held
+// fixed and rotated by one element per row, and every lane reads, updates and
+// writes back its accumulator for the row. A block end or latch request rounds
+// the result into the back bank of the readout copy, and the banks swap at the
+// end of the pass unless a window read holds the front bank. A soft reset
+// aborts every pass in flight, so a result pass that has not swapped the banks
+// by then leaves no trace.
 module ndb_covariance #(
     parameter int unsigned NumElem = 16
 ) (
@@ -156,7 +157,7 @@ module ndb_covariance #(
   logic                       snap_first_q;
   logic                       snap_result_q;
   index_t                     snap_index_q;
-  logic   [NumElem-1:0][31:0] x_q;
+  logic   [NumElem-1:0][31:0] snap_x_q;
   logic                       start_snap;
   logic                       start_latch;
   logic                       held_q;
@@ -183,7 +184,7 @@ module ndb_covariance #(
 
   always_ff @(posedge clk) begin
     if (take) begin
-      x_q           <= in_data;
+      snap_x_q      <= in_data;
       snap_exp_q    <= mode_q;
       snap_first_q  <= block_first;
       snap_result_q <= !mode_q && block_last;
@@ -202,6 +203,7 @@ module ndb_covariance #(
   logic                        latch_pending_q;
   index_t                      acc_index_q;
   index_t                      result_index_q;
+  logic   [ NumElem-1:0][31:0] pass_x_q;
   logic   [ NumElem-1:0][31:0] rot_q;
 
   // A new pass reads its first row two clocks after the start, so every
@@ -284,14 +286,24 @@ module ndb_covariance #(
     end
   end
 
-  // Snapshot rotated by one element per row
+  // Pass operands. A pass keeps its own copy of the snapshot because a restart
+  // can take the next snapshot while its rows still issue, as a switch to the
+  // calibrated source does when it offers the same sample six clocks later.
+  // Both registers follow the pending snapshot whenever no rows issue, so the
+  // wide loads hang on issuing_q alone and not on the start decision.
   always_ff @(posedge clk) begin
-    if (start_snap || start_latch) begin
-      rot_q <= x_q;
-    end else if (issuing_q) begin
+    if (!issuing_q) begin
+      pass_x_q <= snap_x_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issuing_q) begin
       for (int unsigned l = 0; l < NumElem; l++) begin
         rot_q[l] <= rot_q[(l+1)%NumElem];
       end
+    end else begin
+      rot_q <= snap_x_q;
     end
   end
 
@@ -473,7 +485,7 @@ module ndb_covariance #(
     ) u_lane (
         .clk          (clk),
         .rst_n        (rst_n),
-        .a            (x_q[l]),
+        .a            (pass_x_q[l]),
         .b            (rot_q[l]),
         .read_acc     (ctl_q[ReadStage].valid && !ctl_q[ReadStage].zero),
         .read_row     (ctl_q[ReadStage].row),
