@@ -9,9 +9,11 @@ module ndb_snapshot_chk
     input logic                                              clk,
     input logic                                              rst_n,
     input logic                                              soft_rst,
+    input logic                                              cascade,
     input logic                                              valid,
     input logic                                              ready,
     input logic                                              has_data,
+    input logic                                              dropped,
     input logic                                              buffer,
     input index_t                                            index,
     input logic   [NumBeam-1:0]                              event_valid,
@@ -34,12 +36,24 @@ module ndb_snapshot_chk
   else $error("ndb_snapshot_chk: descriptor withdrawn before ready");
 
   a_desc_stable :
-  assert property (valid && !ready |=> $stable({has_data, buffer, index, event_valid, event_op}))
+  assert property (valid && !ready |=> $stable(
+      {has_data, dropped, buffer, index, event_valid, event_op}
+  ))
   else $error("ndb_snapshot_chk: descriptor changed while waiting");
 
+  // A descriptor carries a snapshot or an event, or in a cascade role a
+  // dropped snapshot, which has neither
   a_desc_not_empty :
-  assert property (valid |-> has_data || event_valid != '0)
+  assert property (valid |-> has_data || event_valid != '0 || (cascade && dropped))
   else $error("ndb_snapshot_chk: descriptor with neither snapshot nor event");
+
+  a_dropped_cascade :
+  assert property (valid && dropped |-> cascade)
+  else $error("ndb_snapshot_chk: dropped snapshot outside a cascade role");
+
+  a_dropped_empty :
+  assert property (valid && dropped |-> !has_data && event_valid == '0)
+  else $error("ndb_snapshot_chk: dropped snapshot with data or an event");
 
   // Buffer ownership
   a_capture_free :
@@ -67,6 +81,9 @@ module ndb_snapshot_chk
 
   c_lone_event :
   cover property (valid && ready && !has_data);
+
+  c_dropped :
+  cover property (valid && ready && dropped);
 
   c_attached_event :
   cover property (valid && ready && has_data && event_valid != '0);
