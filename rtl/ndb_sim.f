@@ -9,6 +9,7 @@ rtl/assert/ndb_cascade_delay_chk.sv
 rtl/assert/ndb_cascade_elastic_chk.sv
 rtl/assert/ndb_cascade_rx_chk.sv
 rtl/assert/ndb_cascade_records_chk.sv
+rtl/assert/ndb_cascade_reset_chk.sv
 rtl/assert/ndb_sat_counter_chk.sv
 rtl/assert/ndb_weight_bank_chk.sv
 rtl/assert/ndb_beam_out_chk.sv

@@ -92,6 +92,7 @@ module ndb_chain_tb;
         .clk(tb.clk),
         .rst_n(tb.rst_n[c]),
         .soft_rst(tb.soft_rst[c]),
+        .soft_rst_early(1'b0),
         .role(tb.role[c]),
         .apply_lead(tb.apply_lead[c]),
         .timeout_merge(tb.timeout_merge[c]),

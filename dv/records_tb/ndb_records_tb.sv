@@ -13,6 +13,7 @@ module ndb_records_tb;
       .clk(tb.clk),
       .rst_n(tb.rst_n),
       .soft_rst(tb.soft_rst),
+      .soft_rst_early(1'b0),
       .role(tb.role),
       .apply_lead(tb.apply_lead),
       .timeout_merge(tb.timeout_merge),

@@ -256,7 +256,6 @@ bind ndb_top ndb_top_chk #(
       u_ingest.rst_n,
       u_schedule.rst_n,
       u_beam_out.rst_n,
-      u_cascade.rst_n,
       u_snapshot.rst_n,
       u_capture.rst_n,
       u_equalizer.rst_n,
@@ -273,7 +272,6 @@ bind ndb_top ndb_top_chk #(
       u_ingest.rst_n,
       u_schedule.rst_n,
       u_beam_out.rst_n,
-      u_cascade.rst_n,
       u_snapshot.rst_n,
       u_capture.rst_n,
       u_equalizer.rst_n,
@@ -313,6 +311,22 @@ bind ndb_top ndb_top_chk #(
     .beam_out_rst_n(u_beam_out.rst_n),
     .capture_rst_n(u_capture.rst_n),
     .capture_soft_rst(u_capture.soft_rst)
+);
+
+bind ndb_top ndb_cascade_reset_chk #(
+    .NumBeam(NumBeam)
+) u_cascade_reset_chk (
+    .clk              (clk),
+    .rst_sync_n       (rst_sync_n),
+    .cascade_rst_n    (cascade_rst_n),
+    .cas_out_valid    (cas_out_valid),
+    .cas_out_marker   (cas_out_marker),
+    .cas_out_index    (cas_out_index),
+    .cas_out_data     (cas_out_data),
+    .cas_out_rec_valid(cas_out_rec_valid),
+    .cas_out_rec      (cas_out_rec),
+    .ret_out_valid    (ret_out_valid),
+    .ret_out_rec      (ret_out_rec)
 );
 
 bind ndb_snapshot ndb_snapshot_chk #(
@@ -524,7 +538,10 @@ bind ndb_cascade ndb_cascade_link_chk #(
     .ret_out_rec      (ret_out_rec),
     .out_valid        (out.valid),
     .out_incomplete   (out.incomplete),
-    .stat             (stat)
+    .stat             (stat),
+    .joined           (u_records.joined),
+    .returns_open     (u_records.returns_open),
+    .down_taken       (u_records.down_taken)
 );
 
 bind ndb_cascade ndb_cascade_rx_chk #(
@@ -542,7 +559,7 @@ bind ndb_cascade ndb_cascade_rx_chk #(
     .check_marker(u_rx.check_marker_q),
     .check_recent(u_rx.check_recent_q),
     .check_since (u_rx.check_since_q),
-    .ahead       (u_rx.ahead),
+    .ahead       (u_rx.check_ahead_q),
     .learn       (u_rx.learn),
     .write       (write),
     .write_key   (write_key),

@@ -1,6 +1,7 @@
 // Checks on the link ports of ndb_cascade: quiet outputs outside the roles
 // that drive them, beats that follow the role, record words forwarded
-// unchanged and link errors counted only in the roles that receive
+// unchanged, record words taken and sent by the alignment in their clock of
+// arrival, and link errors counted only in the roles that receive
 module ndb_cascade_link_chk
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -29,13 +30,23 @@ module ndb_cascade_link_chk
     input logic      [     RecWidth-1:0] ret_out_rec,
     input logic                          out_valid,
     input logic                          out_incomplete,
-    input cas_stat_t                     stat
+    input cas_stat_t                     stat,
+    input logic                          joined,
+    input logic                          returns_open,
+    input logic                          down_taken
 );
 
   logic link_quiet;
   logic all_zero;
+  logic rst_n_q;
 
-  assign link_quiet = !rst_n || soft_rst || role == RoleStandalone;
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+  end
+
+  // The reset clears the output flops on the clock edge after it reaches
+  // the unit, a soft reset from its first clock
+  assign link_quiet = (!rst_n && !rst_n_q) || soft_rst || role == RoleStandalone;
   assign all_zero = !cas_out_valid && !cas_out_marker && cas_out_index == '0 &&
       cas_out_data == '0 && !cas_out_rec_valid && cas_out_rec == '0 && !ret_out_valid &&
       ret_out_rec == '0;
@@ -132,16 +143,77 @@ module ndb_cascade_link_chk
       role == RoleStandalone && role_steady |-> !receive_counts && !stat.ret_err)
   else $error("ndb_cascade_link_chk: standalone chip counted a link event");
 
+  // Alignment in the clock of arrival. The link state of a beat that arrives
+  // in clock t shows in stat.aligned from t + 3, so the link is aligned for a
+  // record word of clock t when stat.aligned is high in t + 2, or rises in
+  // t + 3 at the marker beat of clock t.
+  logic [3:0] steady_q;
+  logic       aligned_q;
+  logic       window;
+  logic       aligned_then;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      steady_q <= '0;
+    end else begin
+      steady_q <= {steady_q[2:0], 1'b1};
+    end
+    aligned_q <= stat.aligned;
+  end
+
+  assign window = steady_q == '1 && role_steady && !soft_rst;
+  assign aligned_then = stat.aligned || aligned_q;
+
+  a_ret_forward_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) window && role == RoleMiddle |-> $past(
+      ret_out_valid, 2
+  ) == ($past(
+      ret_in_valid && returns_open, 3
+  ) && aligned_then))
+  else
+    $error("ndb_cascade_link_chk: return-link word forwarded against the alignment of its clock");
+
+  a_rec_take_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window && (role == RoleMiddle || role == RoleLast) |-> $past(
+      down_taken, 3
+  ) == ($past(
+      cas_in_rec_valid && joined, 3
+  ) && aligned_then))
+  else $error("ndb_cascade_link_chk: contribution word taken against the alignment of its clock");
+
+  a_ret_send_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) window && role == RoleLast && $past(
+      ret_out_valid && ret_out_rec[RecStartBit], 2
+  ) |-> aligned_then && $past(
+      joined, 3
+  ))
+  else $error("ndb_cascade_link_chk: update record started while the link was unaligned");
+
+  c_forward_at_alignment :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      window && role == RoleMiddle && stat.aligned && !$past(
+      stat.aligned
+  ) && $past(
+      ret_out_valid, 2
+  ));
+
+  c_forward_at_loss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      window && role == RoleMiddle && !stat.aligned && $past(
+      stat.aligned
+  ) && $past(
+      ret_out_valid, 2
+  ));
+
   c_first_ret_err :
   cover property (@(posedge clk) disable iff (!rst_n) role == RoleFirst && stat.ret_err);
 
   // Record words are checked by ndb_cascade_records_chk
   logic unused_stat;
   assign unused_stat = ^{
-    cas_in_rec_valid,
     cas_in_rec,
     ret_in_rec[RecPayloadWidth-1:0],
-    stat.aligned,
     stat.lag_valid,
     stat.lag,
     stat.offset,

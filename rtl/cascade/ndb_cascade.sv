@@ -5,8 +5,9 @@
 // its own partial to the beam outputs. The frame flag at the combiner input
 // lets the receiver check the marker of a beat that arrives before its local
 // beat. The record path of the distributed adaptation runs beside it on the
-// record words of both links. Every link output is zero in reset and soft
-// reset.
+// record words of both links. Every link output comes straight from a flop.
+// The flops clear from the first clock of a soft reset, and the unit's reset
+// asserts on a clock edge, so the link outputs change only on clock edges.
 module ndb_cascade
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -17,6 +18,7 @@ module ndb_cascade
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  soft_rst,
+    input  logic                                  soft_rst_early,
     input  cas_cfg_t                              cfg,
     output cas_stat_t                             stat,
     input  logic                                  early_frame,
@@ -100,6 +102,7 @@ module ndb_cascade
   logic                      read_hit;
   link_beat_t                read_data;
   logic                      armed;
+  logic                      aligned_now;
 
   ndb_cascade_rx #(
       .NumBeam (NumBeam),
@@ -121,6 +124,7 @@ module ndb_cascade
       .write_key  (write_key),
       .write_data (write_data),
       .aligned    (stat.aligned),
+      .aligned_now(aligned_now),
       .armed      (armed),
       .offset     (stat.offset),
       .lag        (stat.lag),
@@ -148,11 +152,6 @@ module ndb_cascade
   );
 
   // Adder, link transmit and final rounding
-  logic       tx_valid;
-  logic       tx_marker;
-  index_t     tx_index;
-  link_beat_t tx_data;
-
   ndb_cascade_sum #(
       .NumBeam (NumBeam),
       .KeyWidth(KeyWidth)
@@ -160,6 +159,7 @@ module ndb_cascade
       .clk             (clk),
       .rst_n           (rst_n),
       .soft_rst        (soft_rst),
+      .soft_rst_early  (soft_rst_early),
       .role            (cfg.role),
       .own             (part),
       .local_valid     (local_valid),
@@ -174,79 +174,63 @@ module ndb_cascade
       .read_hit        (read_hit),
       .armed           (armed),
       .read_data       (read_data),
-      .tx_valid        (tx_valid),
-      .tx_marker       (tx_marker),
-      .tx_index        (tx_index),
-      .tx_data         (tx_data),
+      .tx_valid        (cas_out_valid),
+      .tx_marker       (cas_out_marker),
+      .tx_index        (cas_out_index),
+      .tx_data         (cas_out_data),
       .out             (out),
       .missing         (stat.missing),
       .incomplete      (stat.incomplete)
   );
 
-  // Records of the distributed adaptation
-  logic                rec_valid;
-  logic [RecWidth-1:0] rec;
-  logic                ret_valid;
-  logic [RecWidth-1:0] ret;
-
+  // Records of the distributed adaptation. The record path takes words and
+  // sends update records by the alignment in the clock of arrival, which
+  // counts the clock of the marker beat that aligns the link.
   ndb_cascade_records #(
       .NumBeam(NumBeam)
   ) u_records (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .soft_rst     (soft_rst),
-      .role         (cfg.role),
-      .apply_lead   (cfg.apply_lead),
-      .timeout_merge(cfg.timeout_merge),
-      .aligned      (stat.aligned),
-      .offset       (stat.offset),
-      .index        (index),
-      .frame        (frame),
-      .in_valid     (cas_in_rec_valid),
-      .in_rec       (cas_in_rec),
-      .out_valid    (rec_valid),
-      .out_rec      (rec),
-      .ret_in_valid (ret_in_valid),
-      .ret_in_rec   (ret_in_rec),
-      .ret_out_valid(ret_valid),
-      .ret_out_rec  (ret),
-      .contrib_valid(contrib_valid),
-      .contrib      (contrib),
-      .merged_valid (merged_valid),
-      .merged_ready (merged_ready),
-      .merged       (merged),
-      .decided_valid(decided_valid),
-      .decided      (decided),
-      .update_valid (rec_update_valid),
-      .update       (rec_update),
-      .update_apply (rec_update_apply),
-      .update_late  (rec_update_late),
-      .seq_err      (stat.rec_err),
-      .ret_seq_err  (stat.ret_err),
-      .rec_drop     (stat.rec_drop),
-      .stale        (stat.stale),
-      .disagree     (stat.disagree),
-      .merge_timeout(stat.merge_timeout),
-      .fault        (stat.fault)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst),
+      .soft_rst_early(soft_rst_early),
+      .role          (cfg.role),
+      .apply_lead    (cfg.apply_lead),
+      .timeout_merge (cfg.timeout_merge),
+      .aligned       (aligned_now),
+      .offset        (stat.offset),
+      .index         (index),
+      .frame         (frame),
+      .in_valid      (cas_in_rec_valid),
+      .in_rec        (cas_in_rec),
+      .out_valid     (cas_out_rec_valid),
+      .out_rec       (cas_out_rec),
+      .ret_in_valid  (ret_in_valid),
+      .ret_in_rec    (ret_in_rec),
+      .ret_out_valid (ret_out_valid),
+      .ret_out_rec   (ret_out_rec),
+      .contrib_valid (contrib_valid),
+      .contrib       (contrib),
+      .merged_valid  (merged_valid),
+      .merged_ready  (merged_ready),
+      .merged        (merged),
+      .decided_valid (decided_valid),
+      .decided       (decided),
+      .update_valid  (rec_update_valid),
+      .update        (rec_update),
+      .update_apply  (rec_update_apply),
+      .update_late   (rec_update_late),
+      .seq_err       (stat.rec_err),
+      .ret_seq_err   (stat.ret_err),
+      .rec_drop      (stat.rec_drop),
+      .stale         (stat.stale),
+      .disagree      (stat.disagree),
+      .merge_timeout (stat.merge_timeout),
+      .fault         (stat.fault)
   );
 
   // The hold time-out is the engine's
   logic unused_cfg;
 
   assign unused_cfg = ^cfg.timeout_hold;
-
-  // Link outputs, forced to zero in the first clock of a reset or soft reset
-  logic quiet;
-
-  assign quiet             = !rst_n || soft_rst;
-
-  assign cas_out_valid     = tx_valid && !quiet;
-  assign cas_out_marker    = tx_marker && !quiet;
-  assign cas_out_index     = quiet ? '0 : tx_index;
-  assign cas_out_data      = quiet ? '0 : tx_data;
-  assign cas_out_rec_valid = rec_valid && !quiet;
-  assign cas_out_rec       = quiet ? '0 : rec;
-  assign ret_out_valid     = ret_valid && !quiet;
-  assign ret_out_rec       = quiet ? '0 : ret;
 
 endmodule

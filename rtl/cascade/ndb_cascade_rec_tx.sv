@@ -2,7 +2,9 @@
 // consecutive clocks, the first with START, each numbered with the next
 // sequence number modulo 8 from the reset. A new record can be loaded in the
 // clock that sends the last word of the one before, so records go back to
-// back.
+// back. A word on pass goes out unchanged in the next clock when no record
+// is being sent, which is how a middle chip forwards the return link through
+// the same output flops.
 module ndb_cascade_rec_tx
   import ndb_cascade_pkg::*;
 #(
@@ -12,9 +14,12 @@ module ndb_cascade_rec_tx
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     soft_rst,
+    input  logic                                     soft_rst_early,
     input  logic                                     enable,
     input  logic                                     load,
     input  logic [   Words-1:0][RecPayloadWidth-1:0] words,
+    input  logic                                     pass_valid,
+    input  logic [RecWidth-1:0]                      pass_rec,
     output logic                                     ready,
     output logic                                     out_valid,
     output logic [RecWidth-1:0]                      out_rec
@@ -28,20 +33,31 @@ module ndb_cascade_rec_tx
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst || !enable) begin
-      left_q    <= '0;
-      seq_q     <= '0;
+      left_q <= '0;
+      seq_q  <= '0;
+    end else if (load && ready) begin
+      left_q <= PosWidth'(Words - 1);
+      seq_q  <= seq_q + 1'b1;
+    end else if (!ready) begin
+      left_q <= left_q - 1'b1;
+      seq_q  <= seq_q + 1'b1;
+    end
+  end
+
+  // Link port flops, zero from the first clock of a soft reset
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst || soft_rst_early || !enable) begin
       out_valid <= 1'b0;
       out_rec   <= '0;
     end else if (load && ready) begin
-      left_q    <= PosWidth'(Words - 1);
-      seq_q     <= seq_q + 1'b1;
       out_valid <= 1'b1;
       out_rec   <= {seq_q, 1'b1, words[0]};
     end else if (!ready) begin
-      left_q    <= left_q - 1'b1;
-      seq_q     <= seq_q + 1'b1;
       out_valid <= 1'b1;
       out_rec   <= {seq_q, 1'b0, rest_q[0]};
+    end else if (pass_valid) begin
+      out_valid <= 1'b1;
+      out_rec   <= pass_rec;
     end else begin
       out_valid <= 1'b0;
       out_rec   <= '0;

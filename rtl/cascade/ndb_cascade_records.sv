@@ -14,10 +14,11 @@ module ndb_cascade_records
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     soft_rst,
+    input  logic                     soft_rst_early,
     input  cas_role_e                role,
     input  logic      [        15:0] apply_lead,
     input  logic      [        15:0] timeout_merge,
-    input  logic                     aligned,
+    input  logic                     aligned,         // in the clock of arrival
     input  index_t                   offset,
     input  index_t                   index,
     input  logic                     frame,
@@ -191,15 +192,18 @@ module ndb_cascade_records
   ndb_cascade_rec_tx #(
       .Words(ContribWords)
   ) u_down_tx (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .soft_rst (soft_rst),
-      .enable   (sends),
-      .load     (tx_take && joined),
-      .words    (tx_words),
-      .ready    (tx_ready),
-      .out_valid(out_valid),
-      .out_rec  (out_rec)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst),
+      .soft_rst_early(soft_rst_early),
+      .enable        (sends),
+      .load          (tx_take && joined),
+      .words         (tx_words),
+      .pass_valid    (1'b0),
+      .pass_rec      ('0),
+      .ready         (tx_ready),
+      .out_valid     (out_valid),
+      .out_rec       (out_rec)
   );
 
   // Decision hand-off of a last chip
@@ -217,27 +221,28 @@ module ndb_cascade_records
   ndb_cascade_ret #(
       .NumBeam(NumBeam)
   ) u_ret (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .soft_rst     (soft_rst),
-      .role         (role),
-      .take         (returns_open),
-      .send         (joined && aligned),
-      .apply_lead   (apply_lead),
-      .offset       (offset[RecPayloadWidth-1:0]),
-      .index        (index),
-      .ret_in_valid (ret_in_valid),
-      .ret_in_rec   (ret_in_rec),
-      .ret_out_valid(ret_out_valid),
-      .ret_out_rec  (ret_out_rec),
-      .decided_valid(decided_valid),
-      .decided      (decided),
-      .update_valid (update_valid),
-      .update       (update),
-      .update_apply (update_apply),
-      .update_late  (update_late),
-      .seq_err      (ret_seq_err),
-      .drops        (ret_drops)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst),
+      .soft_rst_early(soft_rst_early),
+      .role          (role),
+      .take          (returns_open),
+      .send          (joined && aligned),
+      .apply_lead    (apply_lead),
+      .offset        (offset[RecPayloadWidth-1:0]),
+      .index         (index),
+      .ret_in_valid  (ret_in_valid),
+      .ret_in_rec    (ret_in_rec),
+      .ret_out_valid (ret_out_valid),
+      .ret_out_rec   (ret_out_rec),
+      .decided_valid (decided_valid),
+      .decided       (decided),
+      .update_valid  (update_valid),
+      .update        (update),
+      .update_apply  (update_apply),
+      .update_late   (update_late),
+      .seq_err       (ret_seq_err),
+      .drops         (ret_drops)
   );
 
   // Discarded records and words, one count per clock

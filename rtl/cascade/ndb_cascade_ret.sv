@@ -14,9 +14,10 @@ module ndb_cascade_ret
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      soft_rst,
+    input  logic                      soft_rst_early,
     input  cas_role_e                 role,
-    input  logic                      take,           // joined and past the return discard
-    input  logic                      send,           // joined and aligned
+    input  logic                      take,            // joined and past the return discard
+    input  logic                      send,            // joined and aligned in this clock
     input  logic       [        15:0] apply_lead,
     input  rec_index_t                offset,
     input  index_t                    index,
@@ -120,20 +121,13 @@ module ndb_cascade_ret
   assign translate = !ret_in_rec[RecStartBit] &&
       (rx_position == PosWidth'(1) || rx_position == PosWidth'(2));
 
-  logic                forward_valid_q;
-  logic [RecWidth-1:0] forward_rec_q;
+  logic [RecWidth-1:0] forward_rec;
   logic                forwarded_all_q;
   logic                unsent;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_rst || !forward) begin
-      forward_valid_q <= 1'b0;
-      forward_rec_q   <= '0;
-    end else begin
-      forward_valid_q <= 1'b1;
-      forward_rec_q   <= ret_in_rec;
-      if (translate) forward_rec_q[RecPayloadWidth-1:0] <= ret_in_rec[RecPayloadWidth-1:0] + offset;
-    end
+  always_comb begin
+    forward_rec = ret_in_rec;
+    if (translate) forward_rec[RecPayloadWidth-1:0] = ret_in_rec[RecPayloadWidth-1:0] + offset;
   end
 
   // A record that reaches the own engine with a word held back by an
@@ -171,8 +165,6 @@ module ndb_cascade_ret
   logic    [                 15:0]                      queue_age;
   logic    [$clog2(ReturnDepth):0]                      queue_fill;
   logic    [      UpdateWords-1:0][RecPayloadWidth-1:0] tx_words;
-  logic                                                 tx_valid;
-  logic    [         RecWidth-1:0]                      tx_rec;
 
   ndb_cascade_rec_fifo #(
       .Width($bits(queued_t)),
@@ -210,23 +202,24 @@ module ndb_cascade_ret
     tx_words[4] = RecPayloadWidth'(queue_head.record.g_im);
   end
 
+  // Return-link output, the own records of a last chip or the words that a
+  // middle chip forwards
   ndb_cascade_rec_tx #(
       .Words(UpdateWords)
   ) u_tx (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .soft_rst (soft_rst),
-      .enable   (last),
-      .load     (queue_pop && send),
-      .words    (tx_words),
-      .ready    (tx_ready),
-      .out_valid(tx_valid),
-      .out_rec  (tx_rec)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst),
+      .soft_rst_early(soft_rst_early),
+      .enable        (last || middle),
+      .load          (queue_pop && send),
+      .words         (tx_words),
+      .pass_valid    (forward),
+      .pass_rec      (forward_rec),
+      .ready         (tx_ready),
+      .out_valid     (ret_out_valid),
+      .out_rec       (ret_out_rec)
   );
-
-  // Return-link output
-  assign ret_out_valid = last ? tx_valid : forward_valid_q;
-  assign ret_out_rec   = last ? tx_rec : forward_rec_q;
 
   // Update records for the own engine
   logic    received_q;

@@ -9,9 +9,16 @@
 // instant, or an index error, unaligns the link, and a marked beat then pairs
 // again in the same clock.
 //
-// Index arithmetic is split into 32-bit halves over the two stages. A beat
-// with a negative lag (CAS_LAG below 7) arrives before its local beat passes
-// the reference point, so we take the local markers of the next eight
+// A beat is sorted in the clock after its arrival, and the outcome reaches
+// the elastic buffer and the status one clock later. The record path needs
+// the alignment in the clock of arrival, so we give it the state that the
+// beat in the sort leaves, or the pairing of a marker beat that arrives now,
+// which depends on no index arithmetic. So the clock of the marker beat that
+// aligns the link counts as aligned, and a beat that costs the alignment
+// leaves the link unaligned from the next clock.
+//
+// A beat with a negative lag (CAS_LAG below 7) arrives before its local beat
+// passes the reference point, so we take the local markers of the next eight
 // reference points from the combiner input, eight clocks ahead.
 module ndb_cascade_rx
   import ndb_pkg::*;
@@ -36,6 +43,7 @@ module ndb_cascade_rx
     output logic   [    KeyWidth-1:0]                                        write_key,
     output logic   [     NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] write_data,
     output logic                                                             aligned,
+    output logic                                                             aligned_now,
     output logic                                                             armed,
     output index_t                                                           offset,
     output logic   [LagMeasWidth-1:0]                                        lag,
@@ -119,21 +127,31 @@ module ndb_cascade_rx
     in_next_q        <= next_frames_q;
   end
 
+  // Pairing window of the lag
+  function automatic logic fits(input logic [LagMeasWidth-1:0] since,
+                                input logic [LagWidth-1:0] window_lag);
+    return since <= LagMeasWidth'(window_lag) &&
+        since + LagMeasWidth'(Window - 1) >= LagMeasWidth'(window_lag);
+  endfunction
+
   // Expected upstream index of a beat arriving with the aligning lag, a
   // counter split at the half like the ingest's index
-  logic            learn;
-  logic            learn_q;
+  logic            sort_learn;
   logic [Half-1:0] expect_lo_q;
   logic [Half-1:0] expect_hi_q;
   logic            expect_carry_q;
-  logic [Half-1:0] load_lo;
+  logic [  Half:0] load_lo;
   logic [Half-1:0] load_hi;
 
+  // The aligning beat's index plus one step, for the beat of the next clock
+  assign load_lo = {1'b0, in_index_q[Half-1:0]} + (Half + 1)'(SamplesPerClk);
+  assign load_hi = in_index_q[IndexWidth-1:Half] + Half'(load_lo[Half]);
+
   always_ff @(posedge clk) begin
-    if (learn) begin
-      expect_lo_q    <= load_lo;
+    if (sort_learn) begin
+      expect_lo_q    <= load_lo[Half-1:0];
       expect_hi_q    <= load_hi;
-      expect_carry_q <= load_lo == CarryNow;
+      expect_carry_q <= load_lo[Half-1:0] == CarryNow;
     end else begin
       expect_lo_q    <= expect_lo_q + Half'(SamplesPerClk);
       expect_carry_q <= expect_lo_q == CarryArm;
@@ -143,8 +161,7 @@ module ndb_cascade_rx
     end
   end
 
-  // First stage: distances of the arriving index to the counter and, for a
-  // beat right behind an aligning one, to that beat's index plus one step
+  // Distance of the arriving index to the counter
   typedef struct packed {
     logic [Half:0] low;  // with the borrow on top
     logic hi_same;
@@ -163,53 +180,8 @@ module ndb_cascade_rx
     return result;
   endfunction
 
-  logic                         check_valid_q;
-  logic                         check_marker_q;
-  logic      [        Half-1:0] check_index_lo_q;
-  logic      [        Half-1:0] check_index_hi_q;
-  logic      [          Half:0] check_plus_one_q;  // low half plus one step, with carry
-  logic      [          Half:0] check_plus_two_q;
-  logic      [        Half-1:0] check_hi_plus_q;
-  logic      [   DataWidth-1:0] check_data_q;
-  logic      [LagMeasWidth-1:0] check_since_q;
-  logic                         check_recent_q;
-  index_t                       check_frame_index_q;
-  logic      [   EarlyLead-1:0] check_next_q;
-  distance_t                    to_counter_q;
-  distance_t                    to_previous_q;
-  logic      [        Half-1:0] next_lo;
-  logic      [        Half-1:0] next_hi;
-
-  // The beat now in the second stage, one step on, for the bypass
-  assign next_lo = check_plus_one_q[Half-1:0];
-  assign next_hi = check_plus_one_q[Half] ? check_hi_plus_q : check_index_hi_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || soft_rst) begin
-      check_valid_q <= 1'b0;
-    end else begin
-      check_valid_q <= in_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    check_marker_q      <= in_marker_q;
-    check_index_lo_q    <= in_index_q[Half-1:0];
-    check_index_hi_q    <= in_index_q[IndexWidth-1:Half];
-    check_plus_one_q    <= {1'b0, in_index_q[Half-1:0]} + (Half + 1)'(SamplesPerClk);
-    check_plus_two_q    <= {1'b0, in_index_q[Half-1:0]} + (Half + 1)'(2 * SamplesPerClk);
-    check_hi_plus_q     <= in_index_q[IndexWidth-1:Half] + 1'b1;
-    check_data_q        <= in_data_q;
-    check_since_q       <= in_since_q;
-    check_recent_q      <= in_recent_q;
-    check_frame_index_q <= in_frame_index_q;
-    check_next_q        <= in_next_q;
-    to_counter_q        <= distance(expect_lo_q, expect_hi_q, in_index_q);
-    to_previous_q       <= distance(next_lo, next_hi, in_index_q);
-  end
-
-  // Second stage: lag of an aligned beat, λ = aligning lag + distance / 2
-  logic                         aligned_q;
+  // Sort, λ = aligning lag + distance / 2
+  logic                         sort_aligned_q;
   logic      [LagMeasWidth-1:0] align_lag_q;
   distance_t                    gap;
   logic                         gap_small;
@@ -224,7 +196,7 @@ module ndb_cascade_rx
   logic                         local_marker;
   logic                         marker_bad;
 
-  assign gap = learn_q ? to_previous_q : to_counter_q;
+  assign gap = distance(expect_lo_q, expect_hi_q, in_index_q);
 
   // The distance is small when its high half is the sign extension of the
   // low one. With a borrow out of the low half, a high half one above means
@@ -250,49 +222,115 @@ module ndb_cascade_rx
   // frame, because frames are at least 128 clocks apart. A lag of -k takes
   // the marker of the reference point k clocks on.
   assign ahead = beat_lag[LagStepWidth-1];
-  assign local_marker = ahead ? check_next_q[~beat_lag[2:0]] :
-      check_recent_q && step_t'(check_since_q) == beat_lag;
-  assign marker_bad = check_marker_q != local_marker;
+  assign local_marker = ahead ? in_next_q[~beat_lag[2:0]] :
+      in_recent_q && step_t'(in_since_q) == beat_lag;
+  assign marker_bad = in_marker_q != local_marker;
 
   logic aligned_beat;
   logic store_aligned;
   logic lose;
+  logic pairs;
 
-  assign aligned_beat  = aligned_q && check_valid_q;
+  assign aligned_beat  = sort_aligned_q && in_valid_q;
   assign store_aligned = aligned_beat && on_time && !marker_bad;
   assign lose          = aligned_beat && (bad_index || (on_time && marker_bad));
 
   // Pairing with the latest local frame
-  logic pairs;
-  logic pair_fits;
+  assign pairs         = in_valid_q && in_marker_q && (!sort_aligned_q || lose) && in_recent_q;
+  assign sort_learn    = pairs && fits(in_since_q, cas_lag) && !soft_rst;
 
-  assign pairs = check_valid_q && check_marker_q && (!aligned_q || lose) && check_recent_q;
-  assign pair_fits = check_since_q <= LagMeasWidth'(cas_lag) &&
-      check_since_q + LagMeasWidth'(Window - 1) >= LagMeasWidth'(cas_lag);
-  assign learn = pairs && pair_fits && !soft_rst;
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst || !enable) begin
+      sort_aligned_q <= 1'b0;
+    end else if (sort_learn) begin
+      sort_aligned_q <= 1'b1;
+    end else if (lose) begin
+      sort_aligned_q <= 1'b0;
+    end
+  end
 
-  // Counter load: the aligning beat's index plus one step for every clock
-  // from its arrival to the counter's first clock
-  assign load_lo = check_plus_two_q[Half-1:0];
-  assign load_hi = check_plus_two_q[Half] ? check_hi_plus_q : check_index_hi_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      align_lag_q <= '0;
+    end else if (sort_learn) begin
+      align_lag_q <= in_since_q;
+    end
+  end
+
+  // Alignment in the clock of arrival: the state that the beat in the sort
+  // leaves, or a marker beat that arrives now and pairs
+  logic arrive_pairs;
+
+  assign arrive_pairs = link_valid && link_marker && frame_seen_q &&
+      !since_frame_q[LagMeasWidth-1] && fits(
+      since_frame_q, cas_lag
+  );
+  assign aligned_now = enable && !soft_rst &&
+      (sort_learn || (sort_aligned_q && !lose) || arrive_pairs);
+
+  // Outcome and beat, one clock on
+  logic                      check_valid_q;
+  logic                      check_marker_q;
+  logic                      check_recent_q;
+  logic                      check_ahead_q;
+  logic                      check_learn_q;
+  logic                      check_pairs_q;
+  logic                      check_store_q;
+  logic                      check_late_q;
+  logic                      check_index_err_q;
+  logic                      check_marker_lost_q;
+  logic   [        Half-1:0] check_index_lo_q;
+  logic   [        Half-1:0] check_index_hi_q;
+  logic   [   DataWidth-1:0] check_data_q;
+  logic   [LagMeasWidth-1:0] check_since_q;
+  index_t                    check_frame_index_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      check_valid_q       <= 1'b0;
+      check_learn_q       <= 1'b0;
+      check_pairs_q       <= 1'b0;
+      check_store_q       <= 1'b0;
+      check_late_q        <= 1'b0;
+      check_index_err_q   <= 1'b0;
+      check_marker_lost_q <= 1'b0;
+    end else begin
+      check_valid_q       <= in_valid_q;
+      check_learn_q       <= sort_learn;
+      check_pairs_q       <= pairs;
+      check_store_q       <= store_aligned;
+      check_late_q        <= aligned_beat && is_late;
+      check_index_err_q   <= aligned_beat && bad_index;
+      check_marker_lost_q <= aligned_beat && on_time && marker_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_marker_q      <= in_marker_q;
+    check_recent_q      <= in_recent_q;
+    check_ahead_q       <= ahead;
+    check_index_lo_q    <= in_index_q[Half-1:0];
+    check_index_hi_q    <= in_index_q[IndexWidth-1:Half];
+    check_data_q        <= in_data_q;
+    check_since_q       <= in_since_q;
+    check_frame_index_q <= in_frame_index_q;
+  end
 
   // Link state
+  logic                    aligned_q;
+  logic                    learn;
   logic [             3:0] arm_wait_q;
   logic                    lag_valid_q;
   logic [LagMeasWidth-1:0] lag_q;
   logic [      KeyWidth:0] offset_key_q;
 
+  assign learn = check_learn_q && !soft_rst;
+
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst || !enable) begin
       aligned_q <= 1'b0;
-      learn_q   <= 1'b0;
     end else begin
-      learn_q <= learn;
-      if (learn) begin
-        aligned_q <= 1'b1;
-      end else if (lose) begin
-        aligned_q <= 1'b0;
-      end
+      aligned_q <= sort_aligned_q;
     end
   end
 
@@ -300,14 +338,12 @@ module ndb_cascade_rx
     if (!rst_n) begin
       lag_q        <= '0;
       lag_valid_q  <= 1'b0;
-      align_lag_q  <= '0;
       offset_key_q <= '0;
     end else begin
       if (learn) begin
-        align_lag_q  <= check_since_q;
         offset_key_q <= check_index_lo_q[KeyWidth:0] - check_frame_index_q[KeyWidth:0];
       end
-      if (pairs && !soft_rst) begin
+      if (check_pairs_q && !soft_rst) begin
         lag_q       <= check_since_q;
         lag_valid_q <= 1'b1;
       end
@@ -367,9 +403,9 @@ module ndb_cascade_rx
       marker_lost <= 1'b0;
     end else begin
       align_done  <= learn;
-      late        <= aligned_beat && is_late && !soft_rst;
-      index_err   <= aligned_beat && bad_index && !soft_rst;
-      marker_lost <= aligned_beat && on_time && marker_bad && !soft_rst;
+      late        <= check_late_q && !soft_rst;
+      index_err   <= check_index_err_q && !soft_rst;
+      marker_lost <= check_marker_lost_q && !soft_rst;
     end
   end
 
@@ -378,7 +414,7 @@ module ndb_cascade_rx
 
   assign key_offset   = learn ? check_index_lo_q[KeyWidth:0] - check_frame_index_q[KeyWidth:0] :
       offset_key_q;
-  assign write = (learn || store_aligned) && !soft_rst;
+  assign write = (learn || check_store_q) && !soft_rst;
   assign write_key = check_index_lo_q[KeyWidth:1] - key_offset[KeyWidth:1];
   assign write_data = check_data_q;
 
@@ -388,6 +424,7 @@ module ndb_cascade_rx
   assign lag_valid = lag_valid_q;
 
   logic unused;
-  assign unused = ^{check_index_lo_q[0], key_offset[0]};
+  assign unused = ^{check_index_lo_q[0], key_offset[0], check_marker_q, check_recent_q, check_ahead_q,
+                    check_valid_q};
 
 endmodule

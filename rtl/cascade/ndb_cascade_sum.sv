@@ -15,6 +15,7 @@ module ndb_cascade_sum
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic soft_rst_early,
     input cas_role_e role,
     ndb_part_if.sink own,
     input logic local_valid,
@@ -114,14 +115,16 @@ module ndb_cascade_sum
     sum_q <= sum;
   end
 
-  // Link transmit
+  // Link transmit. These flops drive the link ports, and soft_rst_early
+  // clears them so that the ports are zero from the first clock of a soft
+  // reset.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tx_valid  <= 1'b0;
       tx_marker <= 1'b0;
       tx_index  <= '0;
       tx_data   <= '0;
-    end else if (soft_rst) begin
+    end else if (soft_rst || soft_rst_early) begin
       tx_valid  <= 1'b0;
       tx_marker <= 1'b0;
       tx_index  <= '0;

@@ -161,7 +161,12 @@ module ndb_top
       .stage_soft_rst(snapshot_soft_rst)
   );
 
-  ndb_reset_stage u_cascade_reset (
+  // The cascade takes the assertion of rst_n on a clock edge too, so its link
+  // outputs, which the other chips sample while this one resets, change only
+  // on clock edges
+  ndb_reset_stage #(
+      .SyncAssert(1'b1)
+  ) u_cascade_reset (
       .clk           (clk),
       .rst_n         (rst_n),
       .rst_sync_n    (rst_sync_n),
@@ -390,6 +395,7 @@ module ndb_top
       .clk              (clk),
       .rst_n            (cascade_rst_n),
       .soft_rst         (cascade_soft_rst),
+      .soft_rst_early   (soft_rst_early),
       .cfg              (cas_cfg),
       .stat             (cas_stat),
       .early_frame      (cal_stream.valid && cal_stream.frame),

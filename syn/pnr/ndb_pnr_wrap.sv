@@ -595,6 +595,7 @@ module ndb_pnr_cascade
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic soft_rst_early,
     input cas_role_e role,
     input logic receives,
     input logic [LagWidth-1:0] cas_lag,
@@ -611,6 +612,7 @@ module ndb_pnr_cascade
     output index_t tx_index,
     output logic [LinkDataWidth-1:0] tx_data,
     output logic aligned,
+    output logic aligned_now,
     output index_t offset,
     output logic [LagMeasWidth-1:0] lag,
     output logic lag_valid,
@@ -686,6 +688,7 @@ module ndb_pnr_cascade
       .write_key  (write_key),
       .write_data (write_data),
       .aligned    (aligned),
+      .aligned_now(aligned_now),
       .armed      (armed),
       .offset     (offset),
       .lag        (lag),
@@ -720,6 +723,7 @@ module ndb_pnr_cascade
       .clk             (clk),
       .rst_n           (rst_n),
       .soft_rst        (soft_rst),
+      .soft_rst_early  (soft_rst_early),
       .role            (role),
       .own             (part),
       .local_valid     (local_valid),
@@ -787,6 +791,7 @@ module ndb_pnr_cascade_records
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic soft_rst_early,
     input logic rx_check,
     input logic rx_take,
     input logic [RecPayloadWidth-1:0] rx_adjust,
@@ -801,6 +806,8 @@ module ndb_pnr_cascade_records
     input logic tx_enable,
     input logic tx_load,
     input logic [ContribWords-1:0][RecPayloadWidth-1:0] tx_words,
+    input logic tx_pass_valid,
+    input logic [RecWidth-1:0] tx_pass_rec,
     output logic tx_ready,
     output logic tx_out_valid,
     output logic [RecWidth-1:0] tx_out_rec,
@@ -845,15 +852,18 @@ module ndb_pnr_cascade_records
   ndb_cascade_rec_tx #(
       .Words(ContribWords)
   ) u_down_tx (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .soft_rst (soft_rst),
-      .enable   (tx_enable),
-      .load     (tx_load),
-      .words    (tx_words),
-      .ready    (tx_ready),
-      .out_valid(tx_out_valid),
-      .out_rec  (tx_out_rec)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst),
+      .soft_rst_early(soft_rst_early),
+      .enable        (tx_enable),
+      .load          (tx_load),
+      .words         (tx_words),
+      .pass_valid    (tx_pass_valid),
+      .pass_rec      (tx_pass_rec),
+      .ready         (tx_ready),
+      .out_valid     (tx_out_valid),
+      .out_rec       (tx_out_rec)
   );
 
   ndb_cascade_ret #(.NumBeam(NumBeam)) u_ret (.*);
