@@ -39,14 +39,18 @@ module ndb_cascade_link_chk
   logic link_quiet;
   logic all_zero;
   logic rst_n_q;
+  logic standalone_q;
 
   always_ff @(posedge clk) begin
-    rst_n_q <= rst_n;
+    rst_n_q      <= rst_n;
+    standalone_q <= role == RoleStandalone;
   end
 
-  // The reset clears the output flops on the clock edge after it reaches
-  // the unit, a soft reset from its first clock
-  assign link_quiet = (!rst_n && !rst_n_q) || soft_rst || role == RoleStandalone;
+  // The output flops clear on the clock edge after the reset or the
+  // standalone role reaches the unit, and from the first clock of a soft
+  // reset. The register file takes rst_n at once, so the role can turn
+  // standalone two clocks before the cascade's own reset arrives.
+  assign link_quiet = (!rst_n && !rst_n_q) || soft_rst || (role == RoleStandalone && standalone_q);
   assign all_zero = !cas_out_valid && !cas_out_marker && cas_out_index == '0 &&
       cas_out_data == '0 && !cas_out_rec_valid && cas_out_rec == '0 && !ret_out_valid &&
       ret_out_rec == '0;

@@ -31,18 +31,19 @@ module ndb_cascade_reset_chk #(
     ret_out_rec
   };
 
+  // Three clocks of history before the first check
   /* verilator lint_off PROCASSINIT */
-  logic [1:0] started = 2'b00;
+  logic [2:0] started = 3'b000;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
-    started <= {started[0], 1'b1};
+    started <= {started[1:0], 1'b1};
   end
 
   // The cascade's stage takes the synchronizer output through two flops, so
   // it asserts and releases on clock edges
   a_stage_latency :
-  assert property (@(posedge clk) disable iff (started != 2'b11) cascade_rst_n == $past(
+  assert property (@(posedge clk) disable iff (started != 3'b111) cascade_rst_n == $past(
       rst_sync_n, 2
   ))
   else $error("ndb_cascade_reset_chk: cascade reset stage does not follow the synchronizer");
@@ -50,7 +51,7 @@ module ndb_cascade_reset_chk #(
   // Link outputs are zero from the third rising edge after rst_n falls. The
   // synchronizer output falls with rst_n and is the one that may be sampled.
   a_link_zero :
-  assert property (@(posedge clk) disable iff (started != 2'b11) !$past(
+  assert property (@(posedge clk) disable iff (started != 3'b111) !$past(
       rst_sync_n, 1
   ) && !$past(
       rst_sync_n, 2
@@ -59,10 +60,10 @@ module ndb_cascade_reset_chk #(
   ) |-> link == '0)
   else $error("ndb_cascade_reset_chk: link output not zero three edges into rst_n");
 
-  // Link outputs change only at rising edges of clk, where the next chip,
-  // which may not be in reset, cannot take a mixture of old and new bits
-  // The time of the edge is set in the active region, ahead of the flops'
-  // updates, hence the blocking assignment
+  // Link outputs change only at rising edges of clk, so the next chip, which
+  // may not be in reset, never takes a mixture of old and new bits. The time
+  // of the edge is set in the active region, ahead of the flops' updates,
+  // hence the blocking assignment.
   realtime edge_time;
 
   /* verilator lint_off BLKSEQ */
