@@ -387,13 +387,13 @@ static void calibrated(int chip, int elem, int64_t index, int32_t *re, int32_t *
   *im = UNITY_GAIN * x.im;
 }
 
-static void drain(void) {
+static void drain(int64_t first) {
   for (int c = 0; c < num_chips; c++) {
     ndb_engine_record record;
     while (ndb_cascade_adapt_pop(model, c, &record)) {
       if (record.kind != NDB_ENGINE_COMMIT) continue;
       commit_t commit;
-      commit.snap = snap_next;
+      commit.snap = first;
       commit.guard = record.guard;
       memcpy(commit.w_re, record.w_re, sizeof commit.w_re);
       memcpy(commit.w_im, record.w_im, sizeof commit.w_im);
@@ -402,11 +402,12 @@ static void drain(void) {
   }
 }
 
-static void one_snapshot(int64_t first) {
+static void one_snapshot(int64_t first, unsigned dropped) {
   static int32_t x_re[CHIPS][ENTRIES], x_im[CHIPS][ENTRIES];
   const int32_t *re_ptr[CHIPS], *im_ptr[CHIPS];
   ndb_cascade_faults faults;
   memset(&faults, 0, sizeof faults);
+  faults.dropped = dropped;
 
   while (next_event < num_events && events[next_event].index <= first) {
     event_t *e = &events[next_event++];
@@ -443,20 +444,50 @@ static void one_snapshot(int64_t first) {
   }
   ndb_cascade_adapt_snapshot(model, (uint64_t)own_of(0, first), re_ptr, im_ptr, &faults);
   snapshots++;
-  drain();
+  drain(first);
 }
 
 /* Every snapshot before an instant */
 void ndb_casad_run(long long first) {
   if (!model || snap_first < 0) return;
   while (snap_next < first && snap_next < snap_stop) {
-    one_snapshot(snap_next);
+    one_snapshot(snap_next, 0);
     snap_next += snap_step;
   }
   while (next_event < num_events && events[next_event].index < first && snap_next >= snap_stop) {
     event_t *e = &events[next_event++];
     ndb_cascade_adapt_event(model, e->chips, e->beam, e->run, e->clear, e->page);
   }
+}
+
+/*
+ * One snapshot at an instant the test names, outside the schedule of
+ * ndb_casad_snap, for a test that learns from the records which snapshots
+ * a chip took. A dropped snapshot is dropped on every chip of the model.
+ */
+void ndb_casad_snapshot(long long first, int dropped) {
+  if (!model) return;
+  one_snapshot(first, dropped ? (1u << num_chips) - 1u : 0u);
+}
+
+/* Word of chip c's own record of a beam at the last snapshot, START in bit 28 */
+int ndb_casad_own_word(int chip, int beam, int word) {
+  ndb_cascade_trace trace;
+  uint32_t words[NDB_CASCADE_CONTRIBUTION_WORDS];
+  if (!model || word < 0 || word >= NDB_CASCADE_CONTRIBUTION_WORDS) return 0;
+  ndb_cascade_adapt_trace(model, beam, &trace);
+  ndb_cascade_pack_contribution(&trace.own[chip], words);
+  return (int)words[word];
+}
+
+/* Word of the update record of a beam at the last snapshot, with its apply index */
+int ndb_casad_update_word(int beam, int apply, int word) {
+  ndb_cascade_trace trace;
+  uint32_t words[NDB_CASCADE_UPDATE_WORDS];
+  if (!model || word < 0 || word >= NDB_CASCADE_UPDATE_WORDS) return 0;
+  ndb_cascade_adapt_trace(model, beam, &trace);
+  ndb_cascade_pack_update(&trace.update, (uint32_t)apply, words);
+  return (int)words[word];
 }
 
 /* AD_SWAP_INDEX of a beam took a new value: the next commit of the model goes live there */

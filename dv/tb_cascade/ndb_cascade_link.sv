@@ -51,6 +51,10 @@ class ndb_cas_link;
   int ret_total;
   longint beats_seen;
 
+  // clocks and sender's indices of the marked beats at the receiving port
+  longint marker_seen_at[$];
+  logic [63:0] marker_seen_index[$];
+
   function new(int hop, int latency);
     this.hop = hop;
     this.latency = latency;
@@ -163,6 +167,10 @@ class ndb_cas_link;
     down.in_rec_valid = got.rec_valid;
     down.in_rec = got.rec;
     if (got.valid) beats_seen++;
+    if (got.valid && got.marker) begin
+      marker_seen_at.push_back(cycle);
+      marker_seen_index.push_back(got.index);
+    end
     if (got.rec_valid) begin
       rec_seen.push_back(got.rec);
       rec_seen_at.push_back(cycle);

@@ -158,6 +158,20 @@ package ndb_cascade_tb_pkg;
     int chip
   );
   import "DPI-C" function void ndb_casad_run(longint first);
+  import "DPI-C" function void ndb_casad_snapshot(
+    longint first,
+    int dropped
+  );
+  import "DPI-C" function int ndb_casad_own_word(
+    int chip,
+    int beam,
+    int word
+  );
+  import "DPI-C" function int ndb_casad_update_word(
+    int beam,
+    int apply,
+    int word
+  );
   import "DPI-C" function void ndb_casad_swap(
     int chip,
     int beam,
@@ -225,5 +239,6 @@ package ndb_cascade_tb_pkg;
   `include "ndb_cascade_env.sv"
   `include "ndb_cascade_tests_adapt.sv"
   `include "ndb_cascade_tests.sv"
+  `include "ndb_cascade_tests_hops.sv"
 
 endpackage
