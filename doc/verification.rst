@@ -1734,7 +1734,8 @@ cascade section of the specification without reading the RTL.
        moved on by a fixed amount (one beat, or every beat from a given one
        on), cleared frame markers, injected record words and dropped record
        words on both links, and record words put on a chip's link inputs in
-       an exact clock
+       an exact clock. It keeps the clock and index of every marked beat it
+       delivers
    * - ``ndb_cascade_env.sv``
      - Power-on with each chip's ``rst_n`` released at its own clock, the
        firmware bring-up (roles, a measured lag per hop in chain order, then
@@ -1745,8 +1746,11 @@ cascade section of the specification without reading the RTL.
        block-diagonal pages, snapshots formed from each chip's lane stimulus
        (``z = 8x`` with the reset equalizer), engine events, planned void
        and tripping snapshots, and each chip's commits, which go live in its
-       full-rate model at the index that ``AD_SWAP_INDEX`` takes
-   * - ``ndb_cascade_tests.sv``, ``ndb_cascade_tests_adapt.sv``
+       full-rate model at the index that ``AD_SWAP_INDEX`` takes. A test can
+       also run single snapshots, taken or dropped, and read each chip's
+       record words and the update record of the last one
+   * - ``ndb_cascade_tests.sv``, ``ndb_cascade_tests_adapt.sv``,
+       ``ndb_cascade_tests_hops.sv``
      - The tests below
 
 ``make -C dv/tb_cascade test`` (part of ``make test``) builds both sizes and
@@ -1924,6 +1928,51 @@ reading.
        Every chip from that hop on must show the exact missing, marker and
        alignment counts, the frame of incomplete beats and the two dropped
        ones, and ``irq``
+   * - ``cas_ret_forward_align``
+     - Four chips. Chip 1 loses one frame marker on its partial-sum link
+       (clock ``L``), so the link stays unaligned until the next marker beat
+       aligns it in clock ``X``, one frame later. An update record put on
+       its ``ret_in`` with its first word in ``X − 5`` to ``X + 4``, and in
+       ``L − 3``, ``L − 1`` and ``L + 1``, must be forwarded word by word:
+       every word that arrives in a clock in which the link is aligned
+       (``X`` counted, as the marker beat aligns it in its clock of arrival)
+       leaves on ``ret_out`` one clock later with the offset added to words
+       1 and 2, and no other word leaves. The word that arrives in ``L``
+       itself is not settled by the specification and is only logged. Chip
+       1 must count one ``CAS_REC_DROP_CNT`` for each record it could not
+       forward whole and no sequence error, and chip 0 one for a broken
+       record that is the head of one (at least one for a tail). A frozen
+       contribution record whose words all arrive in ``X`` or later must be
+       taken and leave as a time-out void, and one whose ``START`` word
+       arrives before ``X`` must go no further and count (exactly one when
+       every word arrives unaligned)
+   * - ``cas_link_rst_async``
+     - ``rst_n`` of chip 1 of four asserted 1/4, 1/2 (4 ps before the falling
+       edge, at which the link models sample) and 3/4 of a clock period after
+       a rising edge, while a beat, a time-out void on ``cas_out_rec`` and a
+       forwarded update record on ``ret_out`` are on its link outputs. Every
+       link output bit must keep its value from the edge before the assertion
+       to the next edge, change only at rising edges after it, and be zero
+       after the third rising edge from the assertion and every edge after
+       (``ResetZeroEdge`` in ``ndb_cascade_tests_hops.sv``). The next chip
+       must then count and flag as ``cas_reset`` gives it, and every beat it
+       takes complete must match the chain model
+   * - ``cas_snap_drop_first``
+     - Chip 0 in the first role with every beam adapting, the other chips
+       standalone. The testbench stands in for the chips after it with the
+       chained model (its chip 1, offset zero), decides on every record that
+       chip 0 sends and returns the update record 96 to 136 clocks after the
+       decision, with ``A`` 200 clocks after it and ``CAS_TIMEOUT.HOLD``
+       400, so that snapshots every 64 and then 110 clocks find both
+       buffers owned. Every snapshot of the schedule must give one record per
+       beam in key order, a dropped record with every field but ``BEAM``,
+       ``VOID`` and ``SNAP_INDEX`` zero, or a pass record equal word for
+       word to the model's, ``APPLIED`` included. The model takes or drops
+       each snapshot as the records say. A ``CMD.REALIGN`` at the longer
+       interval puts snapshots on invalid beats, which must be dropped.
+       ``SNAP_DROP_CNT`` must equal the dropped snapshots, and the record
+       counters, ``AD_*`` counters, ``AD_SWAP_INDEX`` and the active bank
+       must match the model
    * - ``cas_protocol_window``
      - A protocol checker whose inputs only the test drives: ``tvalid``,
        ``pready``, ``awvalid`` or ``rready`` high in clock 1, 2 or 3 after
@@ -2158,6 +2207,57 @@ on every chip), the four new tests of the small build passed with seeds 1 to
 to 3 (hop latencies from 0 to 16), in the local build with the weight bank
 checker off.
 
+Results of the hop tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cas_ret_forward_align``, ``cas_link_rst_async`` and
+``cas_snap_drop_first`` were run with seed 1 on the small build of the RTL
+of commit ``933d8a9``. All three fail and are listed in
+``dv/tb_cascade/known_fail.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Outcome
+   * - ``cas_ret_forward_align``
+     - 26 errors. Forwarding follows the alignment of three clocks before:
+       of an update record from ``X + k`` only the words that arrive in
+       ``X + 3`` or later go up (none for ``k`` = −5 to −2, word 4 for
+       −1, words 3 and 4 for 0, words 1 to 4 for 2, all five for 3 and 4),
+       and after the lost marker the words in ``L + 1`` and ``L + 2`` still
+       go up. A contribution record from ``X`` or ``X + 2`` is not taken
+       (``CAS_REC_DROP_CNT`` 6 and 8, which fits one count for the
+       ``START`` word and one for each word from ``X + 3`` on), one from
+       ``X + 4`` is. The word in ``L`` itself went up in both cases that
+       sent one there
+   * - ``cas_link_rst_async``
+     - 6 errors. At all three points of the period the link outputs
+       changed at the assertion of ``rst_n``. From the first edge after it
+       they did not change between edges, and they were zero from the
+       third edge on. The next chip counted one index error, one alignment
+       and one run of missing and incomplete beats that ended at the
+       rejoin, as for ``cas_reset``
+   * - ``cas_snap_drop_first``
+     - ``a_desc_not_empty`` stopped the simulation in clock 2,567, 13
+       clocks after the fourth snapshot, the first one dropped. The one
+       record that arrived before it, a pass record, matched the model
+
+``cas_snap_drop_first`` was also run once by hand past the checker, with
+Verilator's ``+verilator+error+limit+100000`` and no other change. The 32
+pass records and 41 dropped records that chip 0 sent matched the model word
+for word, ``APPLIED`` included, every snapshot on an invalid beat after the
+``CMD.REALIGN`` that had a record had a dropped one, and ``SNAP_DROP_CNT``
+(58), the record counters, the ``AD_*`` counters, ``AD_SWAP_INDEX`` and the
+active bank matched. But 17 of the 58 dropped snapshots had no record. In
+the first run of drops the first three got one and the next three did
+not.
+
+``cas_roles``, ``cas_records``, ``cas_reset``, ``cas_adapt``,
+``cas_adapt_reset``, ``cas_link_errors`` and ``cas_soft_reset_inputs`` of
+the small build passed with the changed link model and adaptation glue.
+
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2192,8 +2292,23 @@ Open points of these tests
   ``CAS_HOLD_TIMEOUT_CNT`` only when they read zero.
 * ``AD_STATUS.ACQUIRING`` is compared on the last chip only, because the
   specification gives the acquisition count to the last chip alone.
-* A late update record, a hold time-out in fault-free operation, a stale
-  record and a dropped snapshot are not provoked at the top level. The
+* ``cas_ret_forward_align`` does not check the word that arrives in the
+  clock of the lost marker, which the specification does not settle, and
+  for a broken record that a chip receives as a tail only it requires at
+  least one count, because the specification does not say whether words of
+  no open record count once or each. No case times a reset to a beat with
+  ``cas_out_marker`` high in ``cas_link_rst_async``, and the return link
+  of the chip before the reset one is not checked there.
+* ``cas_snap_drop_first`` takes from the records which snapshots the chip
+  dropped, because the specification does not give the clock in which a
+  snapshot buffer is freed. It checks that every snapshot of the schedule
+  has its record, that those on invalid beats are dropped, that at least
+  one snapshot is dropped and two are taken, and that ``SNAP_DROP_CNT``
+  counts every snapshot not taken. The chips after the first are played by
+  the model, and the beam outputs are not scored in that test.
+* A late update record, a hold time-out in fault-free operation and a
+  stale record are not provoked at the top level, and a dropped snapshot
+  only on a first chip (``cas_snap_drop_first``). The
   model's ``disagreement_trip`` and ``void_updates`` cover them in the
   model alone.
 

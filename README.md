@@ -446,3 +446,14 @@ weakness found, with its reason.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count.
+- Three multi-chip tests fail on this RTL and are listed in
+  `dv/tb_cascade/known_fail.txt`. In `cas_ret_forward_align` a middle chip
+  forwards return-link words and takes contribution records by the alignment
+  of its partial-sum link three clocks earlier, so words that arrive in the
+  clock of the marker beat that aligns it and the two clocks after are lost,
+  and words in the two clocks after a lost marker still go up. In
+  `cas_link_rst_async` every link output falls at the instant `rst_n` is
+  asserted between two clock edges, where the next chip, which keeps
+  running, can take a mixed beat. In `cas_snap_drop_first` the snapshot
+  checker's `a_desc_not_empty` stops the simulation about 10 clocks after the
+  first dropped snapshot of a first chip.
