@@ -1941,11 +1941,12 @@ reading.
        itself is not settled by the specification and is only logged. Chip
        1 must count one ``CAS_REC_DROP_CNT`` for each record it could not
        forward whole and no sequence error, and chip 0 one for a broken
-       record that is the head of one (at least one for a tail). A frozen
-       contribution record whose words all arrive in ``X`` or later must be
-       taken and leave as a time-out void, and one whose ``START`` word
-       arrives before ``X`` must go no further and count (exactly one when
-       every word arrives unaligned)
+       record that is the head of one (at least one for a tail). Frozen
+       contribution records on its ``cas_in_rec`` from ``X − 9``, ``X − 1``,
+       ``X``, ``X + 2``, ``X + 4``, ``L − 3`` and ``L + 1`` follow the same
+       rule: one whose words all arrive aligned must be taken and leave as a
+       time-out void, and one with a word that arrives unaligned must go no
+       further and count (exactly one when every word arrives unaligned)
    * - ``cas_link_rst_async``
      - ``rst_n`` of chip 1 of four asserted 1/4, 1/2 (4 ps before the falling
        edge, at which the link models sample) and 3/4 of a clock period after
