@@ -2299,14 +2299,19 @@ Open points of these tests
   least one count, because the specification does not say whether words of
   no open record count once or each. No case times a reset to a beat with
   ``cas_out_marker`` high in ``cas_link_rst_async``, and the return link
-  of the chip before the reset one is not checked there.
+  of the chip before the reset one is not checked there. That test expects
+  the next chip to count as in ``cas_reset``, so outputs that repeated a
+  valid beat in the clocks before they fall to zero would fail it as late
+  beats.
 * ``cas_snap_drop_first`` takes from the records which snapshots the chip
   dropped, because the specification does not give the clock in which a
   snapshot buffer is freed. It checks that every snapshot of the schedule
   has its record, that those on invalid beats are dropped, that at least
   one snapshot is dropped and two are taken, and that ``SNAP_DROP_CNT``
   counts every snapshot not taken. The chips after the first are played by
-  the model, and the beam outputs are not scored in that test.
+  the model, and the beam outputs are not scored in that test. It runs on
+  the small build only, whose single beam leaves the beam order within a
+  snapshot unchecked.
 * A late update record, a hold time-out in fault-free operation and a
   stale record are not provoked at the top level, and a dropped snapshot
   only on a first chip (``cas_snap_drop_first``). The
