@@ -55,13 +55,26 @@ module ndb_cascade_link_chk
       cas_out_data == '0 && !cas_out_rec_valid && cas_out_rec == '0 && !ret_out_valid &&
       ret_out_rec == '0;
 
+  // Role history. The output flops hold what the role of the clock before
+  // loaded, and rst_n reaches the register file, and so the role, two clocks
+  // before the cascade's own reset, so the role checks on the outputs wait
+  // for a role held for a clock.
+  cas_role_e [2:0] role_q;
+  logic            role_held;
+
+  always_ff @(posedge clk) begin
+    role_q <= {role_q[1:0], role};
+  end
+
+  assign role_held = role == role_q[0];
+
   // Quiet link outputs
   a_quiet :
   assert property (@(posedge clk) link_quiet |-> all_zero)
   else $error("ndb_cascade_link_chk: link output driven in reset, soft reset or standalone");
 
   a_last_sends_no_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) role == RoleLast |-> !cas_out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) role == RoleLast && role_held |-> !cas_out_valid)
   else $error("ndb_cascade_link_chk: last chip sent a beat");
 
   a_marker_with_valid :
@@ -100,11 +113,11 @@ module ndb_cascade_link_chk
   // with their sequence number and START unchanged.
   a_rec_senders :
   assert property (@(posedge clk) disable iff (!rst_n)
-      role == RoleStandalone || role == RoleLast |-> !cas_out_rec_valid)
+      (role == RoleStandalone || role == RoleLast) && role_held |-> !cas_out_rec_valid)
   else $error("ndb_cascade_link_chk: record word sent by a chip that is not first or middle");
 
   a_ret_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) role == RoleMiddle && ret_out_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) role == RoleMiddle && role_held && ret_out_valid |->
       $past(
       ret_in_valid
   ) && ret_out_rec[RecWidth-1:RecStartBit] == $past(
@@ -114,7 +127,7 @@ module ndb_cascade_link_chk
 
   a_ret_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      role == RoleFirst || role == RoleStandalone |-> !ret_out_valid)
+      (role == RoleFirst || role == RoleStandalone) && role_held |-> !ret_out_valid)
   else $error("ndb_cascade_link_chk: return-link word sent by a first or standalone chip");
 
   // The incomplete flag belongs to receiving roles
@@ -125,13 +138,8 @@ module ndb_cascade_link_chk
 
   // A first chip counts only the return hop, a standalone chip nothing. The
   // pulses trail the role by up to three clocks.
-  cas_role_e [2:0] role_q;
   logic            role_steady;
   logic            receive_counts;
-
-  always_ff @(posedge clk) begin
-    role_q <= {role_q[1:0], role};
-  end
 
   assign role_steady = role == role_q[0] && role == role_q[1] && role == role_q[2];
   assign receive_counts = stat.missing || stat.late || stat.index_err || stat.marker_lost ||
