@@ -436,5 +436,6 @@ package ndb_tb_pkg;
   `include "ndb_tests_rows.sv"
   `include "ndb_tests_guard.sv"
   `include "ndb_tests_small.sv"
+  `include "ndb_tests_repairs.sv"
 
 endpackage

@@ -6,6 +6,7 @@ typedef class ndb_tests_soft;
 typedef class ndb_tests_rows;
 typedef class ndb_tests_guard;
 typedef class ndb_tests_small;
+typedef class ndb_tests_repairs;
 
 class ndb_tests;
   ndb_env env;
@@ -60,6 +61,7 @@ class ndb_tests;
         if (!found) ndb_tests_rows::dispatch(env, name, found);
         if (!found) ndb_tests_guard::dispatch(env, name, found);
         if (!found) ndb_tests_small::dispatch(env, name, found);
+        if (!found) ndb_tests_repairs::dispatch(env, name, found);
         if (!found) ndb_log::error($sformatf("unknown test %s", name));
       end
     endcase
