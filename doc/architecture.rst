@@ -361,6 +361,15 @@ index of the next clock and registers the action). On the last chip
 and reciprocal, which the chip's own passes no longer use, and keeps ``p``,
 the commit countdowns and the acquisition counts.
 
+A trip in the clock of ``A`` reaches every pass of its beam that has started
+by then. A pass whose record is still queued, or is pushed in that clock or
+the next, leaves as a frozen record, its key is never registered, and the
+beam starts no pass from the next clock on until the tail has reported the
+trip. The shadow banks have one commit port. The held commit of an update is
+written in the clock of its ``A``, and a guard commit that meets it waits in
+``ndb_commit_hold`` for the next free clock. The beam freezes in the clock in
+which its guard commit is written.
+
 **Latency.** Standalone and first chips keep the single chip's 20 clocks
 from the latest lane to the beam output (``uc2_bitexact`` in ``make test``
 reports it). A middle or last chip adds the delay and the sum register.

@@ -144,6 +144,7 @@ module ndb_adapt
   logic        [          5:0]                  wb_exp;
   logic        [          4:0]                  wb_leak;
   logic        [  NumBeam-1:0]                  hold_trip;
+  logic        [  NumBeam-1:0]                  hold_trip_counted;
   logic        [  NumBeam-1:0]                  hold_release;
   logic        [  NumBeam-1:0]                  hold_applied;
 
@@ -231,6 +232,7 @@ module ndb_adapt
       .rec_ready        (rec_ready),
       .hold_release     (hold_release),
       .hold_applied     (hold_applied),
+      .hold_trip        (hold_trip),
       .dec_taken        (dec_taken),
       .dec_beam         (dec_beam),
       .dec_step         (dec_step),
@@ -299,6 +301,7 @@ module ndb_adapt
       .wb_exp          (wb_exp),
       .wb_leak         (wb_leak),
       .trip_valid      (hold_trip),
+      .trip_counted    (hold_trip_counted),
       .ctx_write       (tail_ctx_write),
       .ctx_slot        (tail_ctx_slot),
       .ctx_beam        (tail_ctx_beam),
@@ -380,6 +383,7 @@ module ndb_adapt
       .wb_leak         (wb_leak),
       .commit_write    (commit_write),
       .trip_valid      (hold_trip),
+      .trip_counted    (hold_trip_counted),
       .release_pass    (hold_release),
       .applied         (hold_applied),
       .late_update     (late_update),

@@ -37,6 +37,7 @@ module ndb_adapt_beams
     // Held passes and decisions of cascade roles
     input logic [NumBeam-1:0] hold_release,
     input logic [NumBeam-1:0] hold_applied,
+    input logic [NumBeam-1:0] hold_trip,
     input logic               dec_taken,
     input logic [        1:0] dec_beam,
     input logic               dec_step,
@@ -148,6 +149,7 @@ module ndb_adapt_beams
         // reported at once and runs no guard pass.
         if (tail_done_valid && tail_done_beam == 2'(beam)) begin
           if (tail_done_trip && cascade && frozen[beam]) begin
+            busy[beam]       <= 1'b0;
             tripped[beam]    <= 1'b1;
             trip_pulse[beam] <= 1'b1;
             acq_count[beam]  <= '0;
@@ -166,6 +168,12 @@ module ndb_adapt_beams
           end else begin
             busy[beam] <= 1'b0;
           end
+        end
+
+        // From the clock after a trip's A the beam starts no pass and no
+        // event acts on it until the tail has reported the trip
+        if (hold_trip[beam]) begin
+          busy[beam] <= 1'b1;
         end
 
         if (start_guard && guard_beam == 2'(beam)) begin

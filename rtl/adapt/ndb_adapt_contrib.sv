@@ -5,8 +5,9 @@
 // the step stage hands over in pass order. Every other kind leaves as soon as
 // it reaches the head, and records leave at most once every 8 clocks, the
 // time a record takes on the link. A trip that acts on a beam abandons the
-// beam's passes whose records have not left, and their snapshots get frozen
-// records.
+// beam's passes whose records have not left by the clock of A, also one whose
+// record the sequencer pushes in that clock or the next, and their snapshots
+// get frozen records.
 module ndb_adapt_contrib
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
@@ -126,20 +127,30 @@ module ndb_adapt_contrib
   end
 
   // Passes abandoned by a trip, which wait for their sums and leave as frozen
-  // records
+  // records. A pass that starts in the clock of A is pushed a clock later, so
+  // we keep each trip for one more clock.
   logic [Depth-1:0] abandoned;
+  logic [NumBeam-1:0] abandon_last;
+  logic [NumBeam-1:0] abandon_now;
+  logic head_abandoned;
+
+  assign abandon_now = abandon | abandon_last;
+  assign head_abandoned = abandoned[rd_ptr]
+      || (head.kind == KindPass && abandon_now[BeamIndexWidth'(head.beam)]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      abandoned <= '0;
+      abandoned    <= '0;
+      abandon_last <= '0;
     end else begin
+      abandon_last <= abandon;
       for (int slot = 0; slot < Depth; slot++) begin
-        if (queue[slot].kind == KindPass && abandon[BeamIndexWidth'(queue[slot].beam)]) begin
+        if (queue[slot].kind == KindPass && abandon_now[BeamIndexWidth'(queue[slot].beam)]) begin
           abandoned[slot] <= 1'b1;
         end
       end
       if (rec_push) begin
-        abandoned[wr_ptr] <= 1'b0;
+        abandoned[wr_ptr] <= rec_kind == KindPass && abandon_now[BeamIndexWidth'(rec_beam)];
       end
     end
   end
@@ -189,20 +200,20 @@ module ndb_adapt_contrib
       pass_end      <= 1'b0;
     end else begin
       contrib_valid <= emit;
-      pass_end      <= emit && head.kind == KindPass && !abandoned[rd_ptr];
+      pass_end      <= emit && head.kind == KindPass && !head_abandoned;
     end
   end
 
   always_ff @(posedge clk) begin
     if (emit) begin
       contrib.beam    <= head.beam;
-      contrib.is_void <= head.kind != KindPass || abandoned[rd_ptr];
-      contrib.frozen  <= head.frozen || abandoned[rd_ptr];
+      contrib.is_void <= head.kind != KindPass || head_abandoned;
+      contrib.frozen  <= head.frozen || head_abandoned;
       contrib.timeout <= 1'b0;
       contrib.fault   <= head.kind == KindFault;
-      contrib.applied <= abandoned[rd_ptr] ? '0 : head.applied;
+      contrib.applied <= head_abandoned ? '0 : head.applied;
       contrib.snap    <= head.snap;
-      if (head.kind == KindPass && !abandoned[rd_ptr]) begin
+      if (head.kind == KindPass && !head_abandoned) begin
         contrib.e_re <= head_sums.e_re;
         contrib.e_im <= head_sums.e_im;
         contrib.q    <= head_sums.q;

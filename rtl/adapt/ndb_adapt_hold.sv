@@ -9,6 +9,10 @@
 // write-back and the held commit, or release the key. A trip acts at A whether
 // or not a key is held. We compare A with the index of the next clock and
 // register every action, so it shows in the clock of A.
+//
+// A trip keeps the keys of passes that started up to the clock of A from being
+// registered, and counts an update only when it discards a pass whose record
+// has left.
 module ndb_adapt_hold
   import ndb_pkg::*;
   import ndb_cascade_pkg::*;
@@ -43,6 +47,7 @@ module ndb_adapt_hold
     output logic    [        4:0] wb_leak,
     output logic    [NumBeam-1:0] commit_write,
     output logic    [NumBeam-1:0] trip_valid,
+    output logic    [NumBeam-1:0] trip_counted,
     output logic    [NumBeam-1:0] release_pass,
     output logic    [NumBeam-1:0] applied,
 
@@ -71,6 +76,11 @@ module ndb_adapt_hold
 
   logic    [NumBeam-1:0]       trip_pend;
   index_t  [NumBeam-1:0]       trip_apply;
+
+  // Trips of the last two clocks, and what the trip found held
+  logic    [NumBeam-1:0]       trip_recent;
+  logic    [NumBeam-1:0]       trip_held;
+  logic    [NumBeam-1:0]       trip_ended;
 
   // Passes given up, one count pulse per clock
   localparam int unsigned ExpiredWidth = $clog2(NumBeam + 1) + 1;
@@ -104,6 +114,7 @@ module ndb_adapt_hold
   logic    [NumBeam-1:0] trip_fire;
   logic    [NumBeam-1:0] late_release;
   logic    [NumBeam-1:0] give_up;
+  logic    [NumBeam-1:0] hold_blocked;
 
   always_comb begin
     for (int beam = 0; beam < NumBeam; beam++) begin
@@ -126,6 +137,19 @@ module ndb_adapt_hold
 
       give_up[beam] = held[beam] && !answered[beam] && timer_run[beam]
           && timer[beam] == hold_timeout && !key_match;
+
+      // A key registered from the clock before A to the clock after it
+      // belongs to a pass that started by the clock of A
+      hold_blocked[beam] = trip_fire[beam] || trip_valid[beam] || trip_recent[beam];
+    end
+  end
+
+  // A pass whose record left before the clock of A is held and discarded, and
+  // counts. A record that leaves in the clock of A is abandoned.
+  always_comb begin
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      trip_counted[beam] = trip_ended[beam]
+          || (trip_held[beam] && pass_end && pass_end_beam == 2'(beam));
     end
   end
 
@@ -180,7 +204,7 @@ module ndb_adapt_hold
           timer_run[beam] <= 1'b0;
         end
 
-        if (hold_valid && hold_beam == 2'(beam)) begin
+        if (hold_valid && hold_beam == 2'(beam) && !hold_blocked[beam]) begin
           held[beam]      <= 1'b1;
           held_snap[beam] <= hold_snap;
           answered[beam]  <= 1'b0;
@@ -198,6 +222,9 @@ module ndb_adapt_hold
       wb_valid     <= 1'b0;
       commit_write <= '0;
       trip_valid   <= '0;
+      trip_recent  <= '0;
+      trip_held    <= '0;
+      trip_ended   <= '0;
       release_pass <= '0;
       applied      <= '0;
       late_update  <= 1'b0;
@@ -208,6 +235,12 @@ module ndb_adapt_hold
       release_pass <= '0;
       applied <= '0;
       trip_valid <= trip_fire;
+      trip_recent <= trip_valid;
+      for (int beam = 0; beam < NumBeam; beam++) begin
+        trip_held[beam] <= trip_fire[beam] && held[beam];
+        trip_ended[beam] <= trip_fire[beam] && held[beam]
+            && (timer_run[beam] || (pass_end && pass_end_beam == 2'(beam)));
+      end
       late_update <= rec_update_valid && rec_update_late;
       expired_wait <= expired_wait + ExpiredWidth'($countones(
           give_up

@@ -93,9 +93,10 @@ module ndb_adapt_seq
     output logic             rec_frozen,
     input  logic             rec_ready,
 
-    // Held passes released or applied at their apply index
+    // Held passes released or applied at their apply index, and trips there
     input logic [NumBeam-1:0] hold_release,
     input logic [NumBeam-1:0] hold_applied,
+    input logic [NumBeam-1:0] hold_trip,
 
     // Decision state of the last chip
     input  logic               dec_taken,
@@ -108,7 +109,6 @@ module ndb_adapt_seq
 
   localparam int unsigned MaxAux = Entries - 1;
   localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
-
 
   // Two events for one beam with nothing in between, applied as one. A thaw
   // followed by a freeze travels as RUN_RSVD, which the schedule never issues.
@@ -525,6 +525,7 @@ module ndb_adapt_seq
       .commit_done_guard(commit_done_guard),
       .hold_release     (hold_release),
       .hold_applied     (hold_applied),
+      .hold_trip        (hold_trip),
       .dec_taken        (dec_taken),
       .dec_beam         (dec_beam),
       .dec_step         (dec_step),

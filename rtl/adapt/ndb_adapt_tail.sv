@@ -97,7 +97,8 @@ module ndb_adapt_tail
     input cplx24_t               wb_gain,
     input logic    [        5:0] wb_exp,
     input logic    [        4:0] wb_leak,
-    input logic    [NumBeam-1:0] trip_valid
+    input logic    [NumBeam-1:0] trip_valid,
+    input logic    [NumBeam-1:0] trip_counted
 );
 
   localparam int unsigned MaxAux = Entries - 1;
@@ -289,6 +290,7 @@ module ndb_adapt_tail
       .slot_leak     (slot_leak),
       .slot_guard    (slot_guard),
       .trip_valid    (trip_valid),
+      .trip_counted  (trip_counted),
       .mul_slot      (mul_slot),
       .mul_entry     (mul_entry),
       .mul_u1_wa     (mul_u1_wa),

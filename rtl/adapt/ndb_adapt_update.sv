@@ -10,7 +10,8 @@
 // In cascade roles the u buffer of each beam holds its pass, the results come
 // from the update records at their apply index with their own leakage, and
 // the guard is left to the last chip's decision. A trip from a record clears
-// wa through the same report as a guard trip.
+// wa through the same report as a guard trip, and shows as an update only
+// when it discarded a held pass.
 module ndb_adapt_update
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
@@ -43,8 +44,9 @@ module ndb_adapt_update
     input logic [Slots-1:0][ 4:0] slot_leak,
     input logic [Slots-1:0][31:0] slot_guard,
 
-    // Cascade roles: trips from update records
+    // Cascade roles: trips from update records, and those that count
     input logic [NumBeam-1:0] trip_valid,
+    input logic [NumBeam-1:0] trip_counted,
 
     // Products and rounding, each value in the stage that uses it
     output logic    [SlotWidth-1:0] mul_slot,
@@ -286,6 +288,7 @@ module ndb_adapt_update
   assign norm_high = {n_high, n_low[AccLow-1:NormShift]};
 
   logic u15_done;
+  logic u15_counted;
   logic u15_trip;
   logic [1:0] u15_beam;
   logic [5:0] u15_num_aux;
@@ -294,10 +297,12 @@ module ndb_adapt_update
   // A trip also waits for the write-back of its own beam that an earlier
   // update record started, which would otherwise write wa after the clear.
   logic [NumBeam-1:0] trip_wait;
+  logic [NumBeam-1:0] trip_count_wait;
   logic [NumBeam-1:0] wb_pending;
   logic wb_done;
   logic trip_any;
   logic [1:0] trip_beam;
+  logic trip_take;
 
   assign wb_done = u_valid[14] && u_tag[14].last;
 
@@ -326,28 +331,39 @@ module ndb_adapt_update
     end
   end
 
+  assign trip_take = !wb_done && trip_any;
+
+  // Two trips of one beam before the first is taken give one report, which
+  // counts when either of them does
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      u15_done  <= 1'b0;
-      trip_wait <= '0;
+      u15_done        <= 1'b0;
+      trip_wait       <= '0;
+      trip_count_wait <= '0;
     end else begin
       u15_done <= wb_done || trip_any;
       for (int beam = 0; beam < NumBeam; beam++) begin
+        logic taken;
+        taken = trip_take && trip_beam == 2'(beam);
         if (trip_valid[beam]) begin
-          trip_wait[beam] <= 1'b1;
-        end else if (!wb_done && trip_any && trip_beam == 2'(beam)) begin
-          trip_wait[beam] <= 1'b0;
+          trip_wait[beam]       <= 1'b1;
+          trip_count_wait[beam] <= trip_counted[beam] || (trip_count_wait[beam] && !taken);
+        end else if (taken) begin
+          trip_wait[beam]       <= 1'b0;
+          trip_count_wait[beam] <= 1'b0;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wb_done || !trip_any) begin
+    if (!trip_take) begin
+      u15_counted <= 1'b1;
       u15_trip    <= !cascade && 64'(norm_high) > 64'(u_tag[14].guard);
       u15_beam    <= u_tag[14].beam;
       u15_num_aux <= u_tag[14].num_aux;
     end else begin
+      u15_counted <= trip_count_wait[BeamIndexWidth'(trip_beam)];
       u15_trip    <= 1'b1;
       u15_beam    <= trip_beam;
       u15_num_aux <= '0;
@@ -394,7 +410,7 @@ module ndb_adapt_update
     if (!rst_n || flush) begin
       update_valid <= 1'b0;
     end else begin
-      update_valid <= u15_done;
+      update_valid <= u15_done && u15_counted;
     end
   end
 

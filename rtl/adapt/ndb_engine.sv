@@ -86,8 +86,8 @@ module ndb_engine
   logic late_update;
   logic hold_expired;
   adapt_stat_t status_stat;
-  logic held_write;
-  logic [1:0] held_write_beam;
+  logic guard_write;
+  logic [1:0] guard_write_beam;
   logic status_traj_valid;
   logic [1:0] status_traj_beam;
   logic [31:0] status_traj_count;
@@ -107,6 +107,11 @@ module ndb_engine
   logic                                  commit_done_commit;
   logic                                  commit_done_guard;
   logic                                  commit_idle;
+
+  // Commit reports to the sequencer
+  logic                                  seq_done;
+  logic   [        1:0]                  seq_done_beam;
+  logic                                  seq_done_guard;
 
   logic   [NumBeam-1:0]                  frozen;
   logic   [NumBeam-1:0]                  page_sel;
@@ -157,9 +162,9 @@ module ndb_engine
       .rd_word          (rd_word),
       .rd_data          (rd_data),
       .page             (page_bus.engine),
-      .commit_done      (commit_done),
-      .commit_done_beam (commit_done_beam),
-      .commit_done_guard(commit_done_guard),
+      .commit_done      (seq_done),
+      .commit_done_beam (seq_done_beam),
+      .commit_done_guard(seq_done_guard),
       .commit_idle      (commit_idle),
       .frozen           (frozen),
       .page_sel         (page_sel),
@@ -232,17 +237,24 @@ module ndb_engine
       .NumElem(NumElem),
       .NumBeam(NumBeam)
   ) u_commit_hold (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .soft_rst     (soft_rst),
-      .capture_valid(cascade && commit_done && !commit_done_guard),
-      .capture_beam (commit_done_beam),
-      .write_req    (commit_write),
-      .write_now    (held_write),
-      .write_beam   (held_write_beam),
-      .formed       (formed_bus),
-      .commit       (commit)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .soft_rst        (soft_rst),
+      .cascade         (cascade),
+      .capture_valid   (cascade && commit_done && !commit_done_guard),
+      .capture_beam    (commit_done_beam),
+      .write_req       (commit_write),
+      .guard_write     (guard_write),
+      .guard_write_beam(guard_write_beam),
+      .formed          (formed_bus),
+      .commit          (commit)
   );
+
+  // The sequencer only takes the guard reports. In cascade roles a guard
+  // commit can wait behind a held commit, and the beam freezes at its write.
+  assign seq_done       = cascade ? guard_write : commit_done;
+  assign seq_done_beam  = cascade ? guard_write_beam : commit_done_beam;
+  assign seq_done_guard = cascade || commit_done_guard;
 
   // Trajectory record select and status
   ndb_engine_status #(
@@ -277,17 +289,18 @@ module ndb_engine
     stat.hold_timeout = hold_expired;
   end
 
-  // A held commit offers its record when it is written, with the count and
-  // index of its pass, which is still the beam's latest
-  logic held_record;
-  assign held_record = cascade && !cfg.traj_per_update && held_write;
+  // In cascade roles a commit offers its record when it is written, with the
+  // count and index of its pass, which is still the beam's latest. That holds
+  // for a guard commit that waited as well.
+  logic commit_record;
+  assign commit_record = cascade && !cfg.traj_per_update;
 
   always_comb begin
-    if (held_record) begin
-      traj.valid        = 1'b1;
-      traj.beam         = held_write_beam;
-      traj.update_count = pass_count[BeamIndexWidth'(held_write_beam)];
-      traj.index        = pass_index[BeamIndexWidth'(held_write_beam)];
+    if (commit_record) begin
+      traj.valid        = commit.valid;
+      traj.beam         = commit.beam;
+      traj.update_count = pass_count[BeamIndexWidth'(commit.beam)];
+      traj.index        = pass_index[BeamIndexWidth'(commit.beam)];
       traj.weight       = commit.weight;
     end else begin
       traj.valid        = status_traj_valid;
