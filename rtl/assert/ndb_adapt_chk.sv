@@ -1,4 +1,4 @@
-// Checks on the adaptation cluster: buffers, commits, freeze and pages
+// Checks on the adaptation cluster: buffers, commits, freeze, pages and held passes
 module ndb_adapt_chk
   import ndb_pkg::*;
 #(
@@ -36,7 +36,20 @@ module ndb_adapt_chk
     input logic                    mem_req,
     input logic                    mem_write,
     input logic [       17:0]      mem_addr,
-    input logic                    mem_done
+    input logic                    mem_done,
+    // Cascade roles: pass records, held passes and their update records, and
+    // the update reports behind AD_UPDATE_CNT
+    input logic                    cascade,
+    input logic                    contrib_valid,
+    input logic [        1:0]      contrib_beam,
+    input logic                    contrib_void,
+    input logic [NumBeam-1:0]      held,
+    input logic [NumBeam-1:0]      held_commit,
+    input logic [NumBeam-1:0]      hold_applied,
+    input logic [NumBeam-1:0]      hold_release,
+    input logic [NumBeam-1:0]      hold_trip,
+    input logic                    update_valid,
+    input logic [        1:0]      update_beam
 );
 
   localparam int unsigned CommitLatency = 6;
@@ -108,8 +121,97 @@ module ndb_adapt_chk
   assert property ($rose(page_cmd) |-> ##[1:PageCmdBound] mem_done)
   else $error("ndb_adapt_chk: PAGE_CMD not done within %0d clocks", PageCmdBound);
 
+  // Held commits are written in the clock of their A, one per clock
+  a_held_commit_one :
+  assert property ($onehot0(held_commit))
+  else $error("ndb_adapt_chk: held commits of beams %b in one clock", held_commit);
+
+  a_held_commit_at_apply :
+  assert property (held_commit != '0 |-> write_valid
+      && held_commit[BeamIndexWidth'(write_beam)])
+  else $error("ndb_adapt_chk: held commit of beams %b not written in the clock of its A",
+              held_commit);
+
+  // A frozen beam holds no pass and sends no pass record
+  a_held_unfrozen :
+  assert property ((held & frozen) == '0)
+  else $error("ndb_adapt_chk: frozen beams %b hold a pass", held & frozen);
+
+  a_pass_record_unfrozen :
+  assert property (contrib_valid && !contrib_void |-> !frozen[BeamIndexWidth'(contrib_beam)])
+  else $error("ndb_adapt_chk: pass record of frozen beam %0d", contrib_beam);
+
+  // From the clock after a trip's A until the next thaw the beam sends no
+  // pass record, as its running passes are abandoned and no new one starts
+  logic [NumBeam-1:0] pass_barred;
+  logic [NumBeam-1:0] frozen_q;
+
+  always_ff @(posedge clk) begin
+    frozen_q <= frozen;
+    if (!rst_n || soft_rst) begin
+      pass_barred <= '0;
+    end else begin
+      for (int beam = 0; beam < NumBeam; beam++) begin
+        if (hold_trip[beam]) begin
+          pass_barred[beam] <= 1'b1;
+        end else if (frozen_q[beam] && !frozen[beam]) begin
+          pass_barred[beam] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_trip_abandons :
+  assert property (contrib_valid && !contrib_void |-> !pass_barred[BeamIndexWidth'(contrib_beam)])
+  else $error("ndb_adapt_chk: pass record of beam %0d after its trip", contrib_beam);
+
+  // Update reports in cascade roles: one per applied update and one per trip
+  // that discards a held pass, which is one whose pass record has left
+  logic [NumBeam-1:0] pass_left;
+  logic [NumBeam-1:0][1:0] reports_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      pass_left    <= '0;
+      reports_owed <= '0;
+    end else begin
+      for (int beam = 0; beam < NumBeam; beam++) begin
+        logic record_left;
+        logic discarded;
+        logic reported;
+        record_left = contrib_valid && !contrib_void && 32'(contrib_beam) == beam;
+        discarded = hold_trip[beam] && (pass_left[beam] || record_left);
+        reported = update_valid && 32'(update_beam) == beam;
+        if (hold_applied[beam] || hold_release[beam] || hold_trip[beam]) begin
+          pass_left[beam] <= 1'b0;
+        end else if (record_left) begin
+          pass_left[beam] <= 1'b1;
+        end
+        reports_owed[beam] <= reports_owed[beam] + 2'(hold_applied[beam]) + 2'(discarded)
+            - 2'(reported);
+      end
+    end
+  end
+
+  a_update_owed :
+  assert property (cascade && update_valid |-> reports_owed[BeamIndexWidth'(update_beam)] != '0)
+  else $error("ndb_adapt_chk: update report of beam %0d with no update applied or pass discarded",
+              update_beam);
+
+  for (genvar beam = 0; beam < NumBeam; beam++) begin : g_owed
+    a_update_owed_bound :
+    assert property (cascade |-> reports_owed[beam] <= 2'd1)
+    else $error("ndb_adapt_chk: beam %0d owes %0d update reports", beam, reports_owed[beam]);
+  end
+
   c_commit :
   cover property (write_valid);
+
+  c_held_commit :
+  cover property (held_commit != '0);
+
+  c_trip_discards :
+  cover property (cascade && hold_trip != '0 && (hold_trip & pass_left) != '0);
 
   c_page_cmd :
   cover property (page_cmd && mem_done);

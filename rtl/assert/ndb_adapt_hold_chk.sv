@@ -12,7 +12,8 @@ module ndb_adapt_hold_chk #(
     input logic               wb_valid,
     input logic [        1:0] wb_beam,
     input logic [NumBeam-1:0] applied,
-    input logic [NumBeam-1:0] commit_write
+    input logic [NumBeam-1:0] commit_write,
+    input logic [NumBeam-1:0] trip_valid
 );
 
   localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
@@ -52,6 +53,12 @@ module ndb_adapt_hold_chk #(
     a_commit_applied :
     assert property (commit_write[beam] |-> applied[beam])
     else $error("ndb_adapt_hold_chk: held commit of beam %0d written without its update", beam);
+
+    // A trip leaves no key, also none of a pass that started in the clock of
+    // A and registers its key two clocks later
+    a_trip_clears_keys :
+    assert property (trip_valid[beam] |-> !held[beam] ##1 !held[beam] ##1 !held[beam])
+    else $error("ndb_adapt_hold_chk: key of beam %0d held after its trip", beam);
   end
 
   // Every write-back belongs to a held pass applied in that clock

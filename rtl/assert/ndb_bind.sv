@@ -365,7 +365,18 @@ bind ndb_engine ndb_adapt_chk #(
     .mem_req       (mem.req),
     .mem_write     (mem.write),
     .mem_addr      (mem.addr),
-    .mem_done      (mem.done)
+    .mem_done      (mem.done),
+    .cascade       (cascade),
+    .contrib_valid (contrib_valid),
+    .contrib_beam  (contrib.beam),
+    .contrib_void  (contrib.is_void),
+    .held          (u_adapt.u_hold.held),
+    .held_commit   (commit_write),
+    .hold_applied  (u_adapt.hold_applied),
+    .hold_release  (u_adapt.hold_release),
+    .hold_trip     (u_adapt.hold_trip),
+    .update_valid  (update_valid),
+    .update_beam   (update_beam)
 );
 
 bind ndb_adapt_contrib ndb_adapt_contrib_chk #(
@@ -391,7 +402,8 @@ bind ndb_adapt_hold ndb_adapt_hold_chk #(
     .wb_valid    (wb_valid),
     .wb_beam     (wb_beam),
     .applied     (applied),
-    .commit_write(commit_write)
+    .commit_write(commit_write),
+    .trip_valid  (trip_valid)
 );
 
 bind ndb_covariance ndb_covariance_chk #(
