@@ -186,6 +186,10 @@ void ndb_em_chain_update(int beam, int *fields) {
   fields[8] = update->g_im;
 }
 
+void ndb_em_chain_stale_trip(int beam) {
+  if (chain) ndb_cascade_adapt_stale_trip(chain, beam);
+}
+
 int ndb_em_chain_held(int beam) {
   ndb_cascade_trace trace;
   if (!chain) return 0;

@@ -108,6 +108,16 @@ package ndb_engine_env_pkg;
     longint deliver_cycle[$];
     int contribs_checked;
 
+    // An update record the test sends itself, ahead of the model's, and the
+    // apply index of a model record set as a gap after the one before it
+    bit inject_pending;
+    ndb_cascade_pkg::update_t inject_update;
+    index_t inject_apply;
+    int apply_gap[NumBeam];
+    index_t last_apply;
+    index_t held_apply[NumBeam][$];
+    int held_commits_timed;
+
     int update_count[NumBeam];
     int stat_update_count[NumBeam];
     int stat_commit_count[NumBeam];
@@ -161,6 +171,10 @@ package ndb_engine_env_pkg;
       event_chips = 0;
       update_delay = 40;
       contribs_checked = 0;
+      inject_pending = 1'b0;
+      last_apply = '0;
+      held_commits_timed = 0;
+      for (int b = 0; b < NumBeam; b++) apply_gap[b] = -1;
       send_dropped = 1'b0;
       send_late_beams = 0;
       stimulus_digest = DigestStart;
@@ -208,6 +222,7 @@ package ndb_engine_env_pkg;
           end
 
           if (commit.valid) begin
+            if (first_role) check_commit_index(int'(commit.beam));
             board.check_commit(int'(commit.beam), commit.swap, commit.weight, cycle);
             last_activity = cycle;
             if (!commit.owned[commit.beam]) begin
@@ -469,6 +484,7 @@ package ndb_engine_env_pkg;
         stat_commit_count[b] = 0;
         stat_trip_count[b] = 0;
         trip_extra[b] = 0;
+        held_apply[b].delete();
         last_update_cycle[b] = -1;
         update_gap_max[b] = 0;
       end
@@ -996,8 +1012,9 @@ package ndb_engine_env_pkg;
     // sets TRIPPED but runs no guard commit. A clear-wa also ends the mark.
     // The chain model has no marks. The test gives it the soft reset's clears
     // as clear-wa events and freezes the marked beams there, and it expects
-    // each trip's update (wa = 0) and, for a beam that adapted, its guard
-    // commit (w = word 0 of the beam's page, as the test wrote it) itself.
+    // for a beam that adapted the guard commit (w = word 0 of the beam's
+    // page, as the test wrote it) itself. A marked beam holds no pass, so no
+    // trip shows an update.
     task test_cascade_mark();
       int x_re[64];
       int x_im[64];
@@ -1141,25 +1158,19 @@ package ndb_engine_env_pkg;
       end
     endfunction
 
-    // A trip the chain model does not give: an update with wa = 0 and, on a
-    // beam that adapted, the guard commit of word 0, swapped
+    // A trip the chain model does not give: on a beam that adapted, the guard
+    // commit of word 0, swapped. A marked beam holds no pass, so its trip
+    // shows no update.
     function void expect_mark_trip(input int beam, input int page, input bit with_guard,
                                    input int w_re[64], input int w_im[64]);
-      record_t update;
       record_t guard;
-      update = '{default: 0};
       guard = '{default: 0};
-      update.kind = KindUpdate;
-      update.beam = beam;
-      update.tripped = 1;
-      update.num_aux = setting[beam].num_aux;
       guard.kind = KindCommit;
       guard.beam = beam;
       guard.guard = 1;
       guard.swap = 1;
       guard.w_re = w_re;
       guard.w_im = w_im;
-      board.update_queue[beam].push_back(update);
       if (with_guard) board.commit_queue[beam].push_back(guard);
       trip_extra[beam]++;
     endfunction
@@ -1208,13 +1219,26 @@ package ndb_engine_env_pkg;
     endfunction
 
     // Below the last role: each contribution record is checked, and its
-    // update record goes back update_delay clocks later
+    // update record goes back update_delay clocks later. A held commit must
+    // be written in the clock of its A, which the monitor checks.
     function void first_role_records();
       tb.ext_update_valid = 1'b0;
-      if (deliver_cycle.size() != 0 && deliver_cycle[0] <= cycle) begin
+      if (inject_pending) begin
         tb.ext_update_valid = 1'b1;
-        tb.ext_update = deliver_update.pop_front();
-        tb.ext_update_apply = tb.index + index_t'(2 * 96);
+        tb.ext_update = inject_update;
+        tb.ext_update_apply = inject_apply;
+        inject_pending = 1'b0;
+      end else if (deliver_cycle.size() != 0 && deliver_cycle[0] <= cycle) begin
+        ndb_cascade_pkg::update_t reply;
+        index_t apply;
+        reply = deliver_update.pop_front();
+        apply = tb.index + index_t'(2 * 96);
+        if (apply_gap[reply.beam] >= 0) apply = last_apply + index_t'(2 * apply_gap[reply.beam]);
+        tb.ext_update_valid = 1'b1;
+        tb.ext_update = reply;
+        tb.ext_update_apply = apply;
+        last_apply = apply;
+        if (reply.commit && !reply.trip && !reply.is_void) held_apply[reply.beam].push_back(apply);
         void'(deliver_cycle.pop_front());
       end
       if (!tb.contrib_valid) return;
@@ -1333,6 +1357,179 @@ package ndb_engine_env_pkg;
       end
       $display("%0d contribution records checked, %0d dropped snapshots, %0d freezes of one chip",
                contribs_checked, dropped_snapshots, chip_freezes);
+      if (expect_contrib.size() != 0) begin
+        board.error($sformatf("%0d contribution records missing", expect_contrib.size()));
+      end
+      check_commit_records();
+    endtask
+
+    // A commit that the model does not mark as a guard commit is the held
+    // commit of the oldest update record with COMMIT of its beam
+    function void check_commit_index(int beam);
+      if (board.commit_queue[beam].size() == 0 || board.commit_queue[beam][0].guard != 0) return;
+      if (held_apply[beam].size() == 0) begin
+        board.error($sformatf("cycle %0d: held commit of beam %0d without its update record", cycle,
+                              beam));
+        return;
+      end
+      if (tb.index != held_apply[beam][0]) begin
+        board.error($sformatf("cycle %0d: held commit of beam %0d written at index %0d, its A is %0d",
+                              cycle, beam, tb.index, held_apply[beam][0]));
+      end
+      held_commits_timed++;
+      void'(held_apply[beam].pop_front());
+    endfunction
+
+    // Engine in the first role with the model's chain of two chips, as in
+    // cascade_first, beams 0 to 2 at L = 1 and beam 3 at L = 63. Before a
+    // snapshot the next chip returns a stale trip request for beam 3 (a TRIP
+    // with an old key) whose A falls 4 to 40 clocks after the snapshot is
+    // offered, so from before beam 3's pass to the middle of it, and in one
+    // more round 200 clocks before the snapshot. In every round the beam
+    // trips with its guard commit, holds no pass, counts no update and sends
+    // a frozen record for the snapshot, as the model gives. A common thaw
+    // restarts the beam after each round.
+    task test_cascade_trip_window();
+      bit rejected;
+      setting_t s;
+      int rounds = 0;
+
+      ndb_em_chain(2);
+      reset_dut();
+      tb.role = ndb_cascade_pkg::RoleFirst;
+      chain_mode = 1'b1;
+      first_role = 1'b1;
+      traj_with_commit = 1'b1;
+      update_delay = 20;
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int w = 0; w < 64; w++) write_random_word(b, 0, w, rand_range(12, 16), 1'b1, rejected);
+        s = default_setting();
+        s.num_aux = b == 3 ? 63 : 1;
+        s.commit_period = 1;
+        s.guard = -1;
+        apply_setting(b, s);
+      end
+      tick(2);
+      send_all(RUN_THAW, 1'b1, 1'b0);
+
+      trip_window_round(-200);
+      rounds++;
+      for (int lead = 4; lead <= 40; lead++) begin
+        trip_window_round(lead);
+        rounds++;
+      end
+      wait_idle();
+      check_status("end");
+      $display("%0d trips, %0d contribution records checked, %0d held commits at their A", rounds,
+               contribs_checked, held_commits_timed);
+      if (expect_contrib.size() != 0) begin
+        board.error($sformatf("%0d contribution records missing", expect_contrib.size()));
+      end
+      check_commit_records();
+    endtask
+
+    // One round: three snapshots to bring beam 3's updates up to date, the
+    // stale trip with A lead clocks after the next snapshot is offered, and
+    // the common thaw
+    task trip_window_round(input int lead);
+      int x_re[64];
+      int x_im[64];
+      ectl_t ops[NumBeam];
+      for (int n = 0; n < 3; n++) begin
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        drain_records();
+      end
+      wait_idle();
+      check_status($sformatf("before the trip at %0d clocks", lead));
+
+      ndb_em_chain_stale_trip(3);
+      board.collect();
+      inject_update = '0;
+      inject_update.beam = 2'd3;
+      inject_update.trip = 1'b1;
+      inject_update.snap = 28'(index_next - 64'(4 * SnapshotClocks));
+      inject_apply = tb.index + index_t'(2 * (lead < 0 ? 8 : lead));
+      inject_pending = 1'b1;
+      if (lead < 0) tick(8 - lead);
+      random_snapshot(x_re, x_im);
+      send_snapshot(x_re, x_im);
+      drain_records();
+      wait_idle();
+      check_status($sformatf("after the trip at %0d clocks", lead));
+      if (!tb.stat.frozen[3] || !tb.stat.tripped[3]) begin
+        board.error($sformatf("beam 3 not frozen and tripped after the trip at %0d clocks", lead));
+      end
+
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+      ops[3] = make_op(RUN_THAW, 1'b1, 1'b0);
+      send_events(4'b1000, ops);
+    endtask
+
+    // Engine in the first role with the model's chain of two chips, every
+    // beam at L = 3 and committing on every update. For one snapshot the
+    // other chip has beam 0 frozen, so beam 0 trips, and the update record of
+    // beam 1 applies g clocks after beam 0's trip, g from 6 to 20, so that
+    // the guard commit of beam 0 meets beam 1's held commit. Beams 2 and 3
+    // apply 8 clocks apart after that. Every held commit must be written in
+    // the clock of its A (first_role_records), and each trip is followed by
+    // a common thaw.
+    task test_cascade_commit_at_apply();
+      int x_re[64];
+      int x_im[64];
+      bit rejected;
+      setting_t s;
+      ectl_t ops[NumBeam];
+
+      ndb_em_chain(2);
+      reset_dut();
+      tb.role = ndb_cascade_pkg::RoleFirst;
+      chain_mode = 1'b1;
+      first_role = 1'b1;
+      traj_with_commit = 1'b1;
+      update_delay = 20;
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int w = 0; w < 4; w++) write_random_word(b, 0, w, rand_range(12, 16), 1'b1, rejected);
+        s = default_setting();
+        s.num_aux = 3;
+        s.commit_period = 0;
+        s.guard = -1;
+        apply_setting(b, s);
+      end
+      tick(2);
+      send_all(RUN_THAW, 1'b1, 1'b0);
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+      ops[0] = make_op(RUN_THAW, 1'b1, 1'b0);
+
+      for (int gap = 6; gap <= 20; gap++) begin
+        for (int n = 0; n < 3; n++) begin
+          random_snapshot(x_re, x_im);
+          send_snapshot(x_re, x_im);
+          drain_records();
+        end
+        wait_idle();
+        check_status($sformatf("before the trip with beam 1 %0d clocks later", gap));
+
+        ndb_em_chain_event(2, 0, int'(RUN_FREEZE), 0, 0);
+        apply_gap[1] = gap;
+        apply_gap[2] = 8;
+        apply_gap[3] = 8;
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        drain_records();
+        for (int b = 0; b < NumBeam; b++) apply_gap[b] = -1;
+        wait_idle();
+        check_status($sformatf("after the trip with beam 1 %0d clocks later", gap));
+        if (!tb.stat.frozen[0] || !tb.stat.tripped[0]) begin
+          board.error($sformatf("beam 0 not frozen and tripped with beam 1 %0d clocks later", gap));
+        end
+
+        send_events(4'b0001, ops);
+      end
+      wait_idle();
+      check_status("end");
+      $display("%0d contribution records checked, %0d held commits at their A", contribs_checked,
+               held_commits_timed);
       if (expect_contrib.size() != 0) begin
         board.error($sformatf("%0d contribution records missing", expect_contrib.size()));
       end
@@ -2470,6 +2667,8 @@ package ndb_engine_env_pkg;
         "cascade_mark": test_cascade_mark();
         "cascade_first": test_cascade_first(ndb_cascade_pkg::RoleFirst);
         "cascade_middle": test_cascade_first(ndb_cascade_pkg::RoleMiddle);
+        "cascade_trip_window": test_cascade_trip_window();
+        "cascade_commit_at_apply": test_cascade_commit_at_apply();
         default: board.error($sformatf("unknown test %s", test_name));
       endcase
       finish_test();

@@ -48,6 +48,7 @@ package ndb_engine_tb_pkg;
     output int fields[9]
   );
   import "DPI-C" function int ndb_em_chain_held(input int beam);
+  import "DPI-C" function void ndb_em_chain_stale_trip(input int beam);
 
   localparam int LoopNormal = 0;
   localparam int LoopLate = 1;

@@ -118,6 +118,9 @@ void ndb_cascade_adapt_snapshot(ndb_cascade_adapt *model, uint64_t index,
                                 const int32_t *const *x_re, const int32_t *const *x_im,
                                 const ndb_cascade_faults *faults);
 
+/* A stale trip request popped alone by a merge between snapshots, applied on every chip */
+void ndb_cascade_adapt_stale_trip(ndb_cascade_adapt *model, int beam);
+
 /* Results */
 int ndb_cascade_adapt_pop(ndb_cascade_adapt *model, int chip, ndb_engine_record *record);
 void ndb_cascade_adapt_trace(const ndb_cascade_adapt *model, int beam, ndb_cascade_trace *trace);
