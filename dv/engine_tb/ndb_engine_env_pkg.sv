@@ -1095,6 +1095,7 @@ package ndb_engine_env_pkg;
       random_snapshot(x_re, x_im);
       send_snapshot(x_re, x_im);
       wait_idle();
+      wait_mark_trips();
       for (int b = 0; b < NumBeam; b++) begin
         if (marked_run[b] && !(tb.stat.frozen[b] && tb.stat.tripped[b])) begin
           board.error($sformatf("beam %0d not frozen and tripped after its trip request", b));
@@ -1117,6 +1118,7 @@ package ndb_engine_env_pkg;
       random_snapshot(x_re, x_im);
       send_snapshot(x_re, x_im);
       wait_idle();
+      wait_mark_trips();
       for (int b = 0; b < NumBeam; b++) begin
         if (!(tb.stat.frozen[b] && tb.stat.tripped[b])) begin
           board.error($sformatf("frozen beam %0d not tripped after its trip request", b));
@@ -1144,6 +1146,26 @@ package ndb_engine_env_pkg;
                  board.updates_seen[b], board.commits_seen[b], trip_extra[b]);
       end
       check_commit_records();
+    endtask
+
+    // A trip of a frozen or marked beam shows no update and, on a frozen beam,
+    // no commit, so idle outputs do not show that it is done. The trip
+    // pulses do.
+    task wait_mark_trips();
+      int frozen, page, tripped, acquiring, updates, commits, trips;
+      longint start = cycle;
+      for (int b = 0; b < NumBeam; b++) begin
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        while (stat_trip_count[b] < trips + trip_extra[b]) begin
+          @(negedge tb.clk);
+          if (cycle - start > longint'(StallLimit)) begin
+            board.error($sformatf("beam %0d shows %0d trip pulses after %0d clocks, expected %0d",
+                                  b, stat_trip_count[b], StallLimit, trips + trip_extra[b]));
+            return;
+          end
+        end
+      end
+      tick(64);
     endtask
 
     // One trajectory record per commit, the model having none of its own
