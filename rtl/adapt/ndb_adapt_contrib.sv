@@ -5,9 +5,9 @@
 // the step stage hands over in pass order. Every other kind leaves as soon as
 // it reaches the head, and records leave at most once every 8 clocks, the
 // time a record takes on the link. A trip that acts on a beam abandons the
-// beam's passes whose records have not left by the clock of A, also one whose
-// record the sequencer pushes in that clock or the next, and their snapshots
-// get frozen records.
+// beam's passes whose records have not left before the clock of A, also one
+// whose record the sequencer pushes in that clock or the next, and their
+// snapshots get frozen records.
 module ndb_adapt_contrib
   import ndb_pkg::*;
   import ndb_adapt_pkg::*;
