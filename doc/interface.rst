@@ -1137,8 +1137,10 @@ Link ports
 The links are flat ports of ``ndb_top``, synchronous to ``clk``. They have no
 backpressure and no handshake. Serializers and board lie outside the block and
 add a fixed latency of up to 16 clocks per hop with no loss while the link is
-up. Every output is driven by a flop. In the standalone role, during ``rst_n``
-and during a soft reset every link output is zero.
+up. Every output is driven by a flop, and changes only on a rising edge of
+``clk``, also when ``rst_n`` is asserted between two edges. In the standalone
+role, during ``rst_n`` (from the edge given in Reset and soft reset below) and
+during a soft reset every link output is zero.
 
 .. list-table::
    :header-rows: 1
@@ -1924,9 +1926,12 @@ Reset and soft reset
 ``CAS_LAG``, ``CAS_OFFSET``, ``CAS_STATUS``, the cascade counters, the
 alignment RAM pointers, the elastic buffer and the record path (sequence
 state, records being received or sent, both record FIFOs with the key of the
-last pop, and the update queue). Its
-link outputs are zero from the assertion of ``rst_n`` until firmware sets a
-role in a soft reset and the soft reset ends. While ``rst_n`` is low and in
+last pop, and the update queue). The cascade unit takes the assertion of
+``rst_n`` through two flops. Its link outputs are zero from the third rising
+edge of ``clk`` after the assertion (the fourth when the assertion falls
+inside the setup window of the first edge) until firmware sets a role in a
+soft reset and the soft reset ends. Before that edge they still change only
+on clock edges. While ``rst_n`` is low and in
 the synchronizer's two clocks after its release, the chip takes nothing from
 ``cas_in`` or ``ret_in``.
 
