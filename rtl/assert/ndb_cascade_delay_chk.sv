@@ -22,6 +22,19 @@ module ndb_cascade_delay_chk
     input logic   [ NumBeam-1:0][SamplesPerClk-1:0][1:0][LinkWidth-1:0] out_data
 );
 
+  // The cascade's reset stage takes rst_n on clock edges and starts from an
+  // unknown value, so its rst_n is defined only after a few edges
+  /* verilator lint_off PROCASSINIT */
+  logic [3:0] power_up = 4'b0000;
+  /* verilator lint_on PROCASSINIT */
+  logic       powered;
+
+  always_ff @(posedge clk) begin
+    power_up <= {power_up[2:0], 1'b1};
+  end
+
+  assign powered = power_up[3];
+
   localparam int unsigned HistDepth = 2 ** LagWidth + FixedDelay;
 
   typedef struct packed {
@@ -63,12 +76,12 @@ module ndb_cascade_delay_chk
   end
 
   a_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       enable && !soft_rst && settled_q >= delay |-> out_valid == expected.valid)
   else $error("ndb_cascade_delay_chk: delayed valid %0b, expected %0b", out_valid, expected.valid);
 
   a_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       enable && !soft_rst && settled_q >= delay && expected.valid |->
       out_frame == expected.frame && out_index == expected.index &&
       out_data[0][0][0] == expected.first &&
@@ -79,7 +92,7 @@ module ndb_cascade_delay_chk
     );
 
   a_index_runs :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       enable && !soft_rst && settled_q >= delay |-> out_index == expected.index)
   else
     $error(
@@ -90,13 +103,13 @@ module ndb_cascade_delay_chk
     );
 
   a_quiet_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !enable && $past(!enable, 4) |-> !out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) !enable && $past(!enable, 4) |-> !out_valid)
   else $error("ndb_cascade_delay_chk: beat out of a disabled delay");
 
   c_lag_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) enable && lag == '0 && out_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !powered) enable && lag == '0 && out_valid);
 
   c_lag_max :
-  cover property (@(posedge clk) disable iff (!rst_n) enable && lag == '1 && out_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !powered) enable && lag == '1 && out_valid);
 
 endmodule

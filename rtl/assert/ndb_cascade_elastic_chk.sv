@@ -15,6 +15,19 @@ module ndb_cascade_elastic_chk #(
     input logic [   Depth-1:0] full
 );
 
+  // The cascade's reset stage takes rst_n on clock edges and starts from an
+  // unknown value, so its rst_n is defined only after a few edges
+  /* verilator lint_off PROCASSINIT */
+  logic [3:0] power_up = 4'b0000;
+  /* verilator lint_on PROCASSINIT */
+  logic       powered;
+
+  always_ff @(posedge clk) begin
+    power_up <= {power_up[2:0], 1'b1};
+  end
+
+  assign powered = power_up[3];
+
   // Shadow of the stored keys
   logic [Depth-1:0]               shadow_full_q;
   logic [Depth-1:0][KeyWidth-1:0] shadow_key_q;
@@ -32,7 +45,7 @@ module ndb_cascade_elastic_chk #(
   end
 
   a_keys_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) !$isunknown(
       {write, read_key}
   ) && (!write || !$isunknown(
       write_key
@@ -40,28 +53,28 @@ module ndb_cascade_elastic_chk #(
   else $error("ndb_cascade_elastic_chk: unknown key or write");
 
   a_full :
-  assert property (@(posedge clk) disable iff (!rst_n) full == shadow_full_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) full == shadow_full_q)
   else $error("ndb_cascade_elastic_chk: slot occupancy %0h, expected %0h", full, shadow_full_q);
 
   a_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       read_hit == (shadow_full_q[read_key[SlotWidth-1:0]] &&
                    shadow_key_q[read_key[SlotWidth-1:0]] == read_key))
   else $error("ndb_cascade_elastic_chk: hit %0b for key %0h", read_hit, read_key);
 
   a_no_write_in_soft_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_rst |-> !write)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) soft_rst |-> !write)
   else $error("ndb_cascade_elastic_chk: write during soft reset");
 
   c_hit :
-  cover property (@(posedge clk) disable iff (!rst_n) read_hit);
+  cover property (@(posedge clk) disable iff (!rst_n || !powered) read_hit);
 
   c_stale :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !powered)
       shadow_full_q[read_key[SlotWidth-1:0]] && !read_hit);
 
   c_write_read_slot :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !powered)
       write && write_key[SlotWidth-1:0] == read_key[SlotWidth-1:0]);
 
 endmodule

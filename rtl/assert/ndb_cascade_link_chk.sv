@@ -36,6 +36,19 @@ module ndb_cascade_link_chk
     input logic                          down_taken
 );
 
+  // The cascade's reset stage takes rst_n on clock edges and starts from an
+  // unknown value, so its rst_n is defined only after a few edges
+  /* verilator lint_off PROCASSINIT */
+  logic [3:0] power_up = 4'b0000;
+  /* verilator lint_on PROCASSINIT */
+  logic       powered;
+
+  always_ff @(posedge clk) begin
+    power_up <= {power_up[2:0], 1'b1};
+  end
+
+  assign powered = power_up[3];
+
   logic link_quiet;
   logic all_zero;
   logic rst_n_q;
@@ -70,26 +83,26 @@ module ndb_cascade_link_chk
 
   // Quiet link outputs
   a_quiet :
-  assert property (@(posedge clk) link_quiet |-> all_zero)
+  assert property (@(posedge clk) powered && link_quiet |-> all_zero)
   else $error("ndb_cascade_link_chk: link output driven in reset, soft reset or standalone");
 
   a_last_sends_no_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) role == RoleLast && role_held |-> !cas_out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) role == RoleLast && role_held |-> !cas_out_valid)
   else $error("ndb_cascade_link_chk: last chip sent a beat");
 
   a_marker_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) cas_out_marker |-> cas_out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) cas_out_marker |-> cas_out_valid)
   else $error("ndb_cascade_link_chk: marker without a beat");
 
   a_beat_known :
-  assert property (@(posedge clk) disable iff (!rst_n) cas_out_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) cas_out_valid |-> !$isunknown(
       {cas_out_marker, cas_out_index, cas_out_data}
   ))
   else $error("ndb_cascade_link_chk: unknown value on a sent beat");
 
   // A first chip sends every local beat one clock after the combiner
   a_first_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) role == RoleFirst && !soft_rst && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) role == RoleFirst && !soft_rst && $past(
       role == RoleFirst && !soft_rst && rst_n
   ) |-> cas_out_valid == $past(
       part_valid
@@ -102,7 +115,7 @@ module ndb_cascade_link_chk
 
   // Sent indices run with the clock
   a_index_step :
-  assert property (@(posedge clk) disable iff (!rst_n) cas_out_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) cas_out_valid && $past(
       cas_out_valid && !soft_rst
   ) |-> cas_out_index == $past(
       cas_out_index
@@ -112,12 +125,12 @@ module ndb_cascade_link_chk
   // Record words. A middle chip forwards return-link words one clock later
   // with their sequence number and START unchanged.
   a_rec_senders :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       (role == RoleStandalone || role == RoleLast) && role_held |-> !cas_out_rec_valid)
   else $error("ndb_cascade_link_chk: record word sent by a chip that is not first or middle");
 
   a_ret_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) role == RoleMiddle && role_held && ret_out_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) role == RoleMiddle && role_held && ret_out_valid |->
       $past(
       ret_in_valid
   ) && ret_out_rec[RecWidth-1:RecStartBit] == $past(
@@ -126,13 +139,13 @@ module ndb_cascade_link_chk
   else $error("ndb_cascade_link_chk: return-link word sent by a middle chip without its input");
 
   a_ret_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       (role == RoleFirst || role == RoleStandalone) && role_held |-> !ret_out_valid)
   else $error("ndb_cascade_link_chk: return-link word sent by a first or standalone chip");
 
   // The incomplete flag belongs to receiving roles
   a_incomplete_role :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       out_incomplete |-> out_valid && (role == RoleMiddle || role == RoleLast))
   else $error("ndb_cascade_link_chk: incomplete beat outside a receiving role");
 
@@ -146,12 +159,12 @@ module ndb_cascade_link_chk
       stat.incomplete || stat.rec_err || stat.align_done;
 
   a_first_counts_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       role == RoleFirst && role_steady |-> !receive_counts)
   else $error("ndb_cascade_link_chk: first chip counted a partial-sum link event");
 
   a_standalone_counts_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       role == RoleStandalone && role_steady |-> !receive_counts && !stat.ret_err)
   else $error("ndb_cascade_link_chk: standalone chip counted a link event");
 
@@ -177,7 +190,7 @@ module ndb_cascade_link_chk
   assign aligned_then = stat.aligned || aligned_q;
 
   a_ret_forward_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) window && role == RoleMiddle |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) window && role == RoleMiddle |-> $past(
       ret_out_valid, 2
   ) == ($past(
       ret_in_valid && returns_open, 3
@@ -186,7 +199,7 @@ module ndb_cascade_link_chk
     $error("ndb_cascade_link_chk: return-link word forwarded against the alignment of its clock");
 
   a_rec_take_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       window && (role == RoleMiddle || role == RoleLast) |-> $past(
       down_taken, 3
   ) == ($past(
@@ -195,7 +208,7 @@ module ndb_cascade_link_chk
   else $error("ndb_cascade_link_chk: contribution word taken against the alignment of its clock");
 
   a_ret_send_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) window && role == RoleLast && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) window && role == RoleLast && $past(
       ret_out_valid && ret_out_rec[RecStartBit], 2
   ) |-> aligned_then && $past(
       joined, 3
@@ -203,7 +216,7 @@ module ndb_cascade_link_chk
   else $error("ndb_cascade_link_chk: update record started while the link was unaligned");
 
   c_forward_at_alignment :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !powered)
       window && role == RoleMiddle && stat.aligned && !$past(
       stat.aligned
   ) && $past(
@@ -211,7 +224,7 @@ module ndb_cascade_link_chk
   ));
 
   c_forward_at_loss :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !powered)
       window && role == RoleMiddle && !stat.aligned && $past(
       stat.aligned
   ) && $past(
@@ -219,7 +232,7 @@ module ndb_cascade_link_chk
   ));
 
   c_first_ret_err :
-  cover property (@(posedge clk) disable iff (!rst_n) role == RoleFirst && stat.ret_err);
+  cover property (@(posedge clk) disable iff (!rst_n || !powered) role == RoleFirst && stat.ret_err);
 
   // Record words are checked by ndb_cascade_records_chk
   logic unused_stat;
@@ -237,12 +250,12 @@ module ndb_cascade_link_chk
   };
 
   c_first_beat :
-  cover property (@(posedge clk) disable iff (!rst_n) role == RoleFirst && cas_out_marker);
+  cover property (@(posedge clk) disable iff (!rst_n || !powered) role == RoleFirst && cas_out_marker);
 
   c_middle_beat :
-  cover property (@(posedge clk) disable iff (!rst_n) role == RoleMiddle && cas_out_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !powered) role == RoleMiddle && cas_out_valid);
 
   c_incomplete :
-  cover property (@(posedge clk) disable iff (!rst_n) out_incomplete);
+  cover property (@(posedge clk) disable iff (!rst_n || !powered) out_incomplete);
 
 endmodule

@@ -42,10 +42,23 @@ module ndb_cascade_records_chk
     input logic       [          1:0] last_beam
 );
 
+  // The cascade's reset stage takes rst_n on clock edges and starts from an
+  // unknown value, so its rst_n is defined only after a few edges
+  /* verilator lint_off PROCASSINIT */
+  logic [3:0] power_up = 4'b0000;
+  /* verilator lint_on PROCASSINIT */
+  logic       powered;
+
+  always_ff @(posedge clk) begin
+    power_up <= {power_up[2:0], 1'b1};
+  end
+
+  assign powered = power_up[3];
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n || soft_rst);
+  default disable iff (!rst_n || !powered || soft_rst);
 
   logic sends;
   logic merges;

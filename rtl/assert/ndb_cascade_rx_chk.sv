@@ -33,6 +33,19 @@ module ndb_cascade_rx_chk
     input logic                    align_done
 );
 
+  // The cascade's reset stage takes rst_n on clock edges and starts from an
+  // unknown value, so its rst_n is defined only after a few edges
+  /* verilator lint_off PROCASSINIT */
+  logic [3:0] power_up = 4'b0000;
+  /* verilator lint_on PROCASSINIT */
+  logic       powered;
+
+  always_ff @(posedge clk) begin
+    power_up <= {power_up[2:0], 1'b1};
+  end
+
+  assign powered = power_up[3];
+
   localparam int unsigned Window = 8;
 
   logic sorted;
@@ -48,13 +61,13 @@ module ndb_cascade_rx_chk
   // Every aligned beat has exactly one outcome, and nothing else counts, so
   // no two link errors of the sort fall in one clock
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) sorted |-> ##1 $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n || !powered) sorted |-> ##1 $onehot(
       {$past(stored), late, index_err, marker_lost}
   ))
   else $error("ndb_cascade_rx_chk: aligned beat without exactly one outcome");
 
   a_no_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       !sorted |-> ##1 !late && !index_err && !marker_lost && !$past(
       stored
   ))
@@ -63,12 +76,12 @@ module ndb_cascade_rx_chk
   // A beat that costs the alignment leaves the link unaligned, unless it
   // carried a marker that pairs in the same clock
   a_unaligned_after_loss :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       index_err || marker_lost |-> !aligned || align_done)
   else $error("ndb_cascade_rx_chk: link still aligned after a loss");
 
   a_pairs_again :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       sorted && fits |-> ##1 !(index_err || marker_lost) || align_done)
   else $error("ndb_cascade_rx_chk: lost marker beat not paired in its clock");
 
@@ -86,7 +99,7 @@ module ndb_cascade_rx_chk
   assign unused_tag = ^{write_key[KeyWidth-1:SlotWidth], read_key[KeyWidth-1:SlotWidth]};
 
   a_stored_marker :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       local_valid && read_hit |-> shadow_marker_q[read_key[SlotWidth-1:0]] == local_frame)
   else $error("ndb_cascade_rx_chk: beat added to a local beat with another marker");
 
@@ -103,19 +116,19 @@ module ndb_cascade_rx_chk
   end
 
   a_early_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !powered)
       !soft_rst && clean_q >= 4'(EarlyLead) |-> part_frame == $past(
       early_frame, EarlyLead
   ))
   else $error("ndb_cascade_rx_chk: early frame flag does not lead the combiner output");
 
   c_ahead_stored :
-  cover property (@(posedge clk) disable iff (!rst_n) sorted && ahead && stored);
+  cover property (@(posedge clk) disable iff (!rst_n || !powered) sorted && ahead && stored);
 
   c_ahead_lost :
-  cover property (@(posedge clk) disable iff (!rst_n) sorted && ahead ##1 marker_lost);
+  cover property (@(posedge clk) disable iff (!rst_n || !powered) sorted && ahead ##1 marker_lost);
 
   c_paired_again :
-  cover property (@(posedge clk) disable iff (!rst_n) (index_err || marker_lost) && align_done);
+  cover property (@(posedge clk) disable iff (!rst_n || !powered) (index_err || marker_lost) && align_done);
 
 endmodule
