@@ -1702,6 +1702,135 @@ Open points of these tests
   beats of the same stream. A lane that was not valid in those clocks would
   be recorded wrongly, and no test does that.
 
+Covariance source switch and engine events across a dropped snapshot
+--------------------------------------------------------------------
+
+Two top-level tests in ``dv/tb/ndb_tests_repairs.sv`` were written from the
+Covariance, Snapshots, Pages, Engine control and freeze and Beam schedule
+sections of the specification, without reading the RTL. Both place their
+APB writes by the clock in which the write completes, as the APB master
+reports it, and check that clock.
+
+``cov_source_switch`` runs the estimator in block mode with ``COV_INTERVAL``
+5 and ``LOG2_BLOCK`` 0, so every snapshot is a whole block. For a raw snapshot
+at sample ``n``, at the ingest output in clock ``c``, a ``COV_CFG`` write that
+sets ``SOURCE`` to calibrated and keeps the other fields completes in clock
+``c + k``. Only a soft reset aborts a result pass, so the raw block must still
+give its exact result. The first ``WIN_COV`` read completes in clock ``c + 25``
+and holds the copy. That is after ``F + 1`` (``F = c + 21``) and before
+``c + 27``, the earliest clock at which a calibrated result of the same
+snapshot could latch. The
+test then expects ``HELD`` and ``VALID``, ``COV_INDEX = n`` and all 272 words
+equal to ``ndb_cal_cov_block`` on the raw samples of snapshot ``n``. A case
+whose write or read completes in another clock is tried again on a later
+snapshot, at most four times, and then fails.
+
+``event_compose_dropped`` keeps the engine busy so that one snapshot is
+dropped with an engine-control event on it. Beams 0 and 1 adapt at ``L = 56``,
+so the passes of one snapshot read pages for at least ``2·57`` clocks, and
+beam 0 commits every third pass and leaves acquisition after four updates,
+so a lost clear-wa shows in its commits and in ``AD_STATUS``. Each round
+then runs as follows.
+
+#. Snapshots every 32 clocks from ``s0``. The first two find a free buffer.
+   The third (``s2``, 64 clocks after ``s0``) finds both buffers still owned,
+   because the passes of ``s0`` are still reading their pages, and is
+   dropped.
+#. An event for beam 0, 16 clocks before ``s2``, rides with ``s2`` and so
+   goes on alone.
+#. Between ``s2`` and the next grid snapshot, ``SNAP_INTERVAL`` and
+   ``SNAP_NEXT`` move the next snapshot 1,400 clocks past ``s0``, where the
+   engine is idle again.
+#. A thaw for beam 0, 1 to 40 clocks after ``s2``, and a second event 20
+   clocks after it, while the lone event still waits for the engine to
+   finish ``s0`` and ``s1``.
+#. A ``PAGE_CMD`` write to the thaw's page when only the thaw selects it. It
+   completes after ``c + 11`` of the thaw and before the thaw can be applied,
+   so it must be refused.
+#. After the far snapshot, a thaw without clear-wa where needed and four
+   snapshots at 256 clocks, so the ``wa``, countdown and power of beam 0 show
+   in its commits.
+
+The specification settles the outcome as the three events applied one by one
+in sample order, and the engine model applies them that way. After each
+round and after the four snapshots, ``AD_STATUS``, ``AD_UPDATE_CNT``,
+``AD_COMMIT_CNT``, ``AD_TRIP_CNT`` and ``AD_SWAP_INDEX`` of beams 0 and 1 must
+match the model, and so must the active banks and every beam beat. The
+test also checks the final ``FROZEN`` and ``PAGE`` against the rule directly.
+``SNAP_DROP_CNT`` must be the model's count plus one per round, because the
+model takes every snapshot it is given and the test leaves ``s2`` out of it.
+``LATE_CMD_CNT`` and ``PUSH_REJECT_CNT`` must stay zero and ``EVENT_CNT`` must
+match the model. Seven rounds are fixed (thaw then freeze with clear-wa on
+each event in turn and page changes on each, thaw then keep, and freeze then
+thaw) and seven are drawn from the seed.
+
+Results
+~~~~~~~
+
+The tests were run at full size with the seeds of ``dv/tb/tests.txt``
+through the per-test rule of ``dv/tb/Makefile``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Result
+     - Seen
+   * - ``cov_source_switch``
+     - fail (known)
+     - The first case (``k = 1``) stops the run, because the bound
+       ``a_snapshot_overrun`` of ``ndb_covariance_chk`` fires in clock
+       ``c + 6``. Listed in ``dv/tb/known_fail.txt``
+   * - ``event_compose_dropped``
+     - pass
+     - 14 rounds, one snapshot dropped in each, page lock checked in 7. In
+       all 9 rounds where ``AD_STATUS`` could tell, the thaw had been applied
+       alone before the far snapshot
+
+To see that the checks can fail, wrong expectations were put into a copy of
+``ndb_tests_repairs.sv`` under ``build/``, never into the project's file.
+
+.. list-table:: Deliberate test bugs in a copy of the tests
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Bug
+     - Test
+     - Outcome
+   * - The model is given the pair in the reverse order
+     - ``event_compose_dropped``
+     - caught (status, counters, commits and beam beats)
+   * - The busy drop left out of the expected ``SNAP_DROP_CNT``
+     - ``event_compose_dropped``
+     - caught, from the first round on
+
+In the same copy, ``cov_source_switch`` limited to ``k`` of 6 and more passed,
+with every raw block exact in all 272 words.
+
+Open points of these tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The drop of ``s2`` rests on the passes of ``s0`` needing their snapshot
+  while they read their pages. The specification does not say when the
+  engine lets a buffer go. The counts agree with a single drop per round.
+* The new ``SNAP_INTERVAL`` and ``SNAP_NEXT`` are assumed to act within the
+  16 clocks between their writes and the next grid snapshot, which the
+  specification does not bound.
+* The specification does not say that the former combines two events for one
+  beam. It says the first is sent alone when a second arrives first. Both give
+  the same final state, which is what the test checks. In every round that
+  could show it, the thaw was applied alone, so a snapshot that carries a
+  combined pair was not reached with thaws from 1 to 40 clocks after the drop.
+* The power reload mark of a thaw followed by a freeze cannot be seen at the
+  ports, because only a thaw lets the beam pass again and that thaw sets the
+  mark itself. The rounds that end running (thaw then keep) check the mark
+  through the next commits.
+* ``cov_source_switch`` reads the copy at ``c + 25``. On this testbench's
+  clock count a read that completes in ``c + 22`` (``F + 1``) still showed the
+  previous block with the checker disabled in a copy, for every ``k``, so the
+  clock from which the result shows is not checked.
+
 Multi-chip cascade tests
 ------------------------
 

@@ -7,6 +7,10 @@ class ndb_tests_cov_switch extends ndb_tests_cal;
   localparam int CalCfg = 1 | (SourceCal << CovCfgSourceLsb);
   // Block result pass of the raw source at full size, from the snapshot's ingest clock
   localparam int ResultClocks = 21;
+  // The copy is read three clocks after F + 1, still ahead of the earliest
+  // calibrated result of the same snapshot (c + 27), because a read that
+  // completes in F + 1 on this testbench's clock count sees the block before
+  localparam int ReadSlack = 3;
   localparam int Attempts = 4;
   localparam int NumDelays = 10;
   localparam int Delays[NumDelays] = '{1, 2, 3, 4, 5, 6, 7, 8, 12, 16};
@@ -70,7 +74,7 @@ class ndb_tests_cov_switch extends ndb_tests_cal;
     snap = (now / Step + 3) * Step;
     snap_clock = env.sb.clock_of(snap);
     write_plan = snap_clock + delay;
-    read_plan = snap_clock + ResultClocks + 1;
+    read_plan = snap_clock + ResultClocks + 1 + ReadSlack;
     ndb_log::info($sformatf("%s: raw snapshot %0d at the ingest output in clock %0d", what, snap,
                             snap_clock));
 
