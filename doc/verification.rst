@@ -1804,9 +1804,14 @@ To see that the checks can fail, wrong expectations were put into a copy of
    * - The busy drop left out of the expected ``SNAP_DROP_CNT``
      - ``event_compose_dropped``
      - caught, from the first round on
+   * - The refused ``PAGE_CMD`` write expected to be taken
+     - ``event_compose_dropped``
+     - caught, in every round with the lock check
 
 In the same copy, ``cov_source_switch`` limited to ``k`` of 6 and more passed,
-with every raw block exact in all 272 words.
+with every raw block exact in all 272 words. With the bound checkers turned
+off in the copy, every case from ``k = 1`` to 5 read ``COV_INDEX = n`` but 112
+of the 272 words differed, and the cases from 6 on were exact.
 
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
