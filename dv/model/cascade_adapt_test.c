@@ -581,6 +581,12 @@ static int total_trips(ndb_cascade_adapt *model, int chips) {
   return trips;
 }
 
+static uint32_t updates_of(ndb_cascade_adapt *model, int chip, int beam) {
+  ndb_cascade_status status;
+  ndb_cascade_adapt_status(model, chip, beam, &status);
+  return status.updates;
+}
+
 static void drain(ndb_cascade_adapt *model, int chips) {
   ndb_engine_record record;
   for (int c = 0; c < chips; c++)
@@ -779,7 +785,13 @@ static int test_disagreement(char *detail, size_t size) {
   check(name, "no fault before the first injection", fault_trips, 0);
   drain(model, chips);
 
-  /* the middle chip drops a snapshot the others take */
+  /*
+   * the middle chip drops a snapshot the others take. A trip counts an
+   * update only on the chips whose held pass it discards.
+   */
+  uint32_t updates[NDB_CASCADE_ADAPT_MAX_CHIPS][BEAMS];
+  for (int c = 0; c < chips; c++)
+    for (int b = 0; b < BEAMS; b++) updates[c][b] = updates_of(model, c, b);
   memset(&faults, 0, sizeof faults);
   faults.dropped = 1u << 1;
   run_snapshot(model, chips, &index, &faults, 0);
@@ -787,6 +799,10 @@ static int test_disagreement(char *detail, size_t size) {
     ndb_cascade_adapt_trace(model, b, &trace);
     check(name, "drop on one chip trips", trace.update.trip && trace.update.fault, 1);
     fault_trips += trace.update.fault;
+    for (int c = 0; c < chips; c++) {
+      check(name, c == 1 ? "no update counted without a held pass" : "one update for the held pass",
+            (long long)(updates_of(model, c, b) - updates[c][b]), c == 1 ? 0 : 1);
+    }
   }
   check_tripped(name, model, chips, 0xFu, wd, 0);
   for (int b = 0; b < BEAMS; b++) ndb_cascade_adapt_event(model, ALL_CHIPS, b, NDB_RUN_THAW, 0, 0);
@@ -812,9 +828,11 @@ static int test_disagreement(char *detail, size_t size) {
   ndb_cascade_adapt_event(model, ALL_CHIPS, 2, NDB_RUN_THAW, 0, 0);
   drain(model, chips);
 
-  /* a freeze on the last chip alone */
+  /* a freeze on the last chip alone, whose trip there counts no update */
   ndb_cascade_adapt_event(model, 1u << 2, 1, NDB_RUN_FREEZE, 0, 0);
+  uint32_t frozen_updates = updates_of(model, 2, 1);
   check(name, "frozen disagreement trips", run_snapshot(model, chips, &index, NULL, 1), 1);
+  check(name, "no update counted on the frozen chip", (long long)(updates_of(model, 2, 1) - frozen_updates), 0);
   fault_trips++;
   check_tripped(name, model, chips, 1u << 1, wd, 1u << 2);
   ndb_cascade_adapt_event(model, ALL_CHIPS, 1, NDB_RUN_THAW, 0, 0);

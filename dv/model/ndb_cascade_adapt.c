@@ -422,16 +422,8 @@ static void apply(ndb_cascade_adapt *model, int c, int b, const ndb_update *upda
   pass.d_im = state->d_im;
 
   if (update->trip && state->frozen) {
-    /* a frozen beam's shadow is firmware's: clear and count, no guard commit */
-    ndb_engine_record *record = push_record(model, c);
-    record->kind = NDB_ENGINE_UPDATE;
-    record->beam = b;
-    record->num_aux = aux;
-    record->tripped = 1;
-    record->passes = state->passes;
-    record->pass = pass;
+    /* a frozen beam's shadow is firmware's: clear and count the trip, no guard commit */
     clear_wa(state);
-    state->updates++;
     state->trips++;
     state->tripped = 1;
     state->marked = 0;
@@ -439,14 +431,20 @@ static void apply(ndb_cascade_adapt *model, int c, int b, const ndb_update *upda
   }
 
   if (update->trip) {
-    /* clear, commit wd_c and swap it live, then freeze */
-    ndb_engine_record *record = push_record(model, c);
-    record->kind = NDB_ENGINE_UPDATE;
-    record->beam = b;
-    record->num_aux = aux;
-    record->tripped = 1;
-    record->passes = state->passes;
-    record->pass = pass;
+    /*
+     * clear, commit wd_c and swap it live, then freeze. The trip counts an
+     * update, reported with wa = 0, only for a held pass that it discards.
+     */
+    if (held) {
+      ndb_engine_record *record = push_record(model, c);
+      record->kind = NDB_ENGINE_UPDATE;
+      record->beam = b;
+      record->num_aux = aux;
+      record->tripped = 1;
+      record->passes = state->passes;
+      record->pass = pass;
+      state->updates++;
+    }
     clear_wa(state);
     ndb_engine_record *commit = push_record(model, c);
     ndb_engine_weights(chip->page_re[b][state->page], chip->page_im[b][state->page], ENTRIES, aux,
@@ -457,7 +455,6 @@ static void apply(ndb_cascade_adapt *model, int c, int b, const ndb_update *upda
     commit->guard = 1;
     commit->swap = 1;
     commit->passes = state->passes;
-    state->updates++;
     state->commits++;
     state->trips++;
     state->frozen = 1;
@@ -501,6 +498,27 @@ static void apply(ndb_cascade_adapt *model, int c, int b, const ndb_update *upda
   record->pass = pass;
   memcpy(record->wa_re, new_re, sizeof(int32_t) * (size_t)aux);
   memcpy(record->wa_im, new_im, sizeof(int32_t) * (size_t)aux);
+}
+
+/*
+ * A TRIP update record taken between snapshots on the chips of a mask, as
+ * the merge forms it from a stale trip request. No chip holds a pass then,
+ * and the last chip decided it on a trip request.
+ */
+void ndb_cascade_adapt_trip(ndb_cascade_adapt *model, unsigned chips, int beam) {
+  ndb_update update;
+  ndb_engine_pass none;
+  int last = model->chips - 1;
+  if (beam < 0 || beam >= model->num_beam) return;
+  memset(&update, 0, sizeof update);
+  memset(&none, 0, sizeof none);
+  update.beam = beam;
+  update.trip = 1;
+  update.fault = 1;
+  if ((chips >> last) & 1u) model->chip[last].beam[beam].faults++;
+  for (int c = 0; c < model->chips; c++) {
+    if ((chips >> c) & 1u) apply(model, c, beam, &update, &none);
+  }
 }
 
 /* Snapshot */

@@ -107,6 +107,8 @@ void ndb_cascade_adapt_event(ndb_cascade_adapt *model, unsigned chips, int beam,
                              int clear_wa, int page);
 /* rst_n (hard) or soft reset of one chip between snapshots, see Reset of one chip */
 void ndb_cascade_adapt_chip_reset(ndb_cascade_adapt *model, int chip, int hard);
+/* A TRIP update record taken between snapshots, with the key of no held pass */
+void ndb_cascade_adapt_trip(ndb_cascade_adapt *model, unsigned chips, int beam);
 void ndb_cascade_adapt_load_wa(ndb_cascade_adapt *model, int chip, int beam, const int32_t *re,
                                const int32_t *im);
 
