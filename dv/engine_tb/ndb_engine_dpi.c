@@ -29,6 +29,7 @@ static ndb_engine_model *model;
 static ndb_cascade_adapt *chain;
 static int chain_chips;
 static int chain_snapshots;
+static unsigned chain_disagree;
 static ndb_engine_record last_record;
 
 void ndb_em_chain_snapshot(const int *re, const int *im, int dropped, int late_beams, int index);
@@ -50,6 +51,7 @@ void ndb_em_reset(void) {
   ndb_engine_model_reset(model);
   if (chain) ndb_cascade_adapt_reset(chain);
   chain_snapshots = 0;
+  chain_disagree = 0;
 }
 
 void ndb_em_soft_reset(void) { ndb_engine_model_soft_reset(model); }
@@ -133,6 +135,18 @@ int ndb_em_loop_fault(int snap, int beam) {
   return kind;
 }
 
+/* A TRIP update record taken between snapshots, on the chips of a mask */
+void ndb_em_chain_trip(int chips, int beam) {
+  if (chain) ndb_cascade_adapt_trip(chain, (unsigned)chips, beam);
+}
+
+/*
+ * On the next snapshot the last chip's own records of the beams in a mask
+ * carry another snapshot index, so its merge makes them trip requests and
+ * every chip takes a TRIP for a pass it holds. Chains of two or more only.
+ */
+void ndb_em_chain_disagree(int beams) { chain_disagree = (unsigned)beams; }
+
 /* A snapshot of chip 0 at its index, the faults on chip 0 only */
 void ndb_em_chain_snapshot(const int *re, const int *im, int dropped, int late_beams, int index) {
   static const int32_t zero[DIM_MAX];
@@ -147,6 +161,12 @@ void ndb_em_chain_snapshot(const int *re, const int *im, int dropped, int late_b
   memset(&faults, 0, sizeof faults);
   faults.dropped = dropped ? 1u : 0u;
   for (int b = 0; b < BEAMS; b++) faults.late[b] = ((unsigned)late_beams >> b) & 1u;
+  if (chain_chips > 1) {
+    for (int b = 0; b < BEAMS; b++) {
+      faults.index_error[b] = ((chain_disagree >> b) & 1u) << (chain_chips - 1);
+    }
+  }
+  chain_disagree = 0;
   ndb_cascade_adapt_snapshot(chain, (uint64_t)(uint32_t)index, x_re, x_im, &faults);
   chain_snapshots++;
 }

@@ -108,6 +108,26 @@ package ndb_engine_env_pkg;
     longint deliver_cycle[$];
     int contribs_checked;
 
+    // Update records that a test times itself: each goes out once the index
+    // reaches timed_at, with its own A. The replies to the records of beams
+    // in hold_beams wait in held_reply for the test, beside the record seen.
+    ndb_cascade_pkg::update_t timed_update[$];
+    longint timed_at[$];
+    longint timed_apply[$];
+    logic [NumBeam-1:0] hold_beams;
+    ndb_cascade_pkg::update_t held_reply[$];
+    ndb_cascade_pkg::contrib_t held_record[$];
+    int late_timed;
+
+    // Indices of the clocks of descriptors, records and commit writes, and
+    // the count of commit writes with swap set
+    longint offer_index;
+    longint accept_index;
+    longint contrib_index[NumBeam];
+    longint commit_at[NumBeam][$];
+    int swap_count[NumBeam];
+    int count_skew[NumBeam][4];
+
     int update_count[NumBeam];
     int stat_update_count[NumBeam];
     int stat_commit_count[NumBeam];
@@ -161,6 +181,10 @@ package ndb_engine_env_pkg;
       event_chips = 0;
       update_delay = 40;
       contribs_checked = 0;
+      hold_beams = '0;
+      late_timed = 0;
+      offer_index = 0;
+      accept_index = 0;
       send_dropped = 1'b0;
       send_late_beams = 0;
       stimulus_digest = DigestStart;
@@ -208,6 +232,8 @@ package ndb_engine_env_pkg;
           end
 
           if (commit.valid) begin
+            commit_at[commit.beam].push_back(longint'(tb.index));
+            if (commit.swap) swap_count[commit.beam]++;
             board.check_commit(int'(commit.beam), commit.swap, commit.weight, cycle);
             last_activity = cycle;
             if (!commit.owned[commit.beam]) begin
@@ -468,7 +494,10 @@ package ndb_engine_env_pkg;
         stat_update_count[b] = 0;
         stat_commit_count[b] = 0;
         stat_trip_count[b] = 0;
+        swap_count[b] = 0;
+        count_skew[b] = '{default: 0};
         trip_extra[b] = 0;
+        contrib_index[b] = -1;
         last_update_cycle[b] = -1;
         update_gap_max[b] = 0;
       end
@@ -640,6 +669,7 @@ package ndb_engine_env_pkg;
       snap.event_valid = event_valid;
       for (int b = 0; b < NumBeam; b++) snap.event_op[b] = event_op[b];
       index_next += 2 * SnapshotClocks;
+      offer_index = longint'(tb.index);
 
       // ready is looked at a quarter clock after the drive, so a ready that
       // follows valid combinationally is seen in the same clock
@@ -648,6 +678,7 @@ package ndb_engine_env_pkg;
         if (snap.ready) break;
         @(negedge tb.clk);
       end
+      accept_index = longint'(tb.index);
       @(negedge tb.clk);
       snap.valid = 1'b0;
       snap.dropped = 1'b0;
@@ -1196,6 +1227,9 @@ package ndb_engine_env_pkg;
         reply.snap = 28'(update[6]);
         reply.g_re = 24'(update[7]);
         reply.g_im = 24'(update[8]);
+        // A trip answers the key of this chip's record, also when the last
+        // chip's own record carried another index (ndb_em_chain_disagree)
+        if (reply.trip) reply.snap = record.snap;
         expect_update.push_back(reply);
       end
     endfunction
@@ -1216,8 +1250,20 @@ package ndb_engine_env_pkg;
         tb.ext_update = deliver_update.pop_front();
         tb.ext_update_apply = tb.index + index_t'(2 * 96);
         void'(deliver_cycle.pop_front());
+      end else if (timed_at.size() != 0 && timed_at[0] <= longint'(tb.index)) begin
+        // the engine takes it in the next clock, which must be before A
+        if (longint'(tb.index) + 2 >= timed_apply[0]) begin
+          late_timed++;
+          board.error($sformatf("cycle %0d: timed update record of beam %0d sent at index %0d, A %0d",
+                                cycle, timed_update[0].beam, tb.index, timed_apply[0]));
+        end
+        tb.ext_update_valid = 1'b1;
+        tb.ext_update = timed_update.pop_front();
+        tb.ext_update_apply = index_t'(timed_apply.pop_front());
+        void'(timed_at.pop_front());
       end
       if (!tb.contrib_valid) return;
+      contrib_index[tb.contrib.beam] = longint'(tb.index);
       if (expect_contrib.size() == 0) begin
         board.error($sformatf("cycle %0d: contribution record not expected", cycle));
         return;
@@ -1228,8 +1274,24 @@ package ndb_engine_env_pkg;
       end
       contribs_checked++;
       void'(expect_contrib.pop_front());
+      if (hold_beams[tb.contrib.beam]) begin
+        held_reply.push_back(expect_update.pop_front());
+        held_record.push_back(tb.contrib);
+        return;
+      end
       deliver_update.push_back(expect_update.pop_front());
       deliver_cycle.push_back(cycle + longint'(update_delay));
+    endfunction
+
+    // An update record sent once the index reaches at, with apply index A.
+    // The queue is kept in the order of at.
+    function void send_timed(input ndb_cascade_pkg::update_t record, input longint at,
+                             input longint apply);
+      int slot = timed_at.size();
+      while (slot > 0 && timed_at[slot-1] > at) slot--;
+      timed_update.insert(slot, record);
+      timed_at.insert(slot, at);
+      timed_apply.insert(slot, apply);
     endfunction
 
     // One engine in the first role, chip 0 of the chain model's chain of two
@@ -1343,6 +1405,475 @@ package ndb_engine_env_pkg;
     task drain_records();
       while (expect_contrib.size() != 0 || deliver_cycle.size() != 0) @(negedge tb.clk);
       tick(400);
+    endtask
+
+    // Set-up of the apply tests: chip 0 of a chain of two in the first role,
+    // random words 0 to L of page 0, the guard off and a commit on every pass
+    task cascade_apply_setup(input int aux[NumBeam]);
+      bit rejected;
+      setting_t s;
+      ndb_em_chain(2);
+      reset_dut();
+      tb.role = ndb_cascade_pkg::RoleFirst;
+      tb.ext_update_valid = 1'b0;
+      chain_mode = 1'b1;
+      first_role = 1'b1;
+      traj_with_commit = 1'b1;
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int w = 0; w <= aux[b]; w++) write_random_word(b, 0, w, rand_range(12, 16), 1'b1, rejected);
+        s = default_setting();
+        s.num_aux = aux[b];
+        s.commit_period = 0;
+        s.guard = -1;
+        apply_setting(b, s);
+      end
+      tick(2);
+      send_all(RUN_THAW, 1'b1, 1'b0);
+      wait_idle(8);
+    endtask
+
+    // Every record answered and applied, and the engine idle
+    task settle_records(input int clocks = 400);
+      longint start = cycle;
+      while (expect_contrib.size() != 0 || deliver_cycle.size() != 0 || timed_at.size() != 0) begin
+        @(negedge tb.clk);
+        if (cycle - start > longint'(StallLimit)) begin
+          board.error($sformatf("%0d records and %0d update records still outstanding",
+                                expect_contrib.size(), deliver_cycle.size() + timed_at.size()));
+          break;
+        end
+      end
+      wait_idle(clocks);
+    endtask
+
+    task cascade_snapshot();
+      int x_re[64];
+      int x_im[64];
+      random_snapshot(x_re, x_im);
+      send_snapshot(x_re, x_im);
+      settle_records();
+    endtask
+
+    // The record of a beam held back for the test
+    task take_held(output ndb_cascade_pkg::contrib_t record, output ndb_cascade_pkg::update_t reply);
+      longint start = cycle;
+      while (held_record.size() == 0 && cycle - start < longint'(StallLimit)) @(negedge tb.clk);
+      if (held_record.size() == 0) begin
+        board.error("no record of the held beam");
+        finish_test();
+      end
+      record = held_record.pop_front();
+      reply = held_reply.pop_front();
+    endtask
+
+    task thaw_beam(input int beam);
+      ectl_t ops[NumBeam];
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+      ops[beam] = make_op(RUN_THAW, 1'b1, 1'b0);
+      send_events(NumBeam'(1) << beam, ops);
+      wait_idle(8);
+    endtask
+
+    // Freeze on this chip alone, so its next record disagrees with the other
+    // chip's pass
+    task freeze_own(input int beam);
+      ectl_t ops[NumBeam];
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+      ops[beam] = make_op(RUN_FREEZE, 1'b0, 1'b0);
+      event_chips = 1;
+      send_events(NumBeam'(1) << beam, ops);
+      event_chips = 0;
+      wait_idle(8);
+    endtask
+
+    function void clear_output_logs();
+      for (int b = 0; b < NumBeam; b++) commit_at[b].delete();
+    endfunction
+
+    // Update, commit and trip pulses and swapping commit writes against the
+    // model's counts. In a cascade role every commit swaps. A difference is
+    // reported once and then taken as the new base.
+    function void check_counts(input string where);
+      int frozen, page, tripped, acquiring, updates, commits, trips;
+      int seen[4];
+      int expect_count[4];
+      bit differ;
+      for (int b = 0; b < NumBeam; b++) begin
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        seen = '{stat_update_count[b], stat_commit_count[b], stat_trip_count[b], swap_count[b]};
+        expect_count = '{updates, commits, trips, commits};
+        differ = 1'b0;
+        for (int n = 0; n < 4; n++) begin
+          expect_count[n] += count_skew[b][n];
+          if (seen[n] != expect_count[n]) differ = 1'b1;
+        end
+        if (differ) begin
+          board.error($sformatf(
+                      "%s: beam %0d counted updates/commits/trips/swaps %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
+                      where, b, seen[0], seen[1], seen[2], seen[3], expect_count[0], expect_count[1],
+                      expect_count[2], expect_count[3]));
+          for (int n = 0; n < 4; n++) count_skew[b][n] += seen[n] - expect_count[n];
+        end
+      end
+    endfunction
+
+    function ndb_cascade_pkg::update_t stale_trip(input int beam, input longint key);
+      ndb_cascade_pkg::update_t record = '0;
+      record.beam = 2'(beam);
+      record.trip = 1'b1;
+      record.snap = ndb_cascade_pkg::rec_index_t'(key);
+      return record;
+    endfunction
+
+    // A stale TRIP of beam 3 (the key of an older snapshot) whose A falls
+    // from 4 clocks before the snapshot is taken to 70 clocks after, one
+    // trial per clock. Beams 0 to 2 pass at L = 1 ahead of beam 3 at L = 63,
+    // so beam 3's pass starts at least 9 clocks after the snapshot is taken
+    // (three passes of two page reads and an idle clock) and at least 64
+    // clocks before its record, which needs all 64 page reads. Every A of
+    // the sweep is then before the pass has read its last word: the beam
+    // trips at A, the pass is abandoned or never starts, the snapshot gets
+    // a frozen record (Record protocol, Apply) and nothing commits to the
+    // beam after its guard commit. The calibration measures the record's
+    // clock and checks that the sweep reaches 8 clocks past the latest
+    // start that this allows.
+    task test_cascade_trip_pass_start();
+      int aux[NumBeam] = '{1, 1, 1, 63};
+      int x_re[64];
+      int x_im[64];
+      longint record_lead[2];
+      longint latency = 0;
+      longint start_latest;
+      longint old_key;
+      int lowest = -4;
+      int highest = 70;
+      int frozen_records = 0;
+      string pass_offsets = "";
+
+      cascade_apply_setup(aux);
+      cascade_snapshot();
+
+      // calibration, the same on two snapshots
+      for (int n = 0; n < 2; n++) begin
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        latency = accept_index - offer_index;
+        settle_records();
+        record_lead[n] = contrib_index[3] - accept_index;
+      end
+      start_latest = record_lead[0] / 2 - 64;
+      $display("beam 3 record %0d clocks after the snapshot is taken, its pass starts %0d to %0d clocks after",
+               record_lead[0] / 2, 9, start_latest);
+      if (record_lead[0] != record_lead[1]) begin
+        board.error($sformatf("record of beam 3 %0d and %0d clocks after the snapshot on two calibrations",
+                              record_lead[0] / 2, record_lead[1] / 2));
+      end
+      if (start_latest < 9) board.error("beam 3's record comes too early for a pass of 64 page reads");
+      if (start_latest + 8 > longint'(highest)) begin
+        board.error($sformatf("sweep ends %0d clocks after the snapshot, before the latest pass start %0d plus 8",
+                              highest, start_latest));
+      end
+      check_status("after the calibration");
+      check_counts("after the calibration");
+
+      for (int k = lowest; k <= highest; k++) begin
+        ndb_cascade_pkg::contrib_t record;
+        ndb_cascade_pkg::update_t reply;
+        longint base = longint'(tb.index);
+        longint apply = base + 2 * 8 + latency + 2 * longint'(k);
+        string where = $sformatf("A at %0d clocks after the snapshot is taken", k);
+        int updates = stat_update_count[3];
+        string kind = "frozen";
+
+        clear_output_logs();
+        old_key = index_next - 2 * SnapshotClocks;
+        send_timed(stale_trip(3, old_key), base + 2, apply);
+        ndb_em_chain_trip(3, 3);
+        board.collect();
+        tick(8);
+        hold_beams = 4'b1000;
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        if (k >= 0 && accept_index != base + 2 * 8 + latency) begin
+          board.error($sformatf("%s: snapshot taken at index %0d, planned %0d", where, accept_index,
+                                base + 2 * 8 + latency));
+        end
+        take_held(record, reply);
+        hold_beams = '0;
+
+        // The chain answers what it got. A pass record finds the beam
+        // tripped on the last chip with its countdown zero, so its answer
+        // is a real update with COMMIT.
+        if (record.is_void && record.frozen && !record.fault) begin
+          frozen_records++;
+        end else begin
+          kind = record.is_void ? "void" : "pass";
+          $display("%s: %s record of beam 3", where, kind);
+          pass_offsets = {pass_offsets, $sformatf(" %0d", k)};
+          board.error($sformatf(
+                      "%s: beam 3 sent %s for the snapshot, but a pass still running in the clock of A is abandoned and its snapshot gets a frozen record",
+                      where, contrib_text(record)));
+          reply = '0;
+          reply.beam = 2'd3;
+          reply.commit = 1'b1;
+          reply.snap = record.snap;
+        end
+        send_timed(reply, longint'(tb.index) + 2 * longint'(update_delay),
+                   longint'(tb.index) + 2 * longint'(update_delay + 96));
+        settle_records();
+        $display("%s: %s record, %0d updates counted, %0d commit writes", where, kind,
+                 stat_update_count[3] - updates, commit_at[3].size());
+
+        // the guard commit at or after A, and no commit after it
+        if (commit_at[3].size() != 1) begin
+          board.error($sformatf("%s: %0d commits to beam 3, expected its guard commit alone", where,
+                                commit_at[3].size()));
+        end else if (commit_at[3][0] < apply) begin
+          board.error($sformatf("%s: guard commit of beam 3 at index %0d, before A %0d", where,
+                                commit_at[3][0], apply));
+        end
+        if (!tb.stat.frozen[3] || !tb.stat.tripped[3]) begin
+          board.error($sformatf("%s: beam 3 frozen %0d tripped %0d after the trip", where,
+                                tb.stat.frozen[3], tb.stat.tripped[3]));
+        end
+        check_status(where);
+        check_counts(where);
+        thaw_beam(3);
+      end
+
+      $display("%0d of %0d trials gave beam 3 a frozen record", frozen_records, highest - lowest + 1);
+      if (pass_offsets != "") $display("pass records at A (clocks after the snapshot is taken):%s", pass_offsets);
+      if (timeout_pulses != 0) board.error($sformatf("%0d held passes given up", timeout_pulses));
+    endtask
+
+    // Beam 0 takes a TRIP at A1 and beam 1 a real update with COMMIT at A2,
+    // A2 - A1 from 2 to 40 clocks (the last chip decides at most every other
+    // clock), and beams 2 and 3 real updates 12 and 24 clocks after A2. The
+    // commit of every update is written in the clock of its A with swap set
+    // (Record protocol, Apply), so it is live from the same sample on every
+    // chip. The guard commit of beam 0 goes to the first free slot at or
+    // after A1, so it is written at or after A1, in a clock of its own. In
+    // the second sweep beam 0 is frozen on this chip alone, so it takes the
+    // TRIP with no guard pass and no commit.
+    task test_cascade_commit_at_apply();
+      int aux[NumBeam] = '{3, 3, 3, 3};
+      int guard_latency_low = 1 << 30;
+      int guard_latency_high = -1;
+      int trials = 0;
+      int late_commits = 0;
+
+      cascade_apply_setup(aux);
+      cascade_snapshot();
+      cascade_snapshot();
+      check_status("before the sweep");
+      check_counts("before the sweep");
+
+      for (int frozen = 0; frozen < 2; frozen++) begin
+        for (int offset = 2; offset <= 40; offset += (frozen != 0) ? 2 : 1) begin
+          ndb_cascade_pkg::contrib_t record[NumBeam];
+          ndb_cascade_pkg::update_t reply[NumBeam];
+          longint apply[NumBeam];
+          longint base;
+          string where = $sformatf("A2 - A1 %0d clocks%s", offset, (frozen != 0) ? ", beam 0 frozen" : "");
+          string seen = "";
+
+          if (frozen != 0) freeze_own(0);
+          else ndb_em_chain_disagree(1);
+          clear_output_logs();
+          hold_beams = '1;
+          cascade_snapshot_held(record, reply);
+          hold_beams = '0;
+
+          base = longint'(tb.index);
+          apply[0] = base + 2 * 24;
+          apply[1] = apply[0] + 2 * longint'(offset);
+          apply[2] = apply[1] + 2 * 12;
+          apply[3] = apply[2] + 2 * 12;
+          if (!reply[0].trip) board.error($sformatf("%s: the model gave beam 0 no trip", where));
+          for (int b = 1; b < NumBeam; b++) begin
+            if (!reply[b].commit || reply[b].trip || reply[b].is_void)
+              board.error($sformatf("%s: the model gave beam %0d no update with COMMIT", where, b));
+          end
+          for (int b = 0; b < NumBeam; b++) send_timed(reply[b], base + 2 * longint'(b + 1), apply[b]);
+          settle_records(64);
+          trials++;
+
+          for (int b = 0; b < NumBeam; b++) begin
+            for (int n = 0; n < commit_at[b].size(); n++)
+              seen = {seen, $sformatf(" beam %0d at A1 + %0d", b, (commit_at[b][n] - apply[0]) / 2)};
+          end
+          for (int b = 1; b < NumBeam; b++) begin
+            if (commit_at[b].size() != 1) begin
+              board.error($sformatf("%s: beam %0d has %0d commit writes, expected one", where, b,
+                                    commit_at[b].size()));
+            end else if (commit_at[b][0] != apply[b]) begin
+              late_commits++;
+              board.error($sformatf(
+                          "%s: beam %0d commit written %0d clocks after the clock of its A, which is A1 + %0d",
+                          where, b, (commit_at[b][0] - apply[b]) / 2, (apply[b] - apply[0]) / 2));
+            end
+          end
+
+          if (frozen != 0) begin
+            if (commit_at[0].size() != 0) begin
+              board.error($sformatf("%s: %0d commit writes of frozen beam 0 after its trip", where,
+                                    commit_at[0].size()));
+            end
+          end else if (commit_at[0].size() != 1) begin
+            board.error($sformatf("%s: beam 0 has %0d commit writes, expected its guard commit", where,
+                                  commit_at[0].size()));
+          end else begin
+            int latency = int'((commit_at[0][0] - apply[0]) / 2);
+            if (latency < 0) begin
+              board.error($sformatf("%s: guard commit of beam 0 written %0d clocks before A1", where,
+                                    -latency));
+            end
+            if (latency < guard_latency_low) guard_latency_low = latency;
+            if (latency > guard_latency_high) guard_latency_high = latency;
+          end
+          $display("%s: commits in clocks%s", where, seen);
+          if (!tb.stat.frozen[0] || !tb.stat.tripped[0]) begin
+            board.error($sformatf("%s: beam 0 frozen %0d tripped %0d after the trip", where,
+                                  tb.stat.frozen[0], tb.stat.tripped[0]));
+          end
+          check_status(where);
+          check_counts(where);
+          thaw_beam(0);
+        end
+      end
+      $display("%0d trials, %0d commits of updates not in the clock of their A, guard commits %0d to %0d clocks after A1",
+               trials, late_commits, guard_latency_low, guard_latency_high);
+      if (timeout_pulses != 0) board.error($sformatf("%0d held passes given up", timeout_pulses));
+    endtask
+
+    // One snapshot whose records all wait for the test, one per beam
+    task cascade_snapshot_held(output ndb_cascade_pkg::contrib_t record[NumBeam],
+                               output ndb_cascade_pkg::update_t reply[NumBeam]);
+      int x_re[64];
+      int x_im[64];
+      random_snapshot(x_re, x_im);
+      send_snapshot(x_re, x_im);
+      for (int b = 0; b < NumBeam; b++) begin
+        take_held(record[b], reply[b]);
+        if (int'(record[b].beam) != b) board.error($sformatf("record of beam %0d in place %0d", record[b].beam, b));
+      end
+    endtask
+
+    // A TRIP counts one update only when it discards a held pass of the
+    // beam, whatever that pass's key. On a frozen beam, on a beam that holds
+    // no pass and for a running pass that it abandons it counts none. Four
+    // cases on beam 0 at L = 63, each followed by a common thaw with
+    // clear-wa and a snapshot. The model counts by this rule, and each case
+    // also states the counts it must give.
+    task test_cascade_trip_update_count();
+      int aux[NumBeam] = '{63, 2, 2, 2};
+      int x_re[64];
+      int x_im[64];
+      longint record_lead;
+      longint latency;
+      int updates;
+      int commits;
+      int trips;
+      int swaps;
+
+      cascade_apply_setup(aux);
+      cascade_snapshot();
+      random_snapshot(x_re, x_im);
+      send_snapshot(x_re, x_im);
+      latency = accept_index - offer_index;
+      settle_records();
+      record_lead = contrib_index[0] - accept_index;
+      $display("beam 0 record %0d clocks after the snapshot is taken", record_lead / 2);
+      check_status("before the trips");
+      check_counts("before the trips");
+
+      for (int mode = 0; mode < 4; mode++) begin
+        string where;
+        int expect_updates = mode == 3 ? 1 : 0;
+        int expect_commits = mode == 0 ? 0 : 1;
+        updates = stat_update_count[0];
+        commits = stat_commit_count[0];
+        trips = stat_trip_count[0];
+        swaps = swap_count[0];
+        clear_output_logs();
+        case (mode)
+          // frozen by an event on this chip, its frozen record answered by a TRIP
+          0: begin
+            where = "TRIP on a frozen beam";
+            freeze_own(0);
+            cascade_snapshot();
+          end
+          // a stale TRIP 200 clocks before the next snapshot
+          1: begin
+            longint apply = longint'(tb.index) + 2 * 40;
+            where = "TRIP on a running beam that holds no pass";
+            send_timed(stale_trip(0, index_next - 2 * SnapshotClocks), longint'(tb.index) + 2, apply);
+            ndb_em_chain_trip(3, 0);
+            board.collect();
+            while (longint'(tb.index) < apply + 2 * 200) @(negedge tb.clk);
+            cascade_snapshot();
+          end
+          // a stale TRIP 40 clocks after the snapshot is taken, inside the
+          // pass of beam 0, which starts at the earliest when the snapshot is
+          // taken and at the latest 64 clocks before its record, and then
+          // reads 64 words
+          2: begin
+            longint base = longint'(tb.index);
+            longint apply = base + 2 * 8 + latency + 2 * 40;
+            where = "TRIP that abandons a running pass";
+            if (record_lead / 2 - 64 > 40) begin
+              board.error($sformatf("A 40 clocks after the snapshot may miss the pass of beam 0 (record at %0d clocks)",
+                                    record_lead / 2));
+            end
+            send_timed(stale_trip(0, index_next - 2 * SnapshotClocks), base + 2, apply);
+            ndb_em_chain_trip(3, 0);
+            board.collect();
+            tick(8);
+            random_snapshot(x_re, x_im);
+            send_snapshot(x_re, x_im);
+            if (accept_index != base + 2 * 8 + latency) begin
+              board.error($sformatf("%s: snapshot taken at index %0d, planned %0d", where, accept_index,
+                                    base + 2 * 8 + latency));
+            end
+            settle_records();
+          end
+          // the TRIP of the snapshot's own pass, which the engine holds
+          default: begin
+            where = "TRIP that discards a held pass";
+            ndb_em_chain_disagree(1);
+            cascade_snapshot();
+          end
+        endcase
+
+        $display("%s: AD_UPDATE_CNT %0d to %0d, AD_TRIP_CNT %0d to %0d, %0d commits, %0d swaps", where,
+                 updates, stat_update_count[0], trips, stat_trip_count[0],
+                 stat_commit_count[0] - commits, swap_count[0] - swaps);
+        if (stat_update_count[0] - updates != expect_updates) begin
+          board.error($sformatf("%s: AD_UPDATE_CNT counted %0d, expected %0d", where,
+                                stat_update_count[0] - updates, expect_updates));
+        end
+        if (stat_trip_count[0] - trips != 1) begin
+          board.error($sformatf("%s: AD_TRIP_CNT counted %0d, expected 1", where,
+                                stat_trip_count[0] - trips));
+        end
+        if (stat_commit_count[0] - commits != expect_commits || commit_at[0].size() != expect_commits ||
+            swap_count[0] - swaps != expect_commits) begin
+          board.error($sformatf("%s: %0d commit pulses, %0d commit writes and %0d swaps, expected %0d",
+                                where, stat_commit_count[0] - commits, commit_at[0].size(),
+                                swap_count[0] - swaps, expect_commits));
+        end
+        if (!tb.stat.tripped[0] || !tb.stat.frozen[0]) begin
+          board.error($sformatf("%s: beam 0 frozen %0d tripped %0d after the trip", where,
+                                tb.stat.frozen[0], tb.stat.tripped[0]));
+        end
+        check_status(where);
+        check_counts(where);
+        thaw_beam(0);
+        cascade_snapshot();
+      end
+      check_status("end");
+      check_counts("end");
+      if (timeout_pulses != 0) board.error($sformatf("%0d held passes given up", timeout_pulses));
     endtask
 
     task test_update_rate();
@@ -2470,6 +3001,9 @@ package ndb_engine_env_pkg;
         "cascade_mark": test_cascade_mark();
         "cascade_first": test_cascade_first(ndb_cascade_pkg::RoleFirst);
         "cascade_middle": test_cascade_first(ndb_cascade_pkg::RoleMiddle);
+        "cascade_trip_pass_start": test_cascade_trip_pass_start();
+        "cascade_commit_at_apply": test_cascade_commit_at_apply();
+        "cascade_trip_update_count": test_cascade_trip_update_count();
         default: board.error($sformatf("unknown test %s", test_name));
       endcase
       finish_test();

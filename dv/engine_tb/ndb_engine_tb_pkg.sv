@@ -48,6 +48,11 @@ package ndb_engine_tb_pkg;
     output int fields[9]
   );
   import "DPI-C" function int ndb_em_chain_held(input int beam);
+  import "DPI-C" function void ndb_em_chain_trip(
+    input int chips,
+    input int beam
+  );
+  import "DPI-C" function void ndb_em_chain_disagree(input int beams);
 
   localparam int LoopNormal = 0;
   localparam int LoopLate = 1;
