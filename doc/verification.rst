@@ -660,6 +660,37 @@ Tests
        the clock before the RAM write (doc/architecture.rst) and taken
        otherwise
      - Page write protection
+   * - ``cascade_trip_pass_start``
+     - First role, chip 0 of a chain of two, beams 0 to 2 at ``L = 1`` and
+       beam 3 at ``L = 63``, the guard off. A stale ``TRIP`` for beam 3 (the
+       key of an older snapshot) is applied from 4 clocks before a snapshot
+       is taken to 70 clocks after, one trial per clock, each ended by a
+       common thaw. Beam 3's pass starts 9 or more clocks after the snapshot
+       is taken and 64 or more before its record, which a calibration
+       snapshot places, so the sweep spans 4 clocks before the start to 8
+       after it, and every ``A`` comes before the pass's last page read.
+       Each trial must give beam 3 a frozen record, exactly one commit (the
+       guard commit, at or after ``A``), the status, and the counts of the
+       chain model. A pass record is answered with a real update with
+       ``COMMIT``, as the last chip would answer it
+     - Record protocol, Apply
+   * - ``cascade_commit_at_apply``
+     - First role, ``L = 3`` and ``K = 1`` on every beam. For one snapshot
+       beam 0 takes a ``TRIP`` at ``A1`` (its pass disagrees with the
+       other chip's record) and beam 1 a real update with ``COMMIT`` at
+       ``A2``, ``A2 − A1`` from 2 to 40 clocks, then beams 2 and 3 at 12 and
+       24 clocks after ``A2``. The sweep is repeated every other clock with
+       beam 0 frozen on this chip alone, so it takes its ``TRIP`` without a
+       guard pass. Every commit of an update must be written in the clock
+       of its ``A`` with swap set, and the guard commit at or after ``A1``
+     - Record protocol, Apply
+   * - ``cascade_trip_update_count``
+     - First role, beam 0 at ``L = 63``. A ``TRIP`` on a beam frozen on this
+       chip, a stale ``TRIP`` 200 clocks before the next snapshot, a stale
+       ``TRIP`` 40 clocks into the beam's pass and the ``TRIP`` of a held
+       pass must count 0, 0, 0 and 1 in ``AD_UPDATE_CNT``, one trip each,
+       and a guard commit with swap in every case but the first
+     - Record protocol, Apply, update count
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -2223,8 +2254,9 @@ index.
        updates and commits in the format of the engine model. The pass
        steps (projection, error, power, the tail from ``p`` to ``h``, the
        ``wa`` step, the guard, the countdown and the commit) are the
-       functions of ``ndb_engine_model.c``, called, not copied. Record
-       payloads pack to and from their words
+       functions of ``ndb_engine_model.c``, called, not copied. A ``TRIP``
+       counts an update, reported with ``wa = 0``, only on a chip whose held
+       pass it discards. Record payloads pack to and from their words
    * - ``ndb_cascade_scene.c``
      - The whole array of 16 elements per chip: wideband plane waves, each
        snapshot entry sampled at its exact delay from fresh root-raised-cosine

@@ -405,6 +405,21 @@ weakness found, with its reason.
   (k = 7) those modes do not come within 3 dB of the optimum in 4,096 updates.
   The model alone gives the same result, so it is the step setting, not the
   RTL. The requirement's scenario (one user, all beams) passes.
+- `cascade_trip_pass_start`, `cascade_commit_at_apply` and
+  `cascade_trip_update_count` (engine testbench) fail and are listed in
+  `dv/engine_tb/known_fail.txt`. A stale trip whose `A` falls in the first
+  four clocks of a pass leaves that pass running, so the frozen beam sends a
+  pass record and the commit that answers it reaches the frozen beam. A
+  guard commit due in the clock of another beam's `A` takes that clock, and
+  the other commit is written a clock late. A trip counts an update in
+  `AD_UPDATE_CNT` also where it discards no held pass. The chain model now
+  counts one only for a held pass that the trip discards, so `cascade_first`
+  and `cascade_middle` fail too and are listed for the same reason. The
+  top-level cascade testbenches also compare `AD_UPDATE_CNT` with that model
+  and have not been run since. `cascade_mark` passes but expects an update
+  report for the trip of a frozen marked beam, which the count rule
+  removes, and the specification does not say whether a marked running beam
+  holds its pass.
 - Until this revision the engine model reloaded the commit countdown at a
   guard commit, against the specification, and no test thawed a tripped beam
   without clear-wa at K > 1. The RTL followed the specification.
