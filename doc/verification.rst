@@ -2133,7 +2133,13 @@ dv/tb_cascade run`` and seed 1. The table gives the latest outcome of each.
        testbench used to pair the commits of the chips by their count, so
        the guard commit that only the adapting chips write put the pairs one
        commit apart after the trip. It now pairs them by the instant of the
-       snapshot whose update made them
+       snapshot whose update made them. Since the chain model counts no
+       update for a ``TRIP`` on a frozen beam, both builds fail on the RTL of
+       ``933d8a9``: the reset chip's beams, frozen by ``rst_n``, count one
+       update each for their trip (``make -C dv/tb_cascade run
+       TEST=cas_adapt_reset`` with ``SIZE=small`` and ``SIZE=full``). Both
+       are listed in ``dv/tb_cascade/known_fail.txt``. ``cas_adapt`` and
+       ``cas_adapt_regs`` passed on the same small build
    * - ``cas_adapt_regs``
      - Passed on ``f710a5a``. On ``3576295`` the trip of beam 0, frozen on
        every chip, still wrote a guard commit and swapped on every chip
@@ -2713,6 +2719,14 @@ and are listed in ``dv/chain_tb/known_fail.txt``:
        some chips, while its Apply part says that the beam trips on every
        chip. The test keeps the trip and passed with ``+MERGE=400
        +HOLD=600`` on the engine at ``17fe334``
+
+Since the chain model counts an update for a ``TRIP`` only where it
+discards a held pass, ``chain4_soft_reset`` and ``chain4_chip_rst_n`` fail
+on the RTL of ``933d8a9`` and are listed as well. The reset chip's beams
+send their trip requests without a pass (marked after the soft reset,
+frozen after ``rst_n``), and each of their trips still counts one update
+there. ``chain4_guard_trip`` and ``chain4_freeze_handover`` passed on the
+same build.
 
 Earlier RTL failed more of them. Up to the engine at ``8b5c3f5`` a dropped
 snapshot's records waited for the beam's pending update and then left one

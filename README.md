@@ -414,12 +414,10 @@ weakness found, with its reason.
   the other commit is written a clock late. A trip counts an update in
   `AD_UPDATE_CNT` also where it discards no held pass. The chain model now
   counts one only for a held pass that the trip discards, so `cascade_first`
-  and `cascade_middle` fail too and are listed for the same reason. The
-  top-level cascade testbenches also compare `AD_UPDATE_CNT` with that model
-  and have not been run since. `cascade_mark` passes but expects an update
-  report for the trip of a frozen marked beam, which the count rule
-  removes, and the specification does not say whether a marked running beam
-  holds its pass.
+  and `cascade_middle` fail too and are listed for the same reason, as are
+  `cas_adapt_reset` (`dv/tb_cascade`, small and full) and
+  `chain4_soft_reset` and `chain4_chip_rst_n` (`dv/chain_tb`), whose reset
+  chip sends trip requests without a pass.
 - Until this revision the engine model reloaded the commit countdown at a
   guard commit, against the specification, and no test thawed a tripped beam
   without clear-wa at K > 1. The RTL followed the specification.
