@@ -660,6 +660,37 @@ Tests
        the clock before the RAM write (doc/architecture.rst) and taken
        otherwise
      - Page write protection
+   * - ``cascade_trip_pass_start``
+     - First role, chip 0 of a chain of two, beams 0 to 2 at ``L = 1`` and
+       beam 3 at ``L = 63``, the guard off. A stale ``TRIP`` for beam 3 (the
+       key of an older snapshot) is applied from 4 clocks before a snapshot
+       is taken to 70 clocks after, one trial per clock, each ended by a
+       common thaw. Beam 3's pass starts 9 or more clocks after the snapshot
+       is taken and 64 or more before its record, which a calibration
+       snapshot places, so the sweep spans 4 clocks before the start to 8
+       after it, and every ``A`` comes before the pass's last page read.
+       Each trial must give beam 3 a frozen record, exactly one commit (the
+       guard commit, at or after ``A``), the status, and the counts of the
+       chain model. A pass record is answered with a real update with
+       ``COMMIT``, as the last chip would answer it
+     - Record protocol, Apply
+   * - ``cascade_commit_at_apply``
+     - First role, ``L = 3`` and ``K = 1`` on every beam. For one snapshot
+       beam 0 takes a ``TRIP`` at ``A1`` (its pass disagrees with the
+       other chip's record) and beam 1 a real update with ``COMMIT`` at
+       ``A2``, ``A2 − A1`` from 2 to 40 clocks, then beams 2 and 3 at 12 and
+       24 clocks after ``A2``. The sweep is repeated every other clock with
+       beam 0 frozen on this chip alone, so it takes its ``TRIP`` without a
+       guard pass. Every commit of an update must be written in the clock
+       of its ``A`` with swap set, and the guard commit at or after ``A1``
+     - Record protocol, Apply
+   * - ``cascade_trip_update_count``
+     - First role, beam 0 at ``L = 63``. A ``TRIP`` on a beam frozen on this
+       chip, a stale ``TRIP`` 200 clocks before the next snapshot, a stale
+       ``TRIP`` 40 clocks into the beam's pass and the ``TRIP`` of a held
+       pass must count 0, 0, 0 and 1 in ``AD_UPDATE_CNT``, one trip each,
+       and a guard commit with swap in every case but the first
+     - Record protocol, Apply, update count
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -2286,7 +2317,13 @@ dv/tb_cascade run`` and seed 1. The table gives the latest outcome of each.
        testbench used to pair the commits of the chips by their count, so
        the guard commit that only the adapting chips write put the pairs one
        commit apart after the trip. It now pairs them by the instant of the
-       snapshot whose update made them
+       snapshot whose update made them. Since the chain model counts no
+       update for a ``TRIP`` on a frozen beam, both builds fail on the RTL of
+       ``933d8a9``: the reset chip's beams, frozen by ``rst_n``, count one
+       update each for their trip (``make -C dv/tb_cascade run
+       TEST=cas_adapt_reset`` with ``SIZE=small`` and ``SIZE=full``). Both
+       are listed in ``dv/tb_cascade/known_fail.txt``. ``cas_adapt`` and
+       ``cas_adapt_regs`` passed on the same small build
    * - ``cas_adapt_regs``
      - Passed on ``f710a5a``. On ``3576295`` the trip of beam 0, frozen on
        every chip, still wrote a guard commit and swapped on every chip
@@ -2478,8 +2515,9 @@ index.
        updates and commits in the format of the engine model. The pass
        steps (projection, error, power, the tail from ``p`` to ``h``, the
        ``wa`` step, the guard, the countdown and the commit) are the
-       functions of ``ndb_engine_model.c``, called, not copied. Record
-       payloads pack to and from their words
+       functions of ``ndb_engine_model.c``, called, not copied. A ``TRIP``
+       counts an update, reported with ``wa = 0``, only on a chip whose held
+       pass it discards. Record payloads pack to and from their words
    * - ``ndb_cascade_scene.c``
      - The whole array of 16 elements per chip: wideband plane waves, each
        snapshot entry sampled at its exact delay from fresh root-raised-cosine
@@ -2936,6 +2974,14 @@ and are listed in ``dv/chain_tb/known_fail.txt``:
        some chips, while its Apply part says that the beam trips on every
        chip. The test keeps the trip and passed with ``+MERGE=400
        +HOLD=600`` on the engine at ``17fe334``
+
+Since the chain model counts an update for a ``TRIP`` only where it
+discards a held pass, ``chain4_soft_reset`` and ``chain4_chip_rst_n`` fail
+on the RTL of ``933d8a9`` and are listed as well. The reset chip's beams
+send their trip requests without a pass (marked after the soft reset,
+frozen after ``rst_n``), and each of their trips still counts one update
+there. ``chain4_guard_trip`` and ``chain4_freeze_handover`` passed on the
+same build.
 
 Earlier RTL failed more of them. Up to the engine at ``8b5c3f5`` a dropped
 snapshot's records waited for the beam's pending update and then left one

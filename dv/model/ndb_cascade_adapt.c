@@ -432,8 +432,8 @@ static void apply(ndb_cascade_adapt *model, int c, int b, const ndb_update *upda
 
   if (update->trip) {
     /*
-     * clear, commit wd_c and swap it live, then freeze. Only a held pass
-     * that the trip discards counts as an update.
+     * clear, commit wd_c and swap it live, then freeze. The trip counts an
+     * update, reported with wa = 0, only for a held pass that it discards.
      */
     if (held) {
       ndb_engine_record *record = push_record(model, c);
@@ -516,6 +516,27 @@ void ndb_cascade_adapt_stale_trip(ndb_cascade_adapt *model, int beam) {
   request.fault = 1;
   decide(model, beam, &request, &update, &decision);
   for (int c = 0; c < model->chips; c++) apply(model, c, beam, &update, &decision);
+}
+
+/*
+ * A TRIP update record taken between snapshots on the chips of a mask, as
+ * the merge forms it from a stale trip request. No chip holds a pass then,
+ * and the last chip decided it on a trip request.
+ */
+void ndb_cascade_adapt_trip(ndb_cascade_adapt *model, unsigned chips, int beam) {
+  ndb_update update;
+  ndb_engine_pass none;
+  int last = model->chips - 1;
+  if (beam < 0 || beam >= model->num_beam) return;
+  memset(&update, 0, sizeof update);
+  memset(&none, 0, sizeof none);
+  update.beam = beam;
+  update.trip = 1;
+  update.fault = 1;
+  if ((chips >> last) & 1u) model->chip[last].beam[beam].faults++;
+  for (int c = 0; c < model->chips; c++) {
+    if ((chips >> c) & 1u) apply(model, c, beam, &update, &none);
+  }
 }
 
 /* Snapshot */
