@@ -1027,8 +1027,9 @@ package ndb_engine_env_pkg;
     // sets TRIPPED but runs no guard commit. A clear-wa also ends the mark.
     // The chain model has no marks. The test gives it the soft reset's clears
     // as clear-wa events and freezes the marked beams there, and it expects
-    // each trip's update (wa = 0) and, for a beam that adapted, its guard
-    // commit (w = word 0 of the beam's page, as the test wrote it) itself.
+    // the guard commit of each trip of a beam that adapted (w = word 0 of the
+    // beam's page, as the test wrote it) itself. No trip of a mark counts an
+    // update, as the trip request goes without a pass.
     task test_cascade_mark();
       int x_re[64];
       int x_im[64];
@@ -1108,6 +1109,7 @@ package ndb_engine_env_pkg;
       // The marked beams trip on this snapshot
       random_snapshot(x_re, x_im);
       send_snapshot(x_re, x_im);
+      wait_trips();
       wait_idle();
       for (int b = 0; b < NumBeam; b++) begin
         if (marked_run[b] && !(tb.stat.frozen[b] && tb.stat.tripped[b])) begin
@@ -1130,6 +1132,7 @@ package ndb_engine_env_pkg;
       end
       random_snapshot(x_re, x_im);
       send_snapshot(x_re, x_im);
+      wait_trips();
       wait_idle();
       for (int b = 0; b < NumBeam; b++) begin
         if (!(tb.stat.frozen[b] && tb.stat.tripped[b])) begin
@@ -1160,6 +1163,22 @@ package ndb_engine_env_pkg;
       check_commit_records();
     endtask
 
+    // Every trip that the model and the marks give has pulsed. A trip of a
+    // frozen beam has no other output to wait for.
+    task wait_trips();
+      int frozen, page, tripped, acquiring, updates, commits, trips;
+      longint start = cycle;
+      for (int b = 0; b < NumBeam; b++) begin
+        ndb_em_status(b, frozen, page, tripped, acquiring, updates, commits, trips);
+        while (stat_trip_count[b] < trips + trip_extra[b] && cycle - start < longint'(StallLimit))
+          @(negedge tb.clk);
+        if (stat_trip_count[b] < trips + trip_extra[b]) begin
+          board.error($sformatf("beam %0d: %0d trip pulses, expected %0d", b, stat_trip_count[b],
+                                trips + trip_extra[b]));
+        end
+      end
+    endtask
+
     // One trajectory record per commit, the model having none of its own
     function void check_commit_records();
       int commits = 0;
@@ -1172,25 +1191,19 @@ package ndb_engine_env_pkg;
       end
     endfunction
 
-    // A trip the chain model does not give: an update with wa = 0 and, on a
-    // beam that adapted, the guard commit of word 0, swapped
+    // A trip the chain model does not give: on a beam that adapted, the
+    // guard commit of word 0, swapped. A marked beam sends its trip request
+    // without a pass, so the trip discards no held pass and counts no update.
     function void expect_mark_trip(input int beam, input int page, input bit with_guard,
                                    input int w_re[64], input int w_im[64]);
-      record_t update;
       record_t guard;
-      update = '{default: 0};
       guard = '{default: 0};
-      update.kind = KindUpdate;
-      update.beam = beam;
-      update.tripped = 1;
-      update.num_aux = setting[beam].num_aux;
       guard.kind = KindCommit;
       guard.beam = beam;
       guard.guard = 1;
       guard.swap = 1;
       guard.w_re = w_re;
       guard.w_im = w_im;
-      board.update_queue[beam].push_back(update);
       if (with_guard) board.commit_queue[beam].push_back(guard);
       trip_extra[beam]++;
     endfunction

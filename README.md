@@ -415,6 +415,7 @@ weakness found, with its reason.
   `AD_UPDATE_CNT` also where it discards no held pass. The chain model now
   counts one only for a held pass that the trip discards, so `cascade_first`
   and `cascade_middle` fail too and are listed for the same reason, as are
+  `cascade_mark` (a marked beam's trip request goes without a pass),
   `cas_adapt_reset` (`dv/tb_cascade`, small and full) and
   `chain4_soft_reset` and `chain4_chip_rst_n` (`dv/chain_tb`), whose reset
   chip sends trip requests without a pass.
