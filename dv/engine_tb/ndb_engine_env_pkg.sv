@@ -1306,6 +1306,9 @@ package ndb_engine_env_pkg;
         tb.ext_update = timed_update.pop_front();
         tb.ext_update_apply = index_t'(timed_apply.pop_front());
         void'(timed_at.pop_front());
+        if (tb.ext_update.commit && !tb.ext_update.trip && !tb.ext_update.is_void) begin
+          held_apply[tb.ext_update.beam].push_back(tb.ext_update_apply);
+        end
       end
       if (!tb.contrib_valid) return;
       contrib_index[tb.contrib.beam] = longint'(tb.index);

@@ -132,9 +132,12 @@ module ndb_cascade_records_chk
   ) + 1'b1)
   else $error("ndb_cascade_records_chk: sequence number skipped on ret_out_rec");
 
+  // The output flops hold for a clock what the role before loaded, as rst_n
+  // reaches the register file, and so the role, before the cascade's reset
   a_idle_standalone :
-  assert property (role == RoleStandalone |-> !out_valid && !ret_out_valid && !merged_valid &&
-      !update_valid)
+  assert property (role == RoleStandalone && $past(
+      role == RoleStandalone
+  ) |-> !out_valid && !ret_out_valid && !merged_valid && !update_valid)
   else $error("ndb_cascade_records_chk: record output active in the standalone role");
 
   // Merge order: every pop comes after the one before, so none repeats. A

@@ -237,63 +237,28 @@ commits. A few gates in `ndb_cascade`, `ndb_cascade_records`, `ndb_adapt`,
 Each line is a feature not yet built, a missed target, a failing test or a
 weakness found, with its reason.
 
-- Layout at this revision's RTL closes for beam_out, weight_bank, ingest,
-  schedule and covariance. engine_cstore and engine_recip closed at
-  `5510632`, and their modules have not changed since. regs and capture
-  closed before their latest changes (the record registers and counters, and
-  the capture drain's beat half). The cascade and the engine runs
-  engine_lock, engine_seq and engine_update (where engine_lock holds the page
-  locks, the reset stage and `ndb_engine_status`) closed before the record
-  path of the distributed adaptation was added to both. None of these is
-  laid out again yet. Of the runs added with the record path,
-  cascade_records, engine_hold, engine_decide, engine_contrib and
-  engine_commit_hold close at this RTL (measured results), engine_norm was
-  in its run when this revision was committed, and cascade_merge was
-  stopped in detailed routing to free memory (13 GB) for a CI run, on RTL
-  that changed after it started, so it has no result. cascade_merge is
-  25,217 cells in a quick Yosys synthesis, slightly over the size of a run,
-  and engine_sums is back at 17,796 since the start norm moved on into
-  engine_norm. The combiner closed again at `9d61583`, and engine_mac and
-  engine_update_mul closed at `9d61583`, before this revision's changes to
-  both (measured results). Layout also closes for equalizer at
-  `ad478d6` and for the combiner at one tap at `1e5dbe2` (20,210 cells, WC
-  setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 0 DRC,
-  0 unrouted, 129 minutes with a detailed route that was resumed after the
-  machine ran out of memory), both with the RTL of this revision, and closed
-  for snapshot at `ad478d6`, before its dropped-snapshot descriptors. The run
-  directories of those three runs were not kept, so `syn/pnr_results.rst`,
-  which is written from the run directories, lists them as not run, and
-  their figures are the ones given here.
-- The cascade at one beam closed on its third start, at `b08bb86` (21,225
-  cells, two register-file macros, BC hold +2 ps). Its first attempt, with no
-  hold margin, missed BC hold by 12 ps on its flops into the macros' write
-  data. Its second, with a 50 ps margin, stopped in clock tree synthesis when
-  the resizer reached its buffer limit. The flow repairs hold at the slow
-  corner only, so the configuration now keeps a 20 ps hold margin there
-  (`HOLD_SLACK_MARGIN`). weight_bank was laid out with the 50 ps margin and
-  the later runs with 20 ps. Each row of `syn/pnr_results.rst` names its
-  revision, where `-dirty` marks only the results file that every run
-  rewrites.
-- The capture unit (one column, one macro) closed on its second attempt,
-  with the 20 ps hold margin (16,752 cells, WC hold +10 ps). Its first
-  attempt, before the margin, missed WC hold by 8 ps from its trajectory
-  record input ports into the macro's write data. schedule, regs,
-  covariance and the engine runs closed on their first attempts. Not yet
-  laid out at the sizes of `syn/pnr/units.txt`: the engine runs engine_mac,
-  engine_sums, engine_step, engine_update_mul and engine_commit, some of
-  which were in their runs when this revision was committed. The runs took
-  from 10 minutes to two hours each beside other builds and tests on the
-  same machine.
-- Full-size `make synth` (`syn/results.rst`) has the reset stages and the
-  cascade unit and no false path on resets. The cascade and capture units
-  were synthesized again at `1e5dbe2` (column access, sorting at arrival) and
-  the top level timed again with them, while the netlists of the other units
-  are kept from the run at `6796e76` (`SYNTH_RESUME`). Their RTL is unchanged
-  since, except the engine, whose sequencer, tail, update stage and page
-  locks were later split into submodules with the same logic. The engine's
-  new hierarchy is therefore not yet synthesized at full size. The file names
-  its revision as `1e5dbe2-dirty`, where only the results file itself
-  differed.
+- Layout under the constraints of this revision (`syn/pnr/ndb_pnr.sdc`:
+  2,712 ps clock, 100 ps setup and 20 ps hold uncertainty, hold repaired at
+  both corners) has so far closed for LAYOUT_DONE
+  (`syn/pnr_results.rst`). LAYOUT_RUNNING Every other layout figure in
+  Measured results is of the earlier constraints (2,713 ps, no
+  uncertainty), which were too easy, so those units are not signed off.
+  Of these, covariance, cascade, cascade_records, engine_seq, engine_update,
+  engine_contrib, engine_hold and engine_commit_hold have also changed RTL
+  since their runs (this revision's repairs), and engine_mac, engine_sums,
+  engine_step, engine_update_mul, engine_commit, engine_norm and
+  cascade_merge have no closed run at all. The cascade receive now sorts a
+  beat one clock after its arrival, a path that no layout or synthesis has
+  timed yet. At one element a covariance pass is one row, so the operand
+  copy and the rotating register always hold the same value and synthesis
+  merges them into a squaring, and the `NumElem=1` covariance run no longer
+  represents the lane's multiplier (two elements congested in routing
+  before).
+- Full-size `make synth` (`syn/results.rst`) was last run under the earlier
+  constraints (2,713 ps, no uncertainty), with the netlists of most units
+  from `6796e76` and the cascade and capture units from `1e5dbe2`. It has
+  not been run at this revision, whose engine alone took 193 minutes there,
+  and neither have the gate-level checks (`make gates`).
 - Distributed adaptation, listed test failures: `chain4_uc1` (four chips,
   use case 1) is bit-exact and keeps the update gap at 363 clocks, but from
   its random start the beams end 3.8 to 4.0 dB below the whole-array optimum
@@ -398,27 +363,18 @@ weakness found, with its reason.
   may be optimistic.
 - The reset stage flops take an asynchronous clear from `rst_n`, as the
   synchronizer does, so that no stage starts from a random value. They are the
-  only exception to synchronous reset.
+  only exception to synchronous reset. The cascade's stage is the exception to
+  the exception: it takes the assertion through two flops, so that the link
+  outputs change only on clock edges, and it holds random state for its first
+  two clock edges after power-up. Its checkers wait four clocks from the
+  start of simulation for that reason.
 - `uc1_multiuser` (engine testbench) fails and is listed in
   `dv/engine_tb/known_fail.txt`. With four users at four look directions each
   beam must also null the three other users, and at the default tracking step
   (k = 7) those modes do not come within 3 dB of the optimum in 4,096 updates.
   The model alone gives the same result, so it is the step setting, not the
   RTL. The requirement's scenario (one user, all beams) passes.
-- `cascade_trip_pass_start`, `cascade_commit_at_apply` and
-  `cascade_trip_update_count` (engine testbench) fail and are listed in
-  `dv/engine_tb/known_fail.txt`. A stale trip whose `A` falls in the first
-  four clocks of a pass leaves that pass running, so the frozen beam sends a
-  pass record and the commit that answers it reaches the frozen beam. A
-  guard commit due in the clock of another beam's `A` takes that clock, and
-  the other commit is written a clock late. A trip counts an update in
-  `AD_UPDATE_CNT` also where it discards no held pass. The chain model now
-  counts one only for a held pass that the trip discards, so `cascade_first`
-  and `cascade_middle` fail too and are listed for the same reason, as are
-  `cascade_mark` (a marked beam's trip request goes without a pass),
-  `cas_adapt_reset` (`dv/tb_cascade`, small and full) and
-  `chain4_soft_reset` and `chain4_chip_rst_n` (`dv/chain_tb`), whose reset
-  chip sends trip requests without a pass.
+ENGINE_ITEMS
 - Until this revision the engine model reloaded the commit countdown at a
   guard commit, against the specification, and no test thawed a tripped beam
   without clear-wa at K > 1. The RTL followed the specification.
@@ -460,14 +416,4 @@ weakness found, with its reason.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count.
-- Three multi-chip tests fail on this RTL and are listed in
-  `dv/tb_cascade/known_fail.txt`. In `cas_ret_forward_align` a middle chip
-  forwards return-link words and takes contribution records by the alignment
-  of its partial-sum link three clocks earlier, so words that arrive in the
-  clock of the marker beat that aligns it and the two clocks after are lost,
-  and words in the two clocks after a lost marker still go up. In
-  `cas_link_rst_async` every link output falls at the instant `rst_n` is
-  asserted between two clock edges, where the next chip, which keeps
-  running, can take a mixed beat. In `cas_snap_drop_first` the snapshot
-  checker's `a_desc_not_empty` stops the simulation about 10 clocks after the
-  first dropped snapshot of a first chip.
+CASCADE_ITEMS
