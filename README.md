@@ -239,8 +239,8 @@ weakness found, with its reason.
 
 - Layout under the constraints of this revision (`syn/pnr/ndb_pnr.sdc`:
   2,712 ps clock, 100 ps setup and 20 ps hold uncertainty, hold repaired at
-  both corners) has so far closed for LAYOUT_DONE
-  (`syn/pnr_results.rst`). LAYOUT_RUNNING Every other layout figure in
+  both corners) has so far closed for beam_out and equalizer
+  (`syn/pnr_results.rst`). Every other layout figure in
   Measured results is of the earlier constraints (2,713 ps, no
   uncertainty), which were too easy, so those units are not signed off.
   Of these, covariance, cascade, cascade_records, engine_seq, engine_update,
@@ -374,7 +374,20 @@ weakness found, with its reason.
   (k = 7) those modes do not come within 3 dB of the optimum in 4,096 updates.
   The model alone gives the same result, so it is the step setting, not the
   RTL. The requirement's scenario (one user, all beams) passes.
-ENGINE_ITEMS
+- Engine cascade mode, weaknesses found: a guard commit that meets a held
+  commit at its `A` waits for the next free clock of the commit port, so on
+  that chip it goes live a clock or more later than on a chip where it met
+  none (guard commits were already timed per chip). Its trajectory record
+  takes the beam's latest pass count and index, which after a trip can be a
+  pass that the trip abandoned. Two trips of one beam before the tail takes
+  the first give one update report, counted if either discarded a held
+  pass. Engine-control events wait the few clocks between a trip's `A` and
+  its report, on frozen beams too. The chain model is untimed, so
+  `cascade_trip_window` and `cascade_trip_pass_start` cover a stale trip only
+  while its `A` comes before the pass's record leaves, and a stale trip that
+  discards a held pass is covered only by the checkers. The engine testbench
+  does not see the swap index at the engine's ports, so "live from `A − 10`"
+  is checked there as the clock of each commit write.
 - Until this revision the engine model reloaded the commit countdown at a
   guard commit, against the specification, and no test thawed a tripped beam
   without clear-wa at K > 1. The RTL followed the specification.
@@ -416,4 +429,35 @@ ENGINE_ITEMS
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count.
-CASCADE_ITEMS
+- `cas_snap_drop_first` (`dv/tb_cascade`, small build) fails and is listed.
+  A first chip whose update records come back 96 to 136 clocks after each
+  decision drops snapshots because both buffers are owned, and 17 of its 58
+  dropped snapshots get no record at all: the snapshot former replaces a
+  dropped snapshot that is still waiting for the engine with the next one.
+  Every record that is sent matches the chained model, and `SNAP_DROP_CNT`
+  is exact. The protocol's one record per snapshot and beam does not hold
+  there, which is a data defect of the cascade role (lockstep chips drop the
+  same snapshots, so the chain stays consistent).
+- Multi-chip tests, weaknesses: `cas_link_rst_async` does not time an
+  assertion to a beat with the marker set and does not check the return
+  link of the chip before, and before the edge at which the link outputs
+  go to zero a chip in `rst_n` can still send a cut record or an odd beat
+  (on a clock edge), which the next chip counts as a link error.
+  `cas_ret_forward_align` does not check a word that arrives in the clock of
+  the lost marker, and `cas_snap_drop_first` runs at one beam only. Each new
+  multi-chip test runs with one seed.
+- Covariance, weaknesses found by reasoning and a unit-level probe (not
+  tested at the top): after a switch of `COV_CFG` in the clocks after a
+  block's last snapshot, the first block of the new estimate waits for the
+  old block's pass and ends up to 15 clocks later than `F = t + 21`, which
+  the specification does not yet except. A second `COV_CFG` write while a
+  block's snapshot waits for its pass drops that complete block, and in
+  exponential mode a `CMD.COV_LATCH` made before a restart survives it.
+  `cov_source_switch` reads the held copy at `c + 25`, not from `F + 1`,
+  because a read that completed at `c + 22` still showed the previous block
+  in this testbench's count of clocks, which is not settled.
+- The default arm of `compose` in the engine sequencer (a thaw and freeze
+  pair that the snapshot former composed, meeting a lone event of a dropped
+  snapshot) is reachable but not reached by any test, and stays excluded
+  from coverage with that reason. `event_compose_dropped` aims at it, but in
+  every round the lone event was applied before the next snapshot.
