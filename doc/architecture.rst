@@ -161,7 +161,8 @@ so that ``wd`` still goes live.
 Timing
 ------
 
-The target is 368.64 MHz (2.713 ns) at the ASAP7 slow corner, where a 32-bit
+The target is 368.64 MHz (2,712.67 ps, constrained as 2,712 ps with clock
+uncertainty, see syn/ndb.sdc) at the ASAP7 slow corner, where a 32-bit
 add takes about 1.1 ns and a 16 × 16 multiply about 1.5 ns. So every
 multiplier output is registered, adder trees take two or three operands per
 stage, and every 64-bit compare or add on the index is split over two clocks.
@@ -193,6 +194,15 @@ than 4,096 flops at full size:
   one for the sequencer, MAC array, tail, constraint store and commit path;
 * combiner and covariance estimator: one stage each, because only the
   sideband pipeline or the pass control is reset (under a thousand flops).
+
+The cascade unit's stage is the one exception. Its link outputs are sampled
+by the next chip, which keeps running, so they must change only on clock
+edges. Its stage therefore takes the assertion through two flops as well
+(``SyncAssert``), and the link output flops clear synchronously from it on
+the third rising edge after ``rst_n`` falls. The other units are already in
+reset by then, and the cascade releases one clock after them. Because that
+stage has no asynchronous clear, it holds an unknown value for its first two
+edges after power-up, which the cascade checkers allow for.
 
 Every stage is one clock, so all units still act on a reset in the same clock.
 The soft reset would then act a clock after ``CTRL.SOFT_RESET`` is written, so

@@ -29,23 +29,21 @@ Release checks
    * - ``make pnr``: every unit routed, no router DRC violation, no negative
        setup or hold slack at WC and BC
      - open
-     - beam_out, weight_bank, ingest, schedule and covariance close at this
-       revision's RTL, and equalizer (``ad478d6``), the combiner
-       (``1e5dbe2``), engine_cstore and engine_recip (``5510632``) at earlier
-       revisions with the same RTL of theirs. regs, capture (on its second
-       start), snapshot, the cascade (on its third start) and the engine
-       runs engine_lock, engine_seq and engine_update closed with RTL that
-       has changed since. engine_mac, engine_sums, engine_step,
-       engine_update_mul, engine_commit and the runs added with the record
-       path are not laid out (README, known issues)
+     - under the constraints of this revision (2,712 ps clock, 100 ps setup
+       and 20 ps hold uncertainty, hold repaired at both corners) beam_out
+       and equalizer close. Every other unit closed, if at all, only under
+       the earlier constraints (2,713 ps, no uncertainty), and covariance,
+       the cascade, cascade_records and the engine runs engine_seq,
+       engine_update, engine_contrib, engine_hold and engine_commit_hold
+       have changed RTL since (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
-     - the last whole run has the reset stages and the cascade, timed with
-       no false path, with the cascade and capture units of ``1e5dbe2`` and
-       the other units' netlists of ``6796e76``. With the distributed
-       adaptation the cascade unit (85,262 cells, +664.8 ps) and the engine
-       (1,281,199 cells, +491.5 ps) were synthesized alone at full size with
-       this revision's RTL, and the top level was not timed again (README)
+     - the last whole run, under the earlier constraints (2,713 ps, no
+       uncertainty), has the cascade and capture units of ``1e5dbe2`` and
+       the other units' netlists of ``6796e76``. The cascade unit and the
+       engine were later synthesized alone at full size, before this
+       revision's repairs of both. Nothing has been synthesized at this
+       revision or under its constraints (README)
    * - Gate-level: the synthesized netlist passes one top-level test, and
        started from X in Icarus leaves reset with every control output known
      - open
@@ -213,7 +211,7 @@ Features
        averaging
      - yes
      - ``cov_block``, ``cov_exp``, ``cov_block_broken``,
-       ``uc4_cov_calibration``
+       ``cov_source_switch``, ``uc4_cov_calibration``
      - ``make test``
    * - Capture: 1 Mbit of SRAM, element, beam or weight-trajectory capture,
        drained over AXI4
@@ -320,8 +318,9 @@ Features
        ``cas_roles``, ``cas_first_access``, ``cas_records``, ``cas_early``,
        ``cas_early_short``, ``cas_early_beats``, ``cas_backpressure``,
        ``cas_soft_reset_inputs``, ``cas_first_ret_seq``, ``cas_saturation``,
-       ``cas_pairing_range``, ``cas_missing_after_align``
-       (``dv/tb_cascade``), and the chained model's own tests
+       ``cas_pairing_range``, ``cas_missing_after_align``,
+       ``cas_link_rst_async`` (``dv/tb_cascade``), and the chained model's
+       own tests
      - ``make test``
    * - Later feature: distributed adaptation of the cascade
      - yes, with known issues
@@ -332,9 +331,13 @@ Features
        ``chain4_chip_rst_n``, ``chain4_lost_update``, and the listed
        ``chain4_uc1`` and ``chain1_bitexact``. Engine testbench:
        ``cascade_loop``, ``cascade_mark``, ``cascade_first``,
-       ``cascade_middle``. Top level (``dv/tb_cascade``): ``cas_adapt``,
-       ``cas_adapt_reset``, ``cas_adapt_regs``, ``cas_records``,
-       ``cas_soft_reset_inputs``. Merge proof ``ndb_cascade_merge`` in
+       ``cascade_middle``, ``cascade_trip_window``,
+       ``cascade_trip_pass_start``, ``cascade_trip_update_count``,
+       ``cascade_commit_at_apply``, ``cascade_guard_meets_commit``. Top
+       level (``dv/tb_cascade``): ``cas_adapt``, ``cas_adapt_regs``,
+       ``cas_records``, ``cas_soft_reset_inputs``,
+       ``cas_ret_forward_align``, and the listed ``cas_adapt_reset`` and
+       ``cas_snap_drop_first``. Merge proof ``ndb_cascade_merge`` in
        ``make formal``.
        Record protocol model-checked in Murphi (``two_chips``,
        ``three_chips``, ``two_chips_word_drop``, ``three_chips_word_drop``,
@@ -505,13 +508,10 @@ limit of the specification, if there is one.
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - met at this revision's RTL by beam_out, weight_bank, ingest,
-       schedule and covariance, and by equalizer, the combiner,
-       engine_cstore and engine_recip at earlier revisions with the same RTL.
-       regs, capture, snapshot, the cascade, engine_lock, engine_seq and
-       engine_update met it with RTL that has changed since.
-       The other runs are not done (the README's known issues say where
-       each stands)
+     - met under this revision's constraints by beam_out and equalizer.
+       The other runs met it, where they did, only under the earlier
+       constraints (2,713 ps, no uncertainty), some with RTL that has
+       changed since (the README's known issues say where each stands)
      - ``make pnr`` (syn/pnr_results.rst)
    * - Synthesized netlist against the model, one top-level test
      - passes
