@@ -691,6 +691,17 @@ Tests
        pass must count 0, 0, 0 and 1 in ``AD_UPDATE_CNT``, one trip each,
        and a guard commit with swap in every case but the first
      - Record protocol, Apply, update count
+   * - ``cascade_trip_window``
+     - First role, beam 3 at ``L = 63`` and beams 0 to 2 at ``L = 1``. A
+       stale ``TRIP`` for beam 3 with ``A`` from 4 to 40 clocks after a
+       snapshot, and once 200 clocks before one, applied in the chain model
+       at the same point. Records, commits and counts must match the model
+     - Record protocol, Apply
+   * - ``cascade_guard_meets_commit``
+     - First role. Beam 0 trips while beam 1's held commit applies 6 to 20
+       clocks later, and the monitor checks that every held commit is
+       written in the clock of its ``A``, against the chain model
+     - Record protocol, Apply
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -1809,10 +1820,11 @@ through the per-test rule of ``dv/tb/Makefile``.
      - Result
      - Seen
    * - ``cov_source_switch``
-     - fail (known)
-     - The first case (``k = 1``) stops the run, because the bound
-       ``a_snapshot_overrun`` of ``ndb_covariance_chk`` fires in clock
-       ``c + 6``. Listed in ``dv/tb/known_fail.txt``
+     - pass
+     - Every word of the held copy equals the raw block for every ``k``
+       from 1 to 16. Before the pass kept its own copy of the snapshot,
+       ``k`` from 1 to 5 gave 112 wrong words of 272 (checkers off) or
+       stopped on ``a_snapshot_overrun``
    * - ``event_compose_dropped``
      - pass
      - 14 rounds, one snapshot dropped in each, page lock checked in 7. In
@@ -2317,13 +2329,13 @@ dv/tb_cascade run`` and seed 1. The table gives the latest outcome of each.
        testbench used to pair the commits of the chips by their count, so
        the guard commit that only the adapting chips write put the pairs one
        commit apart after the trip. It now pairs them by the instant of the
-       snapshot whose update made them. Since the chain model counts no
-       update for a ``TRIP`` on a frozen beam, both builds fail on the RTL of
-       ``933d8a9``: the reset chip's beams, frozen by ``rst_n``, count one
-       update each for their trip (``make -C dv/tb_cascade run
-       TEST=cas_adapt_reset`` with ``SIZE=small`` and ``SIZE=full``). Both
-       are listed in ``dv/tb_cascade/known_fail.txt``. ``cas_adapt`` and
-       ``cas_adapt_regs`` passed on the same small build
+       snapshot whose update made them. The small build fails and is listed:
+       after the soft reset of chip 1 its ``AD_UPDATE_CNT`` of beam 0 is
+       one below the chained model's (13 against 14), because the model
+       still takes the beam as holding a pass for the ``TRIP`` that follows
+       and the engine counts none. Which of the two the count rule of a
+       ``TRIP`` gives across a soft reset is not yet settled. The full build
+       is listed for the same reason without a run at this revision
    * - ``cas_adapt_regs``
      - Passed on ``f710a5a``. On ``3576295`` the trip of beam 0, frozen on
        every chip, still wrote a guard commit and swapped on every chip
@@ -2382,49 +2394,22 @@ checker off.
 Results of the hop tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cas_ret_forward_align``, ``cas_link_rst_async`` and
-``cas_snap_drop_first`` were run with seed 1 on the small build of the RTL
-of commit ``933d8a9``. All three fail and are listed in
-``dv/tb_cascade/known_fail.txt``.
+The three tests were run with seed 1 on the small build.
+``cas_ret_forward_align`` and ``cas_link_rst_async`` pass.
+``cas_snap_drop_first`` fails and is listed in
+``dv/tb_cascade/known_fail.txt``: the 32 pass records and 41 dropped
+records that chip 0 sends match the model word for word, ``APPLIED``
+included, and ``SNAP_DROP_CNT`` (58), the record counters, the ``AD_*``
+counters, ``AD_SWAP_INDEX`` and the active bank match, but 17 of the 58
+dropped snapshots have no record. The snapshot former replaces a dropped
+snapshot that still waits for the engine with the next one.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 26 74
-
-   * - Test
-     - Outcome
-   * - ``cas_ret_forward_align``
-     - 26 errors. Forwarding follows the alignment of three clocks before:
-       of an update record from ``X + k`` only the words that arrive in
-       ``X + 3`` or later go up (none for ``k`` = −5 to −2, word 4 for
-       −1, words 3 and 4 for 0, words 1 to 4 for 2, all five for 3 and 4),
-       and after the lost marker the words in ``L + 1`` and ``L + 2`` still
-       go up. A contribution record from ``X`` or ``X + 2`` is not taken
-       (``CAS_REC_DROP_CNT`` 6 and 8, which fits one count for the
-       ``START`` word and one for each word from ``X + 3`` on), one from
-       ``X + 4`` is. The word in ``L`` itself went up in both cases that
-       sent one there
-   * - ``cas_link_rst_async``
-     - 6 errors. At all three points of the period the link outputs
-       changed at the assertion of ``rst_n``. From the first edge after it
-       they did not change between edges, and they were zero from the
-       third edge on. The next chip counted one index error, one alignment
-       and one run of missing and incomplete beats that ended at the
-       rejoin, as for ``cas_reset``
-   * - ``cas_snap_drop_first``
-     - ``a_desc_not_empty`` stopped the simulation in clock 2,567, 13
-       clocks after the fourth snapshot, the first one dropped. The one
-       record that arrived before it, a pass record, matched the model
-
-``cas_snap_drop_first`` was also run once by hand past the checker, with
-Verilator's ``+verilator+error+limit+100000`` and no other change. The 32
-pass records and 41 dropped records that chip 0 sent matched the model word
-for word, ``APPLIED`` included, every snapshot on an invalid beat after the
-``CMD.REALIGN`` that had a record had a dropped one, and ``SNAP_DROP_CNT``
-(58), the record counters, the ``AD_*`` counters, ``AD_SWAP_INDEX`` and the
-active bank matched. But 17 of the 58 dropped snapshots had no record. In
-the first run of drops the first three got one and the next three did
-not.
+Before the repairs, ``cas_ret_forward_align`` saw only the words that
+arrived from ``X + 3`` on forwarded (none for ``k`` = −5 to −2, word 4 for
+−1, words 3 and 4 for 0, all five from 3), and ``cas_link_rst_async`` saw
+every link output change at the assertion of ``rst_n``. The snapshot
+checker's ``a_desc_not_empty`` stopped ``cas_snap_drop_first`` at the first
+dropped snapshot.
 
 ``cas_roles``, ``cas_records``, ``cas_reset``, ``cas_adapt``,
 ``cas_adapt_reset``, ``cas_link_errors`` and ``cas_soft_reset_inputs`` of
@@ -2975,13 +2960,11 @@ and are listed in ``dv/chain_tb/known_fail.txt``:
        chip. The test keeps the trip and passed with ``+MERGE=400
        +HOLD=600`` on the engine at ``17fe334``
 
-Since the chain model counts an update for a ``TRIP`` only where it
-discards a held pass, ``chain4_soft_reset`` and ``chain4_chip_rst_n`` fail
-on the RTL of ``933d8a9`` and are listed as well. The reset chip's beams
-send their trip requests without a pass (marked after the soft reset,
-frozen after ``rst_n``), and each of their trips still counts one update
-there. ``chain4_guard_trip`` and ``chain4_freeze_handover`` passed on the
-same build.
+The chain model counts an update for a ``TRIP`` only where it discards a
+held pass, and ``chain4_soft_reset``, ``chain4_chip_rst_n``,
+``chain4_guard_trip``, ``chain4_freeze_handover`` and ``chain4_snap64`` pass
+with the repaired engine, whose reset chip counts none for the trips of its
+marked or frozen beams.
 
 Earlier RTL failed more of them. Up to the engine at ``8b5c3f5`` a dropped
 snapshot's records waited for the beam's pending update and then left one
