@@ -69,7 +69,10 @@ that measured it.
   registered stage, replicated per element or beam where a unit has many reset
   flops, and resets are timed as ordinary paths. The soft reset still acts in
   the clock in which `CTRL.SOFT_RESET` is set (every test, and the stage
-  latency checks of `ndb_top_chk`).
+  latency checks of `ndb_top_chk`). The cascade unit takes the assertion of
+  `rst_n` on clock edges, so its link outputs change only on clock edges
+  and are zero from the third edge after it (`cas_link_rst_async`,
+  `ndb_cascade_reset_chk`).
 - Multi-chip cascade, full-rate half: roles (standalone, first, middle, last),
   partial-sum links of 24-bit samples with 4 guard bits and the full 64-bit
   index on every beat, alignment to the frame marker with a learned
@@ -132,7 +135,9 @@ for the tools, installs what is missing, and runs the make targets below.
 
 The reduced build is `NumElem=4 NumBeam=1` of the same RTL. It serves lint,
 elaboration and the mutants whose tests support it. Every figure below is
-measured at full size unless the row says otherwise.
+measured at full size unless the row says otherwise. Layout and synthesis rows
+that do not say "under this revision's constraints" were measured under the
+earlier ones (2,713 ps clock, no clock uncertainty).
 
 ## Measured results
 
@@ -179,6 +184,13 @@ measured at full size unless the row says otherwise.
 | Worst setup slack at the slow corner, per unit at full size with 30% port budgets | no negative slack | +479 ps (covariance) to +1,330 ps (combiner), every unit positive; cascade +819 ps and capture +636 ps at `1e5dbe2` | `make synth` (syn/results.rst) |
 | Worst setup slack at the slow corner, the engine with its cascade mode alone at full size, revision `ec74e82`, whose engine RTL is that of this revision, before placement | no negative slack | +491.5 ps (merged record into the step stage), hold +55.1 ps, 1,281,199 cells, 46 minutes; the top level was not timed again with it | `make synth` (`SYNTH_ONLY_UNITS=engine`; results not in syn/results.rst) |
 | Worst setup slack at the slow corner, the cascade unit with its record path alone at full size, revision `fc42f67`, whose RTL is that of this revision, before placement | no negative slack | +664.8 ps (CAS_CTRL role into the record path's drop count), hold +48 ps, 85,262 cells | `make synth` (`SYNTH_ONLY_UNITS=cascade`; results not in syn/results.rst) |
+| Covariance result of a raw block when `COV_CFG` switches to the calibrated source 1 to 16 clocks after its last snapshot | the exact raw block (specification) | all 272 words exact for every case | `make test` (`cov_source_switch`) |
+| Stale trip whose `A` falls from 4 clocks before to 70 after a snapshot of a beam at L = 63 | a frozen record and no commit but the guard commit (specification) | 75 of 75 trials as the chained model gives | `make test` (`dv/engine_tb` `cascade_trip_pass_start`) |
+| Held commit at `A` beside a guard commit, `A2 − A1` from 2 to 40 clocks, beam 0 running or frozen | every commit written in the clock of its `A` (specification) | every commit in its clock | `make test` (`dv/engine_tb` `cascade_commit_at_apply`) |
+| Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
+| Link outputs at `rst_n` asserted at 1/4, 1/2 and 3/4 of a period | change only on clock edges, zero from the third edge (specification) | as specified at all three points | `make test` (`dv/tb_cascade` `cas_link_rst_async`) |
+| Layout of beam_out (4 beams, 1,740 cells) under this revision's constraints (2,712 ps, 100 ps setup and 20 ps hold uncertainty) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +828 ps, hold +36 ps, BC setup +911 ps, hold +25 ps, 20 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of equalizer (1 element, 1 beam, 2 taps, 26,943 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +551 ps, hold +61 ps, BC setup +1,359 ps, hold +20 ps, 109 minutes, 8.3 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, whose snapshot RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB; run directory not kept | `make pnr` |
 | Layout of combiner (1 element, 1 beam, 1 tap, 20,210 cells), revision `1e5dbe2`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 129 minutes; run directory not kept | `make pnr` |
@@ -429,6 +441,13 @@ weakness found, with its reason.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count.
+- `cas_adapt_reset` (`dv/tb_cascade`) fails on the small build and is
+  listed with the full build, which was not run at this revision. After the
+  soft reset of chip 1 its `AD_UPDATE_CNT` of beam 0 reads one below the
+  chained model's count (13 against 14), because the model still takes the
+  beam as holding a pass for the `TRIP` that follows and the engine counts
+  none. Which of the two the count rule of a `TRIP` gives across a soft
+  reset is not yet settled.
 - `cas_snap_drop_first` (`dv/tb_cascade`, small build) fails and is listed.
   A first chip whose update records come back 96 to 136 clocks after each
   decision drops snapshots because both buffers are owned, and 17 of its 58
