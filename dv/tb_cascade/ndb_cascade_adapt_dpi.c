@@ -433,13 +433,18 @@ static void one_snapshot(int64_t first, unsigned dropped) {
     im_ptr[c] = x_im[c];
   }
 
+  /*
+   * The reset chip's marked beams send trip requests without a pass, so the
+   * model drops the snapshot there: the merge trips every beam, and only the
+   * chips that hold a pass count an update for the trip.
+   */
   int requester = trip_at(first);
   if (requester >= 0) {
     trip_snaps++;
     for (int b = 0; b < num_beam; b++) {
       ndb_cascade_status status;
       ndb_cascade_adapt_status(model, requester, b, &status);
-      if (!status.frozen) faults.index_error[b] = 1u << requester;
+      if (!status.frozen) faults.dropped |= 1u << requester;
     }
   }
   ndb_cascade_adapt_snapshot(model, (uint64_t)own_of(0, first), re_ptr, im_ptr, &faults);
