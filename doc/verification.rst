@@ -2329,13 +2329,12 @@ dv/tb_cascade run`` and seed 1. The table gives the latest outcome of each.
        testbench used to pair the commits of the chips by their count, so
        the guard commit that only the adapting chips write put the pairs one
        commit apart after the trip. It now pairs them by the instant of the
-       snapshot whose update made them. The small build fails and is listed:
-       after the soft reset of chip 1 its ``AD_UPDATE_CNT`` of beam 0 is
-       one below the chained model's (13 against 14), because the model
-       still takes the beam as holding a pass for the ``TRIP`` that follows
-       and the engine counts none. Which of the two the count rule of a
-       ``TRIP`` gives across a soft reset is not yet settled. The full build
-       is listed for the same reason without a run at this revision
+       snapshot whose update made them. The reset chip's marked beams send
+       trip requests without a pass, so the model drops that snapshot on
+       the reset chip, and the ``TRIP`` counts an update only on the chips
+       that held the pass. The small build passes. The full build is listed
+       in ``dv/tb_cascade/known_fail.txt`` because it was not run at this
+       revision
    * - ``cas_adapt_regs``
      - Passed on ``f710a5a``. On ``3576295`` the trip of beam 0, frozen on
        every chip, still wrote a guard commit and swapped on every chip

@@ -441,13 +441,11 @@ weakness found, with its reason.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count.
-- `cas_adapt_reset` (`dv/tb_cascade`) fails on the small build and is
-  listed with the full build, which was not run at this revision. After the
-  soft reset of chip 1 its `AD_UPDATE_CNT` of beam 0 reads one below the
-  chained model's count (13 against 14), because the model still takes the
-  beam as holding a pass for the `TRIP` that follows and the engine counts
-  none. Which of the two the count rule of a `TRIP` gives across a soft
-  reset is not yet settled.
+- `cas_adapt_reset` at full size (`dv/tb_cascade`) is listed as a known
+  failure because it was not run at this revision. Its chained model now
+  drops the snapshot on the reset chip, whose marked beams send trip
+  requests without a pass, so the `TRIP` counts no update there, and the
+  small build passes with it.
 - `cas_snap_drop_first` (`dv/tb_cascade`, small build) fails and is listed.
   A first chip whose update records come back 96 to 136 clocks after each
   decision drops snapshots because both buffers are owned, and 17 of its 58
