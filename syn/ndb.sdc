@@ -15,7 +15,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # clock (the converter's clock PLL, with the jitter that supply noise adds in
 # the clock tree), 70 ps of local variation (about 3% of a path that fills the
 # cycle), and 50 ps of clock skew between launch and capture flops, about
-# what the layout runs' clock trees give.
+# what the layout runs' clock trees give (11 ps in beam_out, 50 to 65 ps in
+# the equalizer).
 # Hold, 70 ps: jitter does not reach hold, which launches and captures on the
 # same edge. 20 ps of local variation of the clock branches and short data
 # paths, as in the layout SDC, and the same 50 ps of skew. Synthesis inserts no

@@ -18,9 +18,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # path.
 # Hold, 20 ps: jitter does not reach hold, which launches and captures on the
 # same edge. 20 ps covers local variation of the clock branches below their
-# common point (about 10% of a tree's insertion delay of up to 200 ps at BC)
-# and of the short data paths that hold checks. Before clock tree synthesis
-# the clock is ideal and these are the only margins.
+# common point (about 10% of the tree's insertion delay, 140 to 150 ps at WC
+# in the beam_out run) and of the short data paths that hold checks. Before
+# clock tree synthesis the clock is ideal and these are the only margins.
 set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
