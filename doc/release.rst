@@ -30,8 +30,8 @@ Release checks
        setup or hold slack at WC and BC
      - open
      - under the constraints of this revision (2,712 ps clock, 100 ps setup
-       and 20 ps hold uncertainty, hold repaired at both corners) beam_out
-       and equalizer close. Every other unit closed, if at all, only under
+       and 20 ps hold uncertainty, hold repaired at both corners) beam_out,
+       equalizer and engine_recip close. Every other unit closed, if at all, only under
        the earlier constraints (2,713 ps, no uncertainty), and covariance,
        the cascade, cascade_records and the engine runs engine_seq,
        engine_update, engine_contrib, engine_hold and engine_commit_hold
@@ -508,7 +508,8 @@ limit of the specification, if there is one.
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - met under this revision's constraints by beam_out and equalizer.
+     - met under this revision's constraints by beam_out, equalizer and
+       engine_recip.
        The other runs met it, where they did, only under the earlier
        constraints (2,713 ps, no uncertainty), some with RTL that has
        changed since (the README's known issues say where each stands)

@@ -17,7 +17,8 @@ and is not edited by hand. It was produced from revision ``{revision}``.
 
 Every unit of Narmada-DBF is synthesized on its own at {size} with Yosys
 for the ASAP7 RVT cells, and timed with OpenSTA on the slow-corner (SS)
-Liberty against the 2.713 ns clock of syn/ndb.sdc. We do not map the whole
+Liberty against the 2,712 ps clock and the clock uncertainty of
+syn/ndb.sdc. We do not map the whole
 block as one netlist. Yosys gives every instance a module of its own, so at
 full size the whole would be one netlist of several million cells, which
 does not fit the build machine.

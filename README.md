@@ -191,6 +191,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Link outputs at `rst_n` asserted at 1/4, 1/2 and 3/4 of a period | change only on clock edges, zero from the third edge (specification) | as specified at all three points | `make test` (`dv/tb_cascade` `cas_link_rst_async`) |
 | Layout of beam_out (4 beams, 1,740 cells) under this revision's constraints (2,712 ps, 100 ps setup and 20 ps hold uncertainty) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +828 ps, hold +36 ps, BC setup +911 ps, hold +25 ps, 20 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,943 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +551 ps, hold +61 ps, BC setup +1,359 ps, hold +20 ps, 109 minutes, 8.3 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of engine_recip (side width 55 bits, 23,288 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +53 ps, BC setup +1,611 ps, hold +19 ps, 58 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, whose snapshot RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB; run directory not kept | `make pnr` |
 | Layout of combiner (1 element, 1 beam, 1 tap, 20,210 cells), revision `1e5dbe2`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 129 minutes; run directory not kept | `make pnr` |
@@ -251,8 +252,10 @@ weakness found, with its reason.
 
 - Layout under the constraints of this revision (`syn/pnr/ndb_pnr.sdc`:
   2,712 ps clock, 100 ps setup and 20 ps hold uncertainty, hold repaired at
-  both corners) has so far closed for beam_out and equalizer
-  (`syn/pnr_results.rst`). Every other layout figure in
+  both corners) has so far closed for beam_out, equalizer and engine_recip
+  (`syn/pnr_results.rst`). cascade_merge ran out of memory in detailed
+  routing on its first attempt (13.9 GB beside other runs), and engine_step
+  was stopped in global routing to free the machine. Every other layout figure in
   Measured results is of the earlier constraints (2,713 ps, no
   uncertainty), which were too easy, so those units are not signed off.
   Of these, covariance, cascade, cascade_records, engine_seq, engine_update,
