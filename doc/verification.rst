@@ -2332,9 +2332,7 @@ dv/tb_cascade run`` and seed 1. The table gives the latest outcome of each.
        snapshot whose update made them. The reset chip's marked beams send
        trip requests without a pass, so the model drops that snapshot on
        the reset chip, and the ``TRIP`` counts an update only on the chips
-       that held the pass. The small build passes. The full build is listed
-       in ``dv/tb_cascade/known_fail.txt`` because it was not run at this
-       revision
+       that held the pass. Both builds pass
    * - ``cas_adapt_regs``
      - Passed on ``f710a5a``. On ``3576295`` the trip of beam 0, frozen on
        every chip, still wrote a guard commit and swapped on every chip

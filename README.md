@@ -444,11 +444,6 @@ weakness found, with its reason.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count.
-- `cas_adapt_reset` at full size (`dv/tb_cascade`) is listed as a known
-  failure because it was not run at this revision. Its chained model now
-  drops the snapshot on the reset chip, whose marked beams send trip
-  requests without a pass, so the `TRIP` counts no update there, and the
-  small build passes with it.
 - `cas_snap_drop_first` (`dv/tb_cascade`, small build) fails and is listed.
   A first chip whose update records come back 96 to 136 clocks after each
   decision drops snapshots because both buffers are owned, and 17 of its 58
