@@ -177,7 +177,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 33 rows (4 of the cascade drawn later, of which M032 left with its line): 31 killed, 2 waived (M026, M034), 0 survived | `make mutants-ci` |
 | Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, bounded at 24 clocks, with its cover task; and the Verilator run of every SVA copy | `make formal` |
-| CI wall time, 8 cores | under 30 minutes | 3,023 s (50 minutes), over the aim, from a clean clone of `cf77ccf` (the RTL of this revision, whose later commits change documents only) with an empty HOME, with a layout, a full-size synthesis and other builds beside it: all six steps passed, lint 39 s, elab 168 s, test and coverage 550 s, X-initialization 118 s, formal 2,484 s (the record merge's bounded proof sets it), mutants 332 s | `bash .ci/run` |
+| CI wall time, 8 cores | under 30 minutes | not measured whole at this revision. A clean clone of `1643e0e` (the RTL and checkers of this revision) with an empty HOME, beside two layouts and other builds (load up to 23 on 8 cores), passed lint in 76 s, elab in 531 s, test and coverage in 1,505 s and X-initialization in 184 s; its formal step was still in the record merge's bounded proof after 53 minutes when this revision was committed, and its mutants had not started. The last whole run, of `cf77ccf`, took 3,023 s, over the aim | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.61 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement; cascade and capture of `1e5dbe2`, the other units of `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
