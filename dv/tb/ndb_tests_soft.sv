@@ -96,6 +96,7 @@ class ndb_tests_soft extends ndb_tests_cal;
     found = 1;
     case (name)
       "reset_soft_short": tests.reset_soft_short();
+      "cov_soft_reset_restart": tests.cov_soft_reset_restart();
       default: found = 0;
     endcase
   endtask
@@ -257,11 +258,78 @@ class ndb_tests_soft extends ndb_tests_cal;
                             NumAll, env.sb.offers, stale_beats));
   endtask
 
+  // Soft resets inside the result pass of a block or a latch, each followed
+  // at once by a COV_CFG write that switches the source. The pass is lost
+  // unless it ended by S - 1, and the first result after the soft reset is
+  // the first block or average of the new source on the new stream.
+  task automatic cov_soft_reset_restart();
+    localparam int NumBlock = 17;
+    localparam int BlockOffsets[NumBlock] = '{1, 4, 8, 12, 16, 20, 21, 22, 25,
+                                              1, 6, 7, 12, 20, 27, 28, 31};
+    localparam int NumLeads = 6;
+    localparam int Leads[NumLeads] = '{3, 10, 21, 22, 28, 40};
+    longint pulse;
+    longint index;
+    longint u_end;
+    int source;
+    int count;
+
+    env.drv.period = FramePeriod;
+    for (int l = 0; l < env.num_elem; l++) env.drv.skew[l] = env.rng.range(0, ReleaseDelay);
+    start(40000 + (NumBlock + 2 * NumLeads) * 3500);
+    ndb_dpi_stim_amplitude(2048);
+    env.load_random_coefs(env.all_lanes());
+    env.load_random_weights(env.all_beams());
+    for (int b = 0; b < env.num_beam; b++) begin
+      shifts[b] = env.rng.range(16, 18);
+      env.set_shift(b, shifts[b]);
+    end
+    env.set_release_delay(ReleaseDelay);
+    env.apb.wr(AddrCovInterval, Interval);
+    env.align(pulse);
+    env.wait_aligned(pulse);
+    env.swap_eq(index);
+    env.swap_banks(env.all_beams(), index);
+    env.clocks(200);
+
+    watch_from = -1;
+    watch_to = 0;
+    stale_beats = 0;
+    irq_from = -1;
+    fork
+      port_monitor();
+      irq_monitor();
+    join_none
+    env.apb.wr(AddrCtrl, ResetCtrl);
+    ctrl_waits = env.apb.last_waits;
+    env.apb.wr(AddrCmd, 0);
+    cmd_waits = env.apb.last_waits;
+
+    count = 0;
+    for (int n = 0; n < NumBlock; n++) begin
+      source = n < 9 ? SourceRaw : SourceCal;
+      soft_case(count, 24 + 4 * (n % 3), LastSnapClock + BlockOffsets[n], ModeBlock, source, 0, 1,
+                n % 5 == 4, 0, 1 - source);
+      count++;
+    end
+    for (int n = 0; n < 2 * NumLeads; n++) begin
+      source = n % 2;
+      soft_case(count, 28, 60 + 50 * (n % 3), ModeExp, source, 0, 1, 0, Leads[n / 2], 1 - source);
+      count++;
+    end
+
+    env.quiesce(u_end);
+    env.check_datapath_counters();
+    env.apb.expect_read(AddrAlignCnt, 32'(count + 1), "ALIGN_CNT after the soft resets");
+    ndb_log::info($sformatf("%0d soft resets with a COV_CFG write after each", count));
+  endtask
+
   // With watch, the covariance state must not change from S until the new
   // stream runs. With held_copy the readout copy is held from before S, and
   // latch_lead places a CMD.COV_LATCH that many clocks before S.
   task automatic soft_case(int n, int length, int phase, int mode, int source, bit hold,
-                           bit watch = 0, bit held_copy = 0, int latch_lead = 0);
+                           bit watch = 0, bit held_copy = 0, int latch_lead = 0,
+                           int after_source = -1);
     logic [31:0] value;
     logic [31:0] words[CovWords];
     longint align_before;
@@ -291,6 +359,7 @@ class ndb_tests_soft extends ndb_tests_cal;
     int held;
     int waited;
     int last_rel;
+    int new_source;
     string what;
 
     block_clocks = int'(BlockSamples / 2);
@@ -384,6 +453,18 @@ class ndb_tests_soft extends ndb_tests_cal;
     if (end_clock - start_clock != length)
       ndb_log::error($sformatf("%s: lasted %0d clocks", what, end_clock - start_clock));
 
+    // COV_CFG back to back with the clearing write, so it acts in the
+    // second clock after the soft reset, the earliest one APB can reach
+    if (after_source >= 0) begin
+      env.apb.wr(AddrCovCfg, mode == ModeExp ?
+                 32'(1 | 2 | (after_source << 2) | (ExpShift << 8)) :
+                 32'(1 | (after_source << 2) | (Log2Block << 4)));
+      if (env.apb.last_done != end_clock + 2 + env.apb.last_waits)
+        ndb_log::error($sformatf("%s: COV_CFG write completed %0d clocks after the soft reset", what,
+                                 env.apb.last_done - end_clock));
+      ndb_log::hit("cov_cfg_after_soft_reset");
+    end
+
     // the old stream must have ended by now
     waited = 0;
     while (env.sb.state == SbActive && waited < 60) begin
@@ -434,6 +515,7 @@ class ndb_tests_soft extends ndb_tests_cal;
     if (hold) ndb_log::hit("soft_reset_with_held_beat");
 
     // the first covariance result formed after the soft reset
+    new_source = after_source >= 0 ? after_source : source;
     if (cov_before >= start_index)
       ndb_log::error($sformatf("%s: COV_INDEX %0d at the end of the soft reset", what, cov_before));
     if (mode == ModeBlock) begin
@@ -466,7 +548,7 @@ class ndb_tests_soft extends ndb_tests_cal;
                        ));
         return;
       end
-      if (ndb_cal_cov_block(source, Interval, Log2Block, last) != 0) begin
+      if (ndb_cal_cov_block(new_source, Interval, Log2Block, last) != 0) begin
         ndb_log::error($sformatf("%s: the model cannot form the block ending at %0d", what, last));
         return;
       end
@@ -480,7 +562,7 @@ class ndb_tests_soft extends ndb_tests_cal;
       read_cov(words, last);
       release_cov();
       env.wait_u(env.sb.u_of(last) + 8);
-      first = ndb_cal_cov_exp_cleared(source, Interval, ExpShift, last);
+      first = ndb_cal_cov_exp_cleared(new_source, Interval, ExpShift, last);
       if (first < 0) begin
         ndb_log::error($sformatf("%s: the model has no average up to COV_INDEX %0d", what, last));
         return;
