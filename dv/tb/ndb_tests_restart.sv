@@ -22,6 +22,10 @@ class ndb_tests_cov_restart extends ndb_tests_cal;
   // no pass in the way
   localparam int LatchGap = 24;
 
+  // Entries read when only a sample of the copy is checked, every ninth
+  // from (0, 0), which takes in one entry of every row
+  localparam int SampleStride = 9;
+
   int interval;
   longint step;
   int step_clocks;
@@ -31,6 +35,7 @@ class ndb_tests_cov_restart extends ndb_tests_cal;
   int read_waits;
   int cmd_waits;
   int skipped;
+  bit sampled;
 
   function new(ndb_env env);
     super.new(env);
@@ -52,6 +57,10 @@ class ndb_tests_cov_restart extends ndb_tests_cal;
       default: found = 0;
     endcase
   endtask
+
+  virtual function bit mapped(int entry);
+    return !sampled || entry % SampleStride == 0;
+  endfunction
 
   // Clocks and indices
 
@@ -121,7 +130,8 @@ class ndb_tests_cov_restart extends ndb_tests_cal;
     if (!placed) return;
     env.apb.rd(AddrCovStatus, status);
     env.apb.rd64(AddrCovIndexLo, last);
-    for (int w = 1; w < CovWords; w++) env.apb.rd(WinCovBase + 18'(4 * w), words[w]);
+    for (int w = 1; w < CovWords; w++)
+      if (mapped(w / 2)) env.apb.rd(WinCovBase + 18'(4 * w), words[w]);
   endtask
 
   task automatic release_copy();
@@ -355,20 +365,25 @@ class ndb_tests_cov_restart extends ndb_tests_cal;
         expect_missed_blocks(next, source, log2_block, result, what);
         release_copy();
       end else begin
-        // the old block latched, then the first new one held from its first readable clock
+        // The old block latched, then the first new one held from its first
+        // readable clock. A sample of its words keeps the run short, and
+        // cov_restart_timing reads every word of a first block.
         env.clocks(int'(result + ShowLag - ndb_log::cycle));
         env.apb.rd64(AddrCovIndexLo, last);
         if (last != n)
           ndb_log::error($sformatf("%s: COV_INDEX %0d after F + 1 of the block ending at %0d", what,
                                    last, n));
+        sampled = 1;
         read_copy_at(next_result + ShowLag, ok, words, last, status);
         if (!ok) begin
+          sampled = 0;
           release_copy();
           return;
         end
         placed = 1;
         expect_copy(last, status, next, what);
         check_block(words, source, log2_block, next, {what, ", first new block"});
+        sampled = 0;
         expect_missed_blocks(next + samples, source, log2_block, next_result, what);
         release_copy();
       end
@@ -593,6 +608,7 @@ class ndb_tests_cov_restart extends ndb_tests_cal;
     // the copy from the first clock that shows the first latch at the latest
     read_plan = latch + result_clocks() + ShowLag;
     if (kind == KindInPass) read_plan += latch_delay();
+    if (read_plan < restart + 2 + read_waits) read_plan = restart + 2 + read_waits;
     read_copy_at(read_plan, ok, words, seen, status);
     if (!ok) begin
       release_copy();

@@ -305,15 +305,19 @@ class ndb_tests_soft extends ndb_tests_cal;
     env.apb.wr(AddrCmd, 0);
     cmd_waits = env.apb.last_waits;
 
+    // Each case clears ENABLE first, because the previous one may have left
+    // COV_CFG as the case sets it, and then the average would not restart
     count = 0;
     for (int n = 0; n < NumBlock; n++) begin
       source = n < 9 ? SourceRaw : SourceCal;
+      env.apb.wr(AddrCovCfg, 0);
       soft_case(count, 24 + 4 * (n % 3), LastSnapClock + BlockOffsets[n], ModeBlock, source, 0, 1,
                 n % 5 == 4, 0, 1 - source);
       count++;
     end
     for (int n = 0; n < 2 * NumLeads; n++) begin
       source = n % 2;
+      env.apb.wr(AddrCovCfg, 0);
       soft_case(count, 28, 60 + 50 * (n % 3), ModeExp, source, 0, 1, 0, Leads[n / 2], 1 - source);
       count++;
     end
