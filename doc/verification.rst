@@ -1879,6 +1879,84 @@ Open points of these tests
   previous block with the checker disabled in a copy, for every ``k``, so the
   clock from which the result shows is not checked.
 
+Covariance restarts
+-------------------
+
+The tests in ``dv/tb/ndb_tests_restart.sv`` and ``cov_soft_reset_restart`` in
+``dv/tb/ndb_tests_soft.sv`` check the estimator when its estimate starts over,
+from the Covariance section of the specification and its Restarts subsection,
+without reading the RTL. Every ``COV_CFG``, ``CMD`` and first ``WIN_COV``
+access is placed by the clock in which it completes, as the APB master reports
+it. A case whose access lands in another clock is tried again on a later
+snapshot, at most four times, and then fails. Expected words come from
+``ndb_cal_cov_block`` and ``ndb_cal_cov_exp``, and expected clocks from the
+rules below, worked out in the test:
+
+* A restart in clock ``R`` (the write's completion clock) keeps every
+  snapshot that reached the estimator input by ``R − 1`` in the old setup and
+  gives the new setup the snapshots from ``R + 1`` on.
+* A result ends in ``F = max(t, F') + 21``, with ``F'`` the end of a result
+  pass still under way at ``t``.
+* A first ``WIN_COV`` read that completes in ``F + 4`` shows the result. One
+  that completes in ``F + 3`` holds the copy before it, and the result is
+  counted in ``COV_MISSED_CNT``.
+* While the copy is held, ``COV_MISSED_CNT`` must equal the number of results
+  that ended by two clocks before the read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it does
+   * - ``cov_restart_pending_raw0``, ``_raw2``, ``_cal0``, ``_cal2``
+     - Block mode, ``COV_INTERVAL`` 5, ``LOG2_BLOCK`` 0 or 2. Two ``COV_CFG``
+       writes complete in ``t + k1`` and ``t + k2`` after the last snapshot
+       of a block (``t`` at the estimator input), the first flipping
+       ``SOURCE`` and the second putting it back, for every ``1 ≤ k1 < k2 ≤
+       20`` that one APB master can reach (153 pairs, since two writes
+       complete at least three clocks apart). Each pair runs twice. The first
+       run holds the copy in ``F + 4`` and checks all 272 words of the old
+       block and the missed count. The second checks ``COV_INDEX`` after
+       ``F``, then reads the first block after the second write from its
+       ``F + 4`` (every ninth entry, 32 words) with the missed count. With
+       the raw source and ``LOG2_BLOCK`` 0, a first write in ``t + 1`` to
+       ``t + 5`` and a second from ``t + 7`` on leave the calibrated snapshot
+       of the same sample as a complete block of the middle setup. It must
+       end in ``t + 42``, and the second run then reads all its words
+   * - ``cov_restart_pending_exp_raw``, ``_exp_cal``
+     - The same pairs in exponential mode with ``COV_INTERVAL`` 7, one run
+       per pair. ``COV_INDEX`` must not move without a latch, and a latch 24
+       clocks after the first or third snapshot after the second write must
+       give the average from the first one, read in its ``F + 4``
+   * - ``cov_restart_timing``
+     - Block mode, ``LOG2_BLOCK`` 0, ``COV_INTERVAL`` 5. A ``COV_CFG`` write
+       switches raw to calibrated or back in ``c + 1`` to ``c + 16`` (``c``
+       the snapshot at the ingest output). The first new block is read in its
+       ``F + 4`` (all words, ``COV_INDEX`` and missed count) and, in a second
+       case, in ``F + 3``, where the old copy must show and the new block
+       count as missed
+   * - ``cov_latch_restart``
+     - Exponential mode, ``COV_INTERVAL`` 7. ``CMD.COV_LATCH`` in ``t + 24``
+       (no pass in the way), in ``t + 2`` (the snapshot's pass in the way)
+       or as a second latch right behind one in ``t + 24``, then ``COV_CFG``
+       3 to 25 clocks later, changing ``SOURCE`` or ``EXP_SHIFT``. A latch
+       with no pass in the way is kept and read in ``F + 4``. A latch in
+       ``t + 2`` may be kept or dropped while ``R`` is less than 19 clocks
+       after it, and must be kept from there. A second latch must be dropped
+       when ``R`` is at most ``F`` of the first and kept from ``F + 2``,
+       which ``COV_MISSED_CNT`` shows while the copy is held. A latch after
+       the first new snapshot then gives the new average
+   * - ``cov_soft_reset_restart``
+     - Soft resets of 24 to 32 clocks with ``S`` 1 to 31 clocks after a
+       block's last snapshot, or 3 to 40 clocks after a ``CMD.COV_LATCH``,
+       each followed back to back by a ``COV_CFG`` write that switches
+       ``SOURCE``. That write acts in the second clock after the soft reset,
+       the first that an APB write can reach. The covariance state must not
+       change during the soft reset, a result is kept only when its pass
+       ended by ``S − 1``, and the first result on the new stream must be
+       the model's first block or average of the new source
+
 Multi-chip cascade tests
 ------------------------
 

@@ -306,12 +306,18 @@ class ndb_tests_cov_restart extends ndb_tests_cal;
     longint result;
     longint next;
     longint next_result;
+    longint in_way;
+    longint between;
+    longint between_result;
+    longint from;
     longint first;
     longint last;
     longint latch_plan;
     longint seen;
+    longint first_write;
     int main;
     int other;
+    int missed;
     bit written;
     bit ok;
     string what;
@@ -336,6 +342,7 @@ class ndb_tests_cov_restart extends ndb_tests_cal;
       restart = env.apb.last_done;
     end
     if (!ok) return;
+    first_write = restart;
     write_at(AddrCovCfg, main, t + k2, cfg_waits, written, ok);
     if (written) begin
       cfg = main;
@@ -343,14 +350,34 @@ class ndb_tests_cov_restart extends ndb_tests_cal;
     end
     if (!ok) return;
 
-    next = first_block_end(restart + 1, source, log2_block);
+    // With LOG2_BLOCK 0 a snapshot of the other source between the writes is
+    // a complete block of the middle setup. Its pass waits for the old block,
+    // it delays the first block after the second write, and while it waits
+    // it holds off the new setup up to the clock its pass starts.
+    between = -1;
+    between_result = -1;
+    in_way = result;
+    from = restart + 1;
+    if (mode == ModeBlock && log2_block == 0) begin
+      for (longint m = n; m <= n + step; m += step)
+        if (input_clock(m, 1 - source) >= first_write + 1 && input_clock(m, 1 - source) <= restart - 1)
+          between = m;
+      if (between >= 0) begin
+        between_result = input_clock(between, 1 - source);
+        if (result > between_result) between_result = result;
+        between_result += result_clocks();
+        in_way = between_result;
+        if (between_result - result_clocks() + 1 >= from) from = between_result - result_clocks() + 2;
+      end
+    end
+    next = first_block_end(from, source, log2_block);
     if (next != n + samples)
       ndb_log::error($sformatf("%s: first block of the new estimate ends at %0d, planned %0d", what,
                                next, n + samples));
 
     if (mode == ModeBlock) begin
       next_result = input_clock(next, source);
-      if (result > next_result) next_result = result;
+      if (in_way > next_result) next_result = in_way;
       next_result += result_clocks();
       if (variant == 0) begin
         // the old block, held from its first readable clock
@@ -362,7 +389,30 @@ class ndb_tests_cov_restart extends ndb_tests_cal;
         placed = 1;
         expect_copy(last, status, n, what);
         check_block(words, source, log2_block, n, what);
-        expect_missed_blocks(next, source, log2_block, result, what);
+        env.apb.rd(AddrCovMissedCnt, status);
+        missed = missed_by(env.apb.last_done, next, source, log2_block, in_way);
+        if (between >= 0 && between_result + 2 <= env.apb.last_done - 1) missed++;
+        if (status != 32'(missed))
+          ndb_log::error($sformatf("%s: COV_MISSED_CNT %0d in clock %0d, expected %0d", what,
+                                   status, env.apb.last_done, missed));
+        release_copy();
+      end else if (between >= 0) begin
+        // the old block latched, then the block of the middle setup held
+        env.clocks(int'(result + ShowLag - ndb_log::cycle));
+        env.apb.rd64(AddrCovIndexLo, last);
+        if (last != n)
+          ndb_log::error($sformatf("%s: COV_INDEX %0d after F + 1 of the block ending at %0d", what,
+                                   last, n));
+        read_copy_at(between_result + ShowLag, ok, words, last, status);
+        if (!ok) begin
+          release_copy();
+          return;
+        end
+        placed = 1;
+        expect_copy(last, status, between, what);
+        check_block(words, 1 - source, 0, between, {what, ", block between the writes"});
+        expect_missed_blocks(next, source, log2_block, between_result, what);
+        ndb_log::hit("cov_restart_block_between_writes");
         release_copy();
       end else begin
         // The old block latched, then the first new one held from its first
