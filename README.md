@@ -185,6 +185,8 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Worst setup slack at the slow corner, the engine with its cascade mode alone at full size, revision `ec74e82`, whose engine RTL is that of this revision, before placement | no negative slack | +491.5 ps (merged record into the step stage), hold +55.1 ps, 1,281,199 cells, 46 minutes; the top level was not timed again with it | `make synth` (`SYNTH_ONLY_UNITS=engine`; results not in syn/results.rst) |
 | Worst setup slack at the slow corner, the cascade unit with its record path alone at full size, revision `fc42f67`, whose RTL is that of this revision, before placement | no negative slack | +664.8 ps (CAS_CTRL role into the record path's drop count), hold +48 ps, 85,262 cells | `make synth` (`SYNTH_ONLY_UNITS=cascade`; results not in syn/results.rst) |
 | Covariance result of a raw block when `COV_CFG` switches to the calibrated source 1 to 16 clocks after its last snapshot | the exact raw block (specification) | all 272 words exact for every case | `make test` (`cov_source_switch`) |
+| First covariance block after `COV_CFG` switches the source 1 to 16 clocks after a snapshot, raw to calibrated and back | ends in `max(t, F') + 21`, first read in `F + 4`, old copy in `F + 3` (specification) | as specified in all 64 cases, every word exact | `make test` (`cov_restart_timing`) |
+| Complete block when two `COV_CFG` writes follow its last snapshot by 1 to 20 clocks, block mode, raw and calibrated, `LOG2_BLOCK` 0 and 2 | the exact block at `t + 21`, a block between the writes at `t + 42`, the new estimate from the second write (specification) | exact in all 612 cases of `LOG2_BLOCK` 2 and of the calibrated source; with the raw source and `LOG2_BLOCK` 0 the block between the writes is dropped (known issue) | `make test` (`cov_restart_pending_*`) |
 | Stale trip whose `A` falls from 4 clocks before to 70 after a snapshot of a beam at L = 63 | a frozen record and no commit but the guard commit (specification) | 75 of 75 trials as the chained model gives | `make test` (`dv/engine_tb` `cascade_trip_pass_start`) |
 | Held commit at `A` beside a guard commit, `A2 − A1` from 2 to 40 clocks, beam 0 running or frozen | every commit written in the clock of its `A` (specification) | every commit in its clock | `make test` (`dv/engine_tb` `cascade_commit_at_apply`) |
 | Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
@@ -461,16 +463,22 @@ weakness found, with its reason.
   `cas_ret_forward_align` does not check a word that arrives in the clock of
   the lost marker, and `cas_snap_drop_first` runs at one beam only. Each new
   multi-chip test runs with one seed.
-- Covariance, weaknesses found by reasoning and a unit-level probe (not
-  tested at the top): after a switch of `COV_CFG` in the clocks after a
-  block's last snapshot, the first block of the new estimate waits for the
-  old block's pass and ends up to 15 clocks later than `F = t + 21`, which
-  the specification does not yet except. A second `COV_CFG` write while a
-  block's snapshot waits for its pass drops that complete block, and in
-  exponential mode a `CMD.COV_LATCH` made before a restart survives it.
-  `cov_source_switch` reads the held copy at `c + 25`, not from `F + 1`,
-  because a read that completed at `c + 22` still showed the previous block
-  in this testbench's count of clocks, which is not settled.
+- Covariance at a restart, tested at the top against the Restarts
+  subsection of the specification. The late first block after a source
+  switch (`F = max(t, F') + 21`, up to `t + 40`) and the `WIN_COV` read
+  clock (a result first read in `F + 4`) hold in `cov_restart_timing`. Two
+  tests fail and are listed in `dv/tb/known_fail.txt`:
+  `cov_restart_pending_raw0`, where a calibrated snapshot taken between two
+  `COV_CFG` writes is a complete block of the middle setup and the RTL drops
+  it instead of ending it in `t + 42`, and `cov_latch_restart`, where a
+  restart does not drop a latch request that still waits for a pass (a
+  second latch behind a first is counted as missed, and one behind a
+  snapshot pass latches a zero average under the old `COV_INDEX`). The
+  hold-off of the new setup by a waiting block cannot be reached with these
+  tests, because snapshots are at least 32 clocks apart and a waiting pass
+  starts by `t + 22`. Pairs of `COV_CFG` writes closer than three clocks
+  cannot be made with one APB master and are left out.
+  `cov_source_switch` still reads the held copy at `c + 25`.
 - The default arm of `compose` in the engine sequencer (a thaw and freeze
   pair that the snapshot former composed, meeting a lone event of a dropped
   snapshot) is reachable but not reached by any test, and stays excluded
