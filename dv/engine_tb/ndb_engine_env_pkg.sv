@@ -1466,6 +1466,35 @@ package ndb_engine_env_pkg;
       void'(held_apply[beam].pop_front());
     endfunction
 
+    // Chip 0 of the model's chain of two in the first role, with L of each
+    // beam from aux and commit period K, the guard off and random words of
+    // page 0 (all 64, or words 0 to L), then a common thaw with clear-wa.
+    // Update records go back delay clocks after their contribution records.
+    task first_role_setup(input int aux[NumBeam], input bit full_page, input int commit_period,
+                          input int delay = 40, input int settle = 0);
+      bit rejected;
+      setting_t s;
+      ndb_em_chain(2);
+      reset_dut();
+      tb.role = ndb_cascade_pkg::RoleFirst;
+      chain_mode = 1'b1;
+      first_role = 1'b1;
+      traj_with_commit = 1'b1;
+      update_delay = delay;
+      for (int b = 0; b < NumBeam; b++) begin
+        int words = full_page ? 64 : aux[b] + 1;
+        for (int w = 0; w < words; w++) write_random_word(b, 0, w, rand_range(12, 16), 1'b1, rejected);
+        s = default_setting();
+        s.num_aux = aux[b];
+        s.commit_period = commit_period;
+        s.guard = -1;
+        apply_setting(b, s);
+      end
+      tick(2);
+      send_all(RUN_THAW, 1'b1, 1'b0);
+      if (settle > 0) wait_idle(settle);
+    endtask
+
     // Engine in the first role with the model's chain of two chips, as in
     // cascade_first, beams 0 to 2 at L = 1 and beam 3 at L = 63. Before a
     // snapshot the next chip returns a stale trip request for beam 3 (a TRIP
@@ -1476,27 +1505,10 @@ package ndb_engine_env_pkg;
     // a frozen record for the snapshot, as the model gives. A common thaw
     // restarts the beam after each round.
     task test_cascade_trip_window();
-      bit rejected;
-      setting_t s;
+      int aux[NumBeam] = '{1, 1, 1, 63};
       int rounds = 0;
 
-      ndb_em_chain(2);
-      reset_dut();
-      tb.role = ndb_cascade_pkg::RoleFirst;
-      chain_mode = 1'b1;
-      first_role = 1'b1;
-      traj_with_commit = 1'b1;
-      update_delay = 20;
-      for (int b = 0; b < NumBeam; b++) begin
-        for (int w = 0; w < 64; w++) write_random_word(b, 0, w, rand_range(12, 16), 1'b1, rejected);
-        s = default_setting();
-        s.num_aux = b == 3 ? 63 : 1;
-        s.commit_period = 1;
-        s.guard = -1;
-        apply_setting(b, s);
-      end
-      tick(2);
-      send_all(RUN_THAW, 1'b1, 1'b0);
+      first_role_setup(aux, 1'b1, 1, 20);
 
       trip_window_round(-200);
       rounds++;
@@ -1560,30 +1572,16 @@ package ndb_engine_env_pkg;
     // apply 8 clocks apart after that. Every held commit must be written in
     // the clock of its A (first_role_records), and each trip is followed by
     // a common thaw.
+    // Beside cascade_commit_at_apply, this test sends the update records on
+    // the ordinary reply path, each A spaced from the one before, with the
+    // trip coming from a freeze on the other chip and plain snapshots between.
     task test_cascade_guard_meets_commit();
+      int aux[NumBeam] = '{3, 3, 3, 3};
       int x_re[64];
       int x_im[64];
-      bit rejected;
-      setting_t s;
       ectl_t ops[NumBeam];
 
-      ndb_em_chain(2);
-      reset_dut();
-      tb.role = ndb_cascade_pkg::RoleFirst;
-      chain_mode = 1'b1;
-      first_role = 1'b1;
-      traj_with_commit = 1'b1;
-      update_delay = 20;
-      for (int b = 0; b < NumBeam; b++) begin
-        for (int w = 0; w < 4; w++) write_random_word(b, 0, w, rand_range(12, 16), 1'b1, rejected);
-        s = default_setting();
-        s.num_aux = 3;
-        s.commit_period = 0;
-        s.guard = -1;
-        apply_setting(b, s);
-      end
-      tick(2);
-      send_all(RUN_THAW, 1'b1, 1'b0);
+      first_role_setup(aux, 1'b0, 0, 20);
       for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
       ops[0] = make_op(RUN_THAW, 1'b1, 1'b0);
 
@@ -1626,31 +1624,6 @@ package ndb_engine_env_pkg;
     task drain_records();
       while (expect_contrib.size() != 0 || deliver_cycle.size() != 0) @(negedge tb.clk);
       tick(400);
-    endtask
-
-    // Set-up of the apply tests: chip 0 of a chain of two in the first role,
-    // random words 0 to L of page 0, the guard off and a commit on every pass
-    task cascade_apply_setup(input int aux[NumBeam]);
-      bit rejected;
-      setting_t s;
-      ndb_em_chain(2);
-      reset_dut();
-      tb.role = ndb_cascade_pkg::RoleFirst;
-      tb.ext_update_valid = 1'b0;
-      chain_mode = 1'b1;
-      first_role = 1'b1;
-      traj_with_commit = 1'b1;
-      for (int b = 0; b < NumBeam; b++) begin
-        for (int w = 0; w <= aux[b]; w++) write_random_word(b, 0, w, rand_range(12, 16), 1'b1, rejected);
-        s = default_setting();
-        s.num_aux = aux[b];
-        s.commit_period = 0;
-        s.guard = -1;
-        apply_setting(b, s);
-      end
-      tick(2);
-      send_all(RUN_THAW, 1'b1, 1'b0);
-      wait_idle(8);
     endtask
 
     // Every record answered and applied, and the engine idle
@@ -1771,7 +1744,7 @@ package ndb_engine_env_pkg;
       int frozen_records = 0;
       string pass_offsets = "";
 
-      cascade_apply_setup(aux);
+      first_role_setup(aux, 1'b0, 0, 40, 8);
       cascade_snapshot();
 
       // calibration, the same on two snapshots
@@ -1876,6 +1849,9 @@ package ndb_engine_env_pkg;
     // after A1, so it is written at or after A1, in a clock of its own. In
     // the second sweep beam 0 is frozen on this chip alone, so it takes the
     // TRIP with no guard pass and no commit.
+    // Beside cascade_guard_meets_commit, this test holds the four records and
+    // times every A itself, down to 2 clocks apart, and adds the sweep with
+    // beam 0 frozen on this chip and the pulse counts.
     task test_cascade_commit_at_apply();
       int aux[NumBeam] = '{3, 3, 3, 3};
       int guard_latency_low = 1 << 30;
@@ -1883,7 +1859,7 @@ package ndb_engine_env_pkg;
       int trials = 0;
       int late_commits = 0;
 
-      cascade_apply_setup(aux);
+      first_role_setup(aux, 1'b0, 0, 40, 8);
       cascade_snapshot();
       cascade_snapshot();
       check_status("before the sweep");
@@ -1997,7 +1973,7 @@ package ndb_engine_env_pkg;
       int trips;
       int swaps;
 
-      cascade_apply_setup(aux);
+      first_role_setup(aux, 1'b0, 0, 40, 8);
       cascade_snapshot();
       random_snapshot(x_re, x_im);
       send_snapshot(x_re, x_im);
