@@ -4,6 +4,7 @@ dv/models/fakeregfile_128x64.sv
 rtl/assert/ndb_ram_sp_chk.sv
 rtl/assert/ndb_ram_cols_chk.sv
 rtl/assert/ndb_ram_2p_chk.sv
+rtl/assert/ndb_cascade_power_up.sv
 rtl/assert/ndb_cascade_link_chk.sv
 rtl/assert/ndb_cascade_delay_chk.sv
 rtl/assert/ndb_cascade_elastic_chk.sv

@@ -19,6 +19,7 @@ RTL := $(REPO)/rtl/pkg/ndb_pkg.sv $(REPO)/rtl/pkg/ndb_regmap_pkg.sv $(REPO)/rtl/
 UNITS := ndb_engine ndb_adapt ndb_adapt_tail ndb_adapt_contrib ndb_adapt_hold ndb_recip ndb_cstore \
          ndb_commit ndb_cascade_records ndb_ram_sp ndb_sat_counter
 CHECKERS := $(wildcard $(foreach unit,$(UNITS),$(REPO)/rtl/assert/$(unit)_chk.sv))
+CHECKERS += $(REPO)/rtl/assert/ndb_cascade_power_up.sv
 BIND := $(BUILD)/ndb_chain_bind.sv
 TB := $(addprefix $(REPO)/dv/chain_tb/,ndb_chain_tb_if.sv ndb_chain_model_pkg.sv ndb_chain_env_pkg.sv \
         ndb_chain_tb.sv)

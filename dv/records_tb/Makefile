@@ -24,6 +24,7 @@ RECORD_UNITS := $(filter-out $(BEAM_PATH),$(basename $(notdir $(CASCADE_RTL)))) 
 RTL := $(REPO)/rtl/pkg/ndb_pkg.sv $(REPO)/rtl/pkg/ndb_regmap_pkg.sv $(REPO)/rtl/cascade/ndb_cascade_pkg.sv \
        $(wildcard $(REPO)/rtl/if/*.sv) $(wildcard $(REPO)/rtl/common/*.sv) $(CASCADE_RTL)
 CHECKERS := $(wildcard $(foreach unit,$(RECORD_UNITS),$(REPO)/rtl/assert/$(unit)_chk.sv))
+CHECKERS += $(REPO)/rtl/assert/ndb_cascade_power_up.sv
 TB_DIR := $(REPO)/dv/records_tb
 TB := $(addprefix $(TB_DIR)/,ndb_records_tb_pkg.sv ndb_records_tb_if.sv ndb_records_env_pkg.sv \
         ndb_records_tb.sv)

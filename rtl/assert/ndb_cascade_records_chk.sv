@@ -42,18 +42,13 @@ module ndb_cascade_records_chk
     input logic       [          1:0] last_beam
 );
 
-  // The cascade's reset stage takes rst_n on clock edges and starts from an
-  // unknown value, so its rst_n is defined only after a few edges
-  /* verilator lint_off PROCASSINIT */
-  logic [3:0] power_up = 4'b0000;
-  /* verilator lint_on PROCASSINIT */
-  logic       powered;
+  // Cascade rst_n known from the fourth clock
+  logic powered;
 
-  always_ff @(posedge clk) begin
-    power_up <= {power_up[2:0], 1'b1};
-  end
-
-  assign powered = power_up[3];
+  ndb_cascade_power_up u_power_up (
+      .clk,
+      .powered
+  );
 
   default clocking cb @(posedge clk);
   endclocking
