@@ -325,11 +325,11 @@ Features
    * - Later feature: distributed adaptation of the cascade
      - yes, with known issues
      - Record path: every test of ``dv/records_tb``. Engines and record paths
-       on link models (``dv/chain_tb``): ``chain2_uc1``, ``chain4_snap64``,
-       ``chain4_freeze_handover``, ``chain4_sched_swap``,
-       ``chain4_leak_switch``, ``chain4_guard_trip``, ``chain4_soft_reset``,
-       ``chain4_chip_rst_n``, ``chain4_lost_update``, and the listed
-       ``chain4_uc1`` and ``chain1_bitexact``. Engine testbench:
+       on link models (``dv/chain_tb``): ``chain1_bitexact``,
+       ``chain2_uc1``, ``chain4_snap64``, ``chain4_freeze_handover``,
+       ``chain4_sched_swap``, ``chain4_leak_switch``, ``chain4_guard_trip``,
+       ``chain4_soft_reset``, ``chain4_chip_rst_n``, and the listed
+       ``chain4_lost_update`` and ``chain4_uc1``. Engine testbench:
        ``cascade_loop``, ``cascade_mark``, ``cascade_first``,
        ``cascade_middle``, ``cascade_trip_window``,
        ``cascade_trip_pass_start``, ``cascade_trip_update_count``,

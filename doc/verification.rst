@@ -2768,7 +2768,11 @@ units are bound as at the top level.
    * - Part
      - What it does
    * - Chips
-     - Roles first, middle and last (last alone for one chip). Each chip
+     - Roles first, middle and last. A chain of one is a chip in the last
+       role whose engine takes its own contribution records back as its
+       merged records after 1 to 40 clocks, and its decisions back in the
+       next clock with ``A = I + 2·CAS_APPLY_LEAD``, the record unit being
+       given neither. Each chip
        counts its own index from its own base, 2 per clock. The bases are
        far apart, one chip's low 28 bits wrap during a test and one base is
        negative. ``CAS_OFFSET`` of a chip is the upstream base minus its own,
@@ -2829,9 +2833,10 @@ higher of the whole-array LCMV and the block-diagonal GSC optimum.
    * - Test
      - What it checks
    * - ``chain1_bitexact``
-     - One chip in the last role, random pages, settings (guard trips
-       included), snapshots and engine-control events, against the model's
-       chain of one
+     - The chain of one (Distributed adaptation arithmetic): random pages,
+       settings (guard trips included), loop delays, snapshots (some close
+       enough behind to be dropped) and engine-control events, against the
+       model's chain of one. A guard trip and a dropped snapshot must occur
    * - ``chain2_uc1``, ``chain4_uc1``
      - Use case 1 on two and four chips at 16-clock hops: every beam within
        3 dB of the optimum within 4,096 updates, every beam updated at least
@@ -2921,8 +2926,10 @@ Figures of ``make -C dv/chain_tb test``, measured on the engine RTL at
 Results on the same RTL: ``chain2_uc1``, ``chain4_snap64`` (657 of 800
 snapshots dropped, on every chip alike), ``chain4_freeze_handover``,
 ``chain4_sched_swap``, ``chain4_leak_switch``, ``chain4_guard_trip``,
-``chain4_soft_reset`` and ``chain4_chip_rst_n`` pass. The other three fail
-and are listed in ``dv/chain_tb/known_fail.txt``:
+``chain4_soft_reset`` and ``chain4_chip_rst_n`` pass. ``chain1_bitexact``
+was rebuilt later as the chain of one and passes at seed 1 (981 updates and
+584 commits against the model, 25 of 360 snapshots dropped, one guard trip).
+The other two fail and are listed in ``dv/chain_tb/known_fail.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -2930,16 +2937,6 @@ and are listed in ``dv/chain_tb/known_fail.txt``:
 
    * - Test
      - What is seen
-   * - ``chain1_bitexact``
-     - A lone last chip has no upstream records, so its merge pops every own
-       record alone after ``CAS_TIMEOUT.MERGE`` as a time-out void. No
-       update is applied (1,440 merge time-outs for 360 snapshots of four
-       beams). This follows the merge rules. The specification has since
-       settled that a real chain has at least two chips and that its chain
-       of one is the engine looped on its own records, which
-       ``cascade_loop`` in the engine testbench checks, so this test's
-       set-up has to be rebuilt as that loopback. It stays listed until
-       then
    * - ``chain4_uc1``
      - Every chip is bit-exact with the model and the update gap is within
        its limit, but from this random start the beams end 3.8 to 4.0 dB

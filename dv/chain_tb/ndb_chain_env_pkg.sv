@@ -909,6 +909,8 @@ package ndb_chain_env_pkg;
       tb.timeout_hold[c] = 16'(hold_setting);
       tb.aligned[c] = 1'b0;
       tb.offset[c] = '0;
+      tb.loop[c] = 1'b0;
+      tb.loop_delay[c] = 1;
       tb.mem_req[c] = 1'b0;
       tb.mem_write[c] = 1'b0;
       tb.mem_addr[c] = '0;
@@ -923,7 +925,9 @@ package ndb_chain_env_pkg;
       former_clear(c);
     endfunction
 
-    // A chain of n chips on hops of delay clocks, every beam frozen on page 0
+    // A chain of n chips on hops of delay clocks, every beam frozen on page 0.
+    // A chain of one is its engine looped on its own records, and delay is
+    // then the loop's.
     task bring_up(input int n, input int delay);
       chips = n;
       last = n - 1;
@@ -946,6 +950,8 @@ package ndb_chain_env_pkg;
       if (ndb_ch_init(n, NumBeam) != 0) error("model init failed");
       for (int c = 0; c < n; c++) begin
         tb.role[c] = role_of(c);
+        tb.loop[c] = n == 1;
+        tb.loop_delay[c] = delay;
         tb.aligned[c] = c > 0;
         set_offset(c);
         for (int b = 0; b < NumBeam; b++) apply_setting(c, b, default_setting());
@@ -956,8 +962,10 @@ package ndb_chain_env_pkg;
       // rst_n marks every beam, and a common clear-wa takes the marks away
       send_common('1, RUN_KEEP, 1'b1, 1'b0);
       tick(16);
-      $display("chain of %0d chip(s), hops of %0d clocks, CAS_TIMEOUT.MERGE %0d, HOLD %0d", n, delay,
-               merge_setting, hold_setting);
+      if (n == 1) $display("chain of one, records looped after %0d clocks, CAS_TIMEOUT.HOLD %0d", delay,
+                           hold_setting);
+      else $display("chain of %0d chips, hops of %0d clocks, CAS_TIMEOUT.MERGE %0d, HOLD %0d", n, delay,
+                    merge_setting, hold_setting);
     endtask
 
     // Register bus, req held through the clock of done and one clock after

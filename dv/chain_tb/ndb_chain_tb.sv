@@ -86,6 +86,13 @@ module ndb_chain_tb;
         .rec_update_late(tb.rec_update_late[c])
     );
 
+    logic unit_merged_valid;
+    contrib_t unit_merged;
+    logic unit_update_valid;
+    update_t unit_update;
+    index_t unit_update_apply;
+    logic unit_update_late;
+
     ndb_cascade_records #(
         .NumBeam(NumBeam)
     ) records (
@@ -108,17 +115,17 @@ module ndb_chain_tb;
         .ret_in_rec(tb.ret_in_rec[c]),
         .ret_out_valid(tb.ret_out_valid[c]),
         .ret_out_rec(tb.ret_out_rec[c]),
-        .contrib_valid(tb.contrib_valid[c]),
+        .contrib_valid(tb.contrib_valid[c] && !tb.loop[c]),
         .contrib(tb.contrib[c]),
-        .merged_valid(tb.merged_valid[c]),
+        .merged_valid(unit_merged_valid),
         .merged_ready(tb.merged_ready[c]),
-        .merged(tb.merged[c]),
-        .decided_valid(tb.decided_valid[c]),
+        .merged(unit_merged),
+        .decided_valid(tb.decided_valid[c] && !tb.loop[c]),
         .decided(tb.decided[c]),
-        .update_valid(tb.rec_update_valid[c]),
-        .update(tb.rec_update[c]),
-        .update_apply(tb.rec_update_apply[c]),
-        .update_late(tb.rec_update_late[c]),
+        .update_valid(unit_update_valid),
+        .update(unit_update),
+        .update_apply(unit_update_apply),
+        .update_late(unit_update_late),
         .seq_err(tb.seq_err[c]),
         .ret_seq_err(tb.ret_seq_err[c]),
         .rec_drop(tb.rec_drop[c]),
@@ -127,6 +134,54 @@ module ndb_chain_tb;
         .merge_timeout(tb.merge_timeout[c]),
         .fault(tb.fault[c])
     );
+
+    // Chain of one. The engine's own records come back unchanged as its
+    // merged records tb.loop_delay clocks after they leave, and each decision
+    // comes back in the next clock with A = I + 2 * CAS_APPLY_LEAD, as the
+    // record unit of a last chip would stamp it. The record unit gets no
+    // records and no decisions, so it stays idle.
+    contrib_t loop_records[$];
+    longint loop_times[$];
+    longint loop_cycle = 0;
+    logic loop_merged_valid = 1'b0;
+    contrib_t loop_merged = '0;
+    logic loop_update_valid = 1'b0;
+    update_t loop_update = '0;
+    index_t loop_update_apply = '0;
+
+    always @(posedge tb.clk) begin
+      loop_cycle++;
+      if (!tb.loop[c] || !tb.rst_n[c]) begin
+        loop_records.delete();
+        loop_times.delete();
+        loop_merged_valid <= 1'b0;
+        loop_update_valid <= 1'b0;
+      end else begin
+        if (loop_merged_valid && tb.merged_ready[c]) begin
+          void'(loop_records.pop_front());
+          void'(loop_times.pop_front());
+        end
+        if (tb.contrib_valid[c]) begin
+          loop_records.push_back(tb.contrib[c]);
+          loop_times.push_back(loop_cycle);
+        end
+        loop_merged_valid <= 1'b0;
+        if (loop_records.size() != 0) begin
+          loop_merged_valid <= loop_cycle + 1 - loop_times[0] >= longint'(tb.loop_delay[c]);
+          loop_merged <= loop_records[0];
+        end
+        loop_update_valid <= tb.decided_valid[c];
+        loop_update <= tb.decided[c];
+        loop_update_apply <= tb.index[c] + index_t'(2 * tb.apply_lead[c]);
+      end
+    end
+
+    assign tb.merged_valid[c] = tb.loop[c] ? loop_merged_valid : unit_merged_valid;
+    assign tb.merged[c] = tb.loop[c] ? loop_merged : unit_merged;
+    assign tb.rec_update_valid[c] = tb.loop[c] ? loop_update_valid : unit_update_valid;
+    assign tb.rec_update[c] = tb.loop[c] ? loop_update : unit_update;
+    assign tb.rec_update_apply[c] = tb.loop[c] ? loop_update_apply : unit_update_apply;
+    assign tb.rec_update_late[c] = tb.loop[c] ? 1'b0 : unit_update_late;
 
     // The engine's reset stages act one clock after its ports, as in the
     // engine testbench, so its outputs in a clock belong to the resets of the

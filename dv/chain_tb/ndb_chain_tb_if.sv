@@ -86,6 +86,10 @@ interface ndb_chain_tb_if;
   index_t rec_update_apply[Chips];
   logic rec_update_late[Chips];
 
+  // chain of one: the engine's record ports looped, the record unit idle
+  logic loop[Chips];
+  int loop_delay[Chips];
+
   // record unit counts
   logic seq_err[Chips];
   logic ret_seq_err[Chips];

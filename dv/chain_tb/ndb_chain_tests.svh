@@ -51,21 +51,25 @@
       end
     endfunction
 
-    // One chip in the last role against the model's chain of one: random
-    // pages, settings, snapshots and events, with guard trips
+    // The chain of one: an engine in the last role whose own records come
+    // back to it as its merged records, against the model's chain of one.
+    // Random pages, settings, loop delays, snapshots and events, with guard
+    // trips and dropped snapshots.
     task test_chain1_bitexact();
       int x_re[ArrayEntries];
       int x_im[ArrayEntries];
       logic [NumBeam-1:0] valid[Chips];
       ectl_t ops[Chips][NumBeam];
       int phases = 6;
+      int close_behind = 0;
 
-      bring_up(1, 0);
+      bring_up(1, 1);
       random_pages(0, 64);
       for (int phase = 0; phase < phases; phase++) begin
         wait_idle();
         check_status($sformatf("phase %0d start", phase));
         for (int b = 0; b < NumBeam; b++) apply_setting(0, b, random_setting());
+        tb.loop_delay[0] = rand_range(1, 40);
         tick(2);
 
         // rewrites of frozen beams' pages, the model deciding which are refused
@@ -88,10 +92,19 @@
           random_events(0, n == 0 ? 80 : 6, valid[0], ops[0]);
           random_array(rand_range(6, 14), x_re, x_im);
           take_snapshot(x_re, x_im, valid, ops);
-          tick(rand_range(520, 900));
+
+          // Now and then two more snapshots close behind, so that the last
+          // may find both buffers taken and be dropped
+          if (close_behind == 0 && rand_range(0, 11) == 0) close_behind = 2;
+          if (close_behind != 0) begin
+            close_behind--;
+            tick(rand_range(1, 32));
+          end else begin
+            tick(rand_range(520, 900));
+          end
         end
-        $display("phase %0d: L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d, trips %0d/%0d/%0d/%0d",
-                 phase, setting[0][0].num_aux, setting[0][1].num_aux, setting[0][2].num_aux,
+        $display("phase %0d: loop %0d clocks, L %0d/%0d/%0d/%0d, updates %0d/%0d/%0d/%0d, trips %0d/%0d/%0d/%0d",
+                 phase, tb.loop_delay[0], setting[0][0].num_aux, setting[0][1].num_aux, setting[0][2].num_aux,
                  setting[0][3].num_aux, updates_seen[0][0], updates_seen[0][1],
                  updates_seen[0][2], updates_seen[0][3], stat_trip[0][0], stat_trip[0][1],
                  stat_trip[0][2], stat_trip[0][3]);
@@ -99,6 +112,8 @@
       wait_idle();
       check_status("end");
       expect_clean();
+      $display("%0d snapshots, %0d dropped", snapshots, drops[0]);
+      if (drops[0] == 0) error("no snapshot was dropped, the test missed its case");
       if (guard_commits[0][0] + guard_commits[0][1] + guard_commits[0][2] + guard_commits[0][3] == 0)
         error("no guard trip happened, the test missed its case");
     endtask

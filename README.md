@@ -98,8 +98,8 @@ that measured it.
   seven record counters. Record protocol model-checked in Murphi
   (`make model`), arithmetic in the chained C model (`make -C dv/model
   test`), the record path in its own testbench (`dv/records_tb`, 31 tests),
-  two and four engines with their record paths on link models in
-  `dv/chain_tb`, and two full-size and four reduced chips at the top
+  the chain of one and two and four engines with their record paths on link
+  models in `dv/chain_tb`, and two full-size and four reduced chips at the top
   (`cas_adapt`, `cas_adapt_reset`, `cas_adapt_regs`, `cas_records`), all in
   `make test`, with the merge's order, loss and time-out rules proved in
   `make formal`.
@@ -279,19 +279,22 @@ weakness found, with its reason.
   its random start the beams end 3.8 to 4.0 dB below the whole-array optimum
   after 4,096 updates, against 3 dB, as the model's own four-chip runs end
   2.6 to 3.1 dB below at the tracking step k = 7 (see the next item).
-  `chain1_bitexact` runs a lone last chip with its record unit, whose merge
-  can only time out, while the specification's chain of one is the engine
-  looped on its own records (`cascade_loop` in the engine testbench passes),
-  so the test has to be rebuilt. `chain4_lost_update` (review finding
-  CR-4): a lost update record trips the beam on every chip and the chain
-  recovers after a common thaw, and after a lost trip record the beam now
-  trips on the chip that missed it (a stale trip request at a merge is popped
-  as a trip request), but that chip's running pass delays its record of the
-  next beam by about 57 clocks, the last chip's own record times out at
+  `chain4_lost_update` (review finding CR-4): a lost update record trips
+  the beam on every chip and the chain recovers after a common thaw, and
+  after a lost trip record the beam now trips on the chip that missed it (a
+  stale trip request at a merge is popped as a trip request), but that
+  chip's running pass delays its record of the next beam by about 57
+  clocks, the last chip's own record times out at
   `CAS_TIMEOUT.MERGE` = 112, and that beam takes a void where the untimed
   model expects an update. The time-out is only required to cover
   fault-free operation, so what a fault may cost here is for the test and
   its model to settle. It passes with `MERGE` 400 and `HOLD` 600.
+- `chain1_bitexact` is now the specification's chain of one (the engine's
+  record ports looped in the testbench, the record unit idle) and passes
+  against the chained model, but its seed-1 run gives only one guard trip
+  (beam 3, in the last phase) beside 981 updates and 25 dropped snapshots,
+  so in this testbench the guard of a chain of one is checked on that one
+  trip.
 - Distributed adaptation, weaknesses found: the C model is not timed, so
   where one chip alone drops or freezes a snapshot the engine can send its
   next record before the trip comes back, and the engine tests
