@@ -22,6 +22,15 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "waived", "build"
 MAX_WAIVED = 2
 SEED = "narmada-dbf mutants"
 
+# Units drawn from named files rather than from a folder of rtl/
+FILE_SETS = {
+    "records": ["rtl/cascade/ndb_cascade_records.sv", "rtl/cascade/ndb_cascade_rec_rx.sv",
+                "rtl/cascade/ndb_cascade_rec_tx.sv", "rtl/cascade/ndb_cascade_rec_fifo.sv",
+                "rtl/cascade/ndb_cascade_merge.sv", "rtl/cascade/ndb_cascade_ret.sv"],
+    "adapt_cascade": ["rtl/adapt/ndb_adapt_contrib.sv", "rtl/adapt/ndb_adapt_hold.sv",
+                      "rtl/adapt/ndb_adapt_decide.sv", "rtl/adapt/ndb_commit_hold.sv"],
+}
+
 # Test is DIR:TEST or -, waived is empty, 'waived: reason' or 'equivalent: formal/FILE'
 ROW_RE = re.compile(r"\w+\t\w+\t[\w./-]+\t\d+\t[^\t]+\t[^\t]+\t([\w./-]+:[\w.+-]+|-)"
                     r"\t((waived|equivalent): [^\t]+)?\t(reduced|full|-)")
@@ -189,9 +198,15 @@ def draw(count, units):
     taken = {(row["file"], row["old"]) for row in rows}
     pool = {"control": {}, "data": {}}
     for unit in units:
-        files = sorted((ROOT / "rtl" / unit).glob("*.sv"))
-        if not files:
-            fail(f"unit {unit}: no rtl/{unit}/*.sv")
+        if unit in FILE_SETS:
+            files = sorted(ROOT / name for name in FILE_SETS[unit])
+            missing = [str(path.relative_to(ROOT)) for path in files if not path.is_file()]
+            if missing:
+                fail(f"unit {unit}: {', '.join(missing)} missing")
+        else:
+            files = sorted((ROOT / "rtl" / unit).glob("*.sv"))
+            if not files:
+                fail(f"unit {unit}: no rtl/{unit}/*.sv")
         for path in files:
             relative = str(path.relative_to(ROOT))
             for number, old, kind, options in candidates(path):
@@ -428,7 +443,8 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     drawing = commands.add_parser("draw", help="append COUNT drawn mutants of the units")
     drawing.add_argument("count", type=int)
-    drawing.add_argument("units", nargs="+")
+    drawing.add_argument("units", nargs="+",
+                         help="folders of rtl/, or " + " and ".join(sorted(FILE_SETS)))
     running = commands.add_parser("run", help="run the mutants on copies")
     running.add_argument("--ci", action="store_true", help="only the units of dv/mutants_ci.txt")
     running.add_argument("--id", action="append", help="only this row, for example M003")
