@@ -3356,6 +3356,29 @@ lines. The runner applies a row to a copy of the repository under
 ``build/mutants/<id>`` and never to the design itself. Each row names the test
 that should catch it, as ``DIR:TEST``.
 
+A unit is a folder of ``rtl/``, except for two units that are named lists of
+files in the script (``FILE_SETS``), because their files share a folder with a
+unit that already had rows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Files
+   * - ``records``
+     - the record path in ``rtl/cascade``: ``ndb_cascade_records.sv``,
+       ``ndb_cascade_rec_rx.sv``, ``ndb_cascade_rec_tx.sv``,
+       ``ndb_cascade_rec_fifo.sv``, ``ndb_cascade_merge.sv`` and
+       ``ndb_cascade_ret.sv``
+   * - ``adapt_cascade``
+     - the engine's cascade mode in ``rtl/adapt``: ``ndb_adapt_contrib.sv``,
+       ``ndb_adapt_hold.sv``, ``ndb_adapt_decide.sv`` and
+       ``ndb_commit_hold.sv``
+
+The rows of the folder units ``cascade`` and ``adapt`` were drawn before these
+two units existed, and a line already in the table is never drawn again.
+
 A row is killed when its test fails on the mutated copy. This includes the
 testbench's own cycle watchdog and a failed RTL assertion. A copy that does
 not build, or a test that outruns the runner's wall-clock limit (900 s), is
@@ -3453,8 +3476,86 @@ unoptimized build under load, which is no kill). It changes the overrange
 flags only while the chip is in soft reset, when the specification lets no
 new beat into a beam output, so we expect it to be invisible at the ports
 unless ``tuser`` is read with ``tvalid`` low, which the specification does
-not define. No proof of that exists, so the row is open and the cascade
-unit is not in ``dv/mutants_ci.txt``.
+not define. No proof of that exists, so the row is waived with that argument,
+the second of the two waivers the table allows, and the cascade unit is in
+``dv/mutants_ci.txt``.
+
+Four rows each were then drawn in the record path and in the engine's cascade
+mode, with ``python3 scripts/mutants.py draw 4 records`` and ``draw 4
+adapt_cascade`` (M035 to M042), and the table was committed before any of them
+ran. The record-path and engine testbenches have one size, so these rows run
+at full size. A copy of the record-path testbench runs its test at 4 and at 2
+beams, and the row is killed when either run fails. We ran each unit's four
+rows with ``python3 scripts/mutants.py run --id M035 --id M036 --id M037 --id
+M038 --jobs 2`` (and the same for M039 to M042) beside two layouts and other
+builds, at a load of about 17 on 8 cores. Every row was killed by the first
+test we named for it. The time is the runner's for the row (copy, build and
+test), without the baseline build of its testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 22 8 18
+
+   * - Row
+     - Fault
+     - Test
+     - Time
+     - Seen as
+   * - M035
+     - The record transmitter loads on ``load || ready``, so an idle link
+       sends START words
+     - ``first_words``
+     - 52 s
+     - words before the rejoin point, a START inside a record
+   * - M036
+     - The merge voids a first chip's own records and leaves the single
+       records of a middle or last chip unvoided
+     - ``first_words``
+     - 54 s
+     - record 0 sent void with zero sums
+   * - M037
+     - The record receiver counts a stray word in every clock without an
+       open record
+     - ``first_words``
+     - 56 s
+     - 133 drop pulses, none expected
+   * - M038
+     - The return unit forwards on ``send`` alone, so a last chip sends
+       words outside a record
+     - ``last_return_words``
+     - 50 s
+     - ``a_ret_no_stray`` and the monitor
+   * - M039
+     - The abandon flags of the contribution queue are cleared in every clock
+       out of reset, so a trip abandons no waiting pass
+     - ``cascade_trip_window``
+     - 40 s
+     - a pass record where the model gives a frozen one,
+       ``a_trip_abandons``
+   * - M040
+     - The last chip's decision queue keeps its result after a pass leaves,
+       so the next pass can leave with the same gain
+     - ``cascade_loop``
+     - 60 s
+     - ``wa`` against the model
+   * - M041
+     - The write-back takes the leak of the next beam's action
+     - ``cascade_loop``
+     - 75 s
+     - ``wa`` and commits of beam 3 against the model
+   * - M042
+     - The last chip sets COMMIT in a pass decision only when its guard trips,
+       which then sends no COMMIT
+     - ``cascade_loop``
+     - 65 s
+     - testbench watchdog, no engine output for 20,000 clocks with 2 to 8
+       commits per beam outstanding
+
+M042 is caught by the engine testbench's cycle watchdog rather than by a
+compare, because the commits the model expects never come. The fault changes
+only the COMMIT bit, which the testbench sees as commit writes, so the 182
+updates compared before the watchdog all matched the model. No row fell in ``ndb_cascade_records.sv``, ``ndb_cascade_rec_fifo.sv`` or
+``ndb_commit_hold.sv``.
 
 X-initialization check
 ----------------------

@@ -304,9 +304,13 @@ weakness found, with its reason.
   stale records with their interrupt, rather than tripping. Late update
   records, rst_n or a soft reset with passes in flight on a chip in a
   cascade role, chips with different `AD_CFG.NUM_AUX` and trajectory records
-  in cascade roles are not tested. No mutant rows have been drawn yet for the
-  record path or the engine's cascade mode (M032, of the word forwarder that
-  the record path replaced, left the table with its line).
+  in cascade roles are not tested. The record path and the engine's cascade
+  mode have four mutant rows each (M035 to M042, units `records` and
+  `adapt_cascade`), all killed by existing tests, but no row fell in
+  `ndb_cascade_records.sv`, `ndb_cascade_rec_fifo.sv` or `ndb_commit_hold.sv`,
+  and M042 (no COMMIT in the last chip's decisions) is caught only by the
+  engine testbench's cycle watchdog, which finds the expected commits missing
+  after 20,000 clocks.
 - In the C model, four chips at the use-case-1 settings (tracking k = 7)
   settle 2.6 to 3.1 dB below the whole-array optimum, as a double-precision
   NLMS does too. `uc1_converge_4_chips` passes, and
