@@ -3554,8 +3554,16 @@ test), without the baseline build of its testbench.
 M042 is caught by the engine testbench's cycle watchdog rather than by a
 compare, because the commits the model expects never come. The fault changes
 only the COMMIT bit, which the testbench sees as commit writes, so the 182
-updates compared before the watchdog all matched the model. No row fell in ``ndb_cascade_records.sv``, ``ndb_cascade_rec_fifo.sv`` or
+updates compared before the watchdog all matched the model. No row fell in
+``ndb_cascade_records.sv``, ``ndb_cascade_rec_fifo.sv`` or
 ``ndb_commit_hold.sv``.
+
+With both units in ``dv/mutants_ci.txt``, ``make mutants-ci JOBS=2`` ran all
+41 rows in 1,944 s under the same load, 39 killed and 2 waived. The record
+path adds one baseline build of its testbench, and the engine rows share the
+engine testbench's baseline with M019 to M029. The copies' object files were
+then in ccache from the runs above, so the new rows took 16 to 18 s each for
+the record path and 30 to 63 s for the engine's cascade mode.
 
 X-initialization check
 ----------------------
