@@ -3559,7 +3559,7 @@ updates compared before the watchdog all matched the model. No row fell in
 ``ndb_commit_hold.sv``.
 
 With both units in ``dv/mutants_ci.txt``, ``make mutants-ci JOBS=2`` ran all
-41 rows in 1,944 s under the same load, 39 killed and 2 waived. The record
+41 rows in 1,944 s at a load of 18 to 24, 39 killed and 2 waived. The record
 path adds one baseline build of its testbench, and the engine rows share the
 engine testbench's baseline with M019 to M029. The copies' object files were
 then in ccache from the runs above, so the new rows took 16 to 18 s each for
