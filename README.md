@@ -98,8 +98,8 @@ that measured it.
   seven record counters. Record protocol model-checked in Murphi
   (`make model`), arithmetic in the chained C model (`make -C dv/model
   test`), the record path in its own testbench (`dv/records_tb`, 31 tests),
-  two and four engines with their record paths on link models in
-  `dv/chain_tb`, and two full-size and four reduced chips at the top
+  the chain of one and two and four engines with their record paths on link
+  models in `dv/chain_tb`, and two full-size and four reduced chips at the top
   (`cas_adapt`, `cas_adapt_reset`, `cas_adapt_regs`, `cas_records`), all in
   `make test`, with the merge's order, loss and time-out rules proved in
   `make formal`.
@@ -175,7 +175,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Line coverage of the shipped RTL, top-level, engine, record-path and small multi-chip testbenches | at least 90% | 99.8% (2,147 of 2,152) | `make coverage` |
 | Branch coverage of the shipped RTL | at least 90% | 98.5% (1,102 of 1,119) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 33 rows (4 of the cascade drawn later, of which M032 left with its line): 31 killed, 2 waived (M026, M034), 0 survived | `make mutants-ci` |
+| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows (4 of the cascade drawn later, of which M032 left with its line, then 4 of the record path and 4 of the engine's cascade mode): 39 killed, 2 waived (M026, M034), 0 survived, in 1,944 s with `JOBS=2` beside two layouts and other builds | `make mutants-ci` |
 | Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, bounded at 24 clocks, with its cover task; and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | not measured whole at this revision. A clean clone of `1643e0e` (the RTL and checkers of this revision) with an empty HOME, beside two layouts and other builds (load up to 23 on 8 cores), passed lint in 76 s, elab in 531 s, test and coverage in 1,505 s and X-initialization in 184 s; its formal step was still in the record merge's bounded proof after 53 minutes when this revision was committed, and its mutants had not started. The last whole run, of `cf77ccf`, took 3,023 s, over the aim | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
@@ -281,19 +281,22 @@ weakness found, with its reason.
   its random start the beams end 3.8 to 4.0 dB below the whole-array optimum
   after 4,096 updates, against 3 dB, as the model's own four-chip runs end
   2.6 to 3.1 dB below at the tracking step k = 7 (see the next item).
-  `chain1_bitexact` runs a lone last chip with its record unit, whose merge
-  can only time out, while the specification's chain of one is the engine
-  looped on its own records (`cascade_loop` in the engine testbench passes),
-  so the test has to be rebuilt. `chain4_lost_update` (review finding
-  CR-4): a lost update record trips the beam on every chip and the chain
-  recovers after a common thaw, and after a lost trip record the beam now
-  trips on the chip that missed it (a stale trip request at a merge is popped
-  as a trip request), but that chip's running pass delays its record of the
-  next beam by about 57 clocks, the last chip's own record times out at
+  `chain4_lost_update` (review finding CR-4): a lost update record trips
+  the beam on every chip and the chain recovers after a common thaw, and
+  after a lost trip record the beam now trips on the chip that missed it (a
+  stale trip request at a merge is popped as a trip request), but that
+  chip's running pass delays its record of the next beam by about 57
+  clocks, the last chip's own record times out at
   `CAS_TIMEOUT.MERGE` = 112, and that beam takes a void where the untimed
   model expects an update. The time-out is only required to cover
   fault-free operation, so what a fault may cost here is for the test and
   its model to settle. It passes with `MERGE` 400 and `HOLD` 600.
+- `chain1_bitexact` is now the specification's chain of one (the engine's
+  record ports looped in the testbench, the record unit idle) and passes
+  against the chained model, but its seed-1 run gives only one guard trip
+  (beam 3, in the last phase) beside 981 updates and 25 dropped snapshots,
+  so in this testbench the guard of a chain of one is checked on that one
+  trip.
 - Distributed adaptation, weaknesses found: the C model is not timed, so
   where one chip alone drops or freezes a snapshot the engine can send its
   next record before the trip comes back, and the engine tests
@@ -306,9 +309,13 @@ weakness found, with its reason.
   stale records with their interrupt, rather than tripping. Late update
   records, rst_n or a soft reset with passes in flight on a chip in a
   cascade role, chips with different `AD_CFG.NUM_AUX` and trajectory records
-  in cascade roles are not tested. No mutant rows have been drawn yet for the
-  record path or the engine's cascade mode (M032, of the word forwarder that
-  the record path replaced, left the table with its line).
+  in cascade roles are not tested. The record path and the engine's cascade
+  mode have four mutant rows each (M035 to M042, units `records` and
+  `adapt_cascade`), all killed by existing tests, but no row fell in
+  `ndb_cascade_records.sv`, `ndb_cascade_rec_fifo.sv` or `ndb_commit_hold.sv`,
+  and M042 (no COMMIT in the last chip's decisions) is caught only by the
+  engine testbench's cycle watchdog, which finds the expected commits missing
+  after 20,000 clocks.
 - In the C model, four chips at the use-case-1 settings (tracking k = 7)
   settle 2.6 to 3.1 dB below the whole-array optimum, as a double-precision
   NLMS does too. `uc1_converge_4_chips` passes, and
