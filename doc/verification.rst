@@ -1957,6 +1957,71 @@ rules below, worked out in the test:
        ended by ``S − 1``, and the first result on the new stream must be
        the model's first block or average of the new source
 
+Results
+~~~~~~~
+
+The tests were run at full size with the seeds of ``dv/tb/tests.txt``, on
+the RTL of ``/work/main`` at ``9bc0eef`` (before the restart repairs of the
+covariance unit).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Test
+     - Result
+     - Seen
+   * - ``cov_restart_pending_raw2``, ``_cal0``, ``_cal2``
+     - pass
+     - 306 cases each, the old block exact in every word, the first new
+       block and the missed counts as the rules give
+   * - ``cov_restart_pending_exp_raw``, ``_exp_cal``
+     - pass
+     - 153 cases each, every average exact from the first snapshot after the
+       second write
+   * - ``cov_restart_timing``
+     - pass
+     - 64 cases. Raw to calibrated in ``c + 1`` to ``c + 5`` ends in
+       ``c + 42``, from ``c + 6`` in ``c + 59``, calibrated to raw in
+       ``c + 53``, and the old copy shows in ``F + 3`` in every case
+   * - ``cov_soft_reset_restart``
+     - pass
+     - 29 soft resets, each with the back-to-back ``COV_CFG`` write
+   * - ``cov_restart_pending_raw0``
+     - fail, listed
+     - The calibrated block between the two writes is never latched nor
+       counted as missed. Every other case passes
+   * - ``cov_latch_restart``
+     - fail, listed
+     - A latch in ``t + 2`` with ``R`` 3 to 16 clocks later latches 256
+       wrong words (zero in every word printed) under the new
+       ``COV_INDEX``, and a second latch with ``R`` up to ``F`` of the
+       first is counted as missed. A latch with no pass in the way is exact
+       for every ``R``
+
+To see that the passing tests can fail, mutant M027 of ``dv/mutants.tsv``
+(a deliberate test bug, the readout lane one higher) was put into a copy of
+the repository under ``build/``, never into the design.
+
+.. list-table:: Deliberate test bug in a copy of the RTL
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Bug
+     - Test
+     - Outcome
+   * - M027, ``WIN_COV`` reads the next lane's copy for imaginary words
+     - ``cov_restart_timing``
+     - caught, 128 to 136 of 272 words wrong in every case
+   * - M027
+     - ``cov_restart_pending_exp_raw``
+     - caught, 1,071 errors
+
+The mutant shows that the word comparisons can fail. No planted fault was
+made in the restart logic itself, so the timing checks of these tests
+(``F + 3`` against ``F + 4``, ``t + 42``) have not been shown to catch a
+fault of that logic.
+
 Multi-chip cascade tests
 ------------------------
 
