@@ -186,7 +186,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Worst setup slack at the slow corner, the cascade unit with its record path alone at full size, revision `fc42f67`, whose RTL is that of this revision, before placement | no negative slack | +664.8 ps (CAS_CTRL role into the record path's drop count), hold +48 ps, 85,262 cells | `make synth` (`SYNTH_ONLY_UNITS=cascade`; results not in syn/results.rst) |
 | Covariance result of a raw block when `COV_CFG` switches to the calibrated source 1 to 16 clocks after its last snapshot | the exact raw block (specification) | all 272 words exact for every case | `make test` (`cov_source_switch`) |
 | First covariance block after `COV_CFG` switches the source 1 to 16 clocks after a snapshot, raw to calibrated and back | ends in `max(t, F') + 21`, first read in `F + 4`, old copy in `F + 3` (specification) | as specified in all 64 cases, every word exact | `make test` (`cov_restart_timing`) |
-| Complete block when two `COV_CFG` writes follow its last snapshot by 1 to 20 clocks, block mode, raw and calibrated, `LOG2_BLOCK` 0 and 2 | the exact block at `t + 21`, a block between the writes at `t + 42`, the new estimate from the second write (specification) | exact in all 612 cases of `LOG2_BLOCK` 2 and of the calibrated source; with the raw source and `LOG2_BLOCK` 0 the block between the writes is dropped (known issue) | `make test` (`cov_restart_pending_*`) |
+| Complete block when two `COV_CFG` writes follow its last snapshot by 1 to 20 clocks, block mode, raw and calibrated, `LOG2_BLOCK` 0 and 2 | the exact block at `t + 21`, a block between the writes at `t + 42`, the new estimate from the second write (specification) | as specified in all 918 cases of `LOG2_BLOCK` 2 and of the calibrated source; with the raw source and `LOG2_BLOCK` 0 the old block is exact but the block between the writes is dropped (known issue) | `make test` (`cov_restart_pending_*`) |
 | Stale trip whose `A` falls from 4 clocks before to 70 after a snapshot of a beam at L = 63 | a frozen record and no commit but the guard commit (specification) | 75 of 75 trials as the chained model gives | `make test` (`dv/engine_tb` `cascade_trip_pass_start`) |
 | Held commit at `A` beside a guard commit, `A2 − A1` from 2 to 40 clocks, beam 0 running or frozen | every commit written in the clock of its `A` (specification) | every commit in its clock | `make test` (`dv/engine_tb` `cascade_commit_at_apply`) |
 | Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
