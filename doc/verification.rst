@@ -1999,6 +1999,13 @@ covariance unit).
        first is counted as missed. A latch with no pass in the way is exact
        for every ``R``
 
+The repaired covariance unit of the specification's Restarts subsection was
+not yet on the main line when these results were taken. The same tests,
+built on that RTL without reading it, passed ``cov_restart_pending_raw0``,
+``cov_latch_restart`` and ``cov_restart_timing``, so both listed failures
+are expected to clear once it is merged, and ``dv/tb/known_fail.txt`` must
+then lose their lines.
+
 To see that the passing tests can fail, mutant M027 of ``dv/mutants.tsv``
 (a deliberate test bug, the readout lane one higher) was put into a copy of
 the repository under ``build/``, never into the design.
