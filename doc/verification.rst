@@ -1994,8 +1994,8 @@ covariance unit).
    * - ``cov_latch_restart``
      - fail, listed
      - A latch in ``t + 2`` with ``R`` 3 to 16 clocks later latches 256
-       wrong words (zero in every word printed) under the new
-       ``COV_INDEX``, and a second latch with ``R`` up to ``F`` of the
+       wrong words (zero in every word printed) with ``COV_INDEX`` of
+       the snapshot at ``t``, and a second latch with ``R`` up to ``F`` of the
        first is counted as missed. A latch with no pass in the way is exact
        for every ``R``
 

@@ -480,7 +480,7 @@ weakness found, with its reason.
   it instead of ending it in `t + 42`, and `cov_latch_restart`, where a
   restart does not drop a latch request that still waits for a pass (a
   second latch behind a first is counted as missed, and one behind a
-  snapshot pass latches a zero average under the old `COV_INDEX`). Both
+  snapshot pass latches a zero average with `COV_INDEX` of the snapshot before it). Both
   pass on the repaired covariance RTL that is not yet merged. The
   hold-off of the new setup by a waiting block cannot be reached with these
   tests, because snapshots are at least 32 clocks apart and a waiting pass
