@@ -2002,9 +2002,11 @@ covariance unit).
 The repaired covariance unit of the specification's Restarts subsection was
 not yet on the main line when these results were taken. The same tests,
 built on that RTL without reading it, passed ``cov_restart_pending_raw0``,
-``cov_latch_restart`` and ``cov_restart_timing``, so both listed failures
-are expected to clear once it is merged, and ``dv/tb/known_fail.txt`` must
-then lose their lines.
+``_raw2``, ``_cal0`` and ``_exp_raw``, ``cov_latch_restart``,
+``cov_restart_timing`` and ``cov_soft_reset_restart`` (``_cal2`` and
+``_exp_cal`` were not run there). Both listed failures are therefore
+expected to clear once it is merged, and ``dv/tb/known_fail.txt`` must then
+lose their lines.
 
 To see that the passing tests can fail, mutant M027 of ``dv/mutants.tsv``
 (a deliberate test bug, the readout lane one higher) was put into a copy of
