@@ -322,6 +322,34 @@ class ndb_cas_env;
     end
   endtask
 
+  // The testbench's view of chip c from its rst_n on
+  function void stop_chip(int c);
+    chips[c].feed_to(cycle);
+    chips[c].stop_range(cycle);
+    chips[c].index_known = 0;
+    ndb_cas_reset_chip(c);
+  endfunction
+
+  // Releases rst_n of chip c and brings it back with its role and CAS_LAG.
+  // It rejoins at the next frame start, and its new index base is read from
+  // FRAME_INDEX there.
+  task automatic rejoin(int c, output longint start);
+    ndb_cas_chip chip;
+    longint frame_index;
+    chip = chips[c];
+    chip.lane_vif.rst_n = 1'b1;
+    chip.release_cycle = cycle;
+    clocks(4);
+    configure(c, chip.lag);
+    release_all(1 << c, 0);
+    start = chip.ranges[$].start;
+    while (cycle < start + 64) clocks(1);
+    chip.apb.rd64(AddrFrameIndexLo, frame_index);
+    chip.index_offset = frame_index - 2 * start;
+    chip.fed_u = start - 1;
+    chip.index_known = 1;
+  endtask
+
   // Firmware bring-up: roles with a guessed lag, then each hop's measured lag
   // in chain order. Scoring starts at the alignment after the last step.
   task automatic bring_up(int guess = 0);

@@ -49,10 +49,12 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
 
   // Whether middle chip k's partial-sum link is aligned in clock t, for a
   // marker lost in clock lost and the marker beat that aligns it again in
-  // clock aligned_at. The clock of the lost marker is not settled.
-  function automatic int aligned_in(longint t, longint lost, longint aligned_at);
-    if (t == lost) return -1;
-    return t < lost || t >= aligned_at ? 1 : 0;
+  // clock aligned_at. The beat that loses the marker is sorted on an
+  // aligned link and leaves it unaligned for the next beat, so we count the
+  // clock of the lost marker as aligned, as the clock of the aligning
+  // marker beat is.
+  function automatic bit aligned_in(longint t, longint lost, longint aligned_at);
+    return t <= lost || t >= aligned_at;
   endfunction
 
   // An update record on chip k's ret_in from clock at. Every word that
@@ -84,7 +86,7 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     forwarded = 0;
     forwarded_mask = 0;
     for (int i = 0; i < 5; i++) begin
-      int rule;
+      bit rule;
       int found;
       logic [31:0] out;
       rule = aligned_in(at + i, lost, aligned_at);
@@ -93,24 +95,20 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
       found = -1;
       foreach (up_link.ret_seen_at[j])
         if (up_link.ret_seen_at[j] - env.hop_latency[k] == at + i + 1) found = j;
-      if (rule == 1) expected++;
+      if (rule) expected++;
       if (found >= 0) begin
         forwarded++;
         forwarded_mask |= 1 << i;
         env.check(up_link.ret_seen[found] == out, $sformatf(
                   "%s: word %0d forwarded as 0x%08h, expected 0x%08h", name, i, up_link.ret_seen[found], out));
       end
-      if (rule == 1)
+      if (rule)
         env.check(found >= 0, $sformatf(
                   "%s: word %0d arrived in clock %0d with the link aligned, not forwarded in the next clock",
                   name, i, at + i));
-      else if (rule == 0)
+      else
         env.check(found < 0, $sformatf(
                   "%s: word %0d arrived in clock %0d with the link unaligned, forwarded", name, i, at + i));
-      else begin
-        ndb_log::info($sformatf("%s: word %0d arrived with the lost marker and was %0s", name, i,
-                                found >= 0 ? "forwarded" : "not forwarded"));
-      end
     end
     env.check(up_link.ret_seen.size() == forwarded, $sformatf(
               "%s: %0d words reached chip %0d, %0d of them in the clock after a word arrived", name,
@@ -146,7 +144,6 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     logic [31:0] words[$];
     int aligned_words;
     int unaligned_words;
-    int unsettled_words;
     longint drops;
     snap = next_key;
     next_key += 28'(4096);
@@ -155,19 +152,15 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     env.links[k+1].rec_seen_at.delete();
     aligned_words = 0;
     unaligned_words = 0;
-    unsettled_words = 0;
     for (int i = 0; i < 8; i++) begin
       put_rec(k, at + i, {3'(seq + i), words[i][28:0]});
-      case (aligned_in(at + i, lost, aligned_at))
-        1: aligned_words++;
-        0: unaligned_words++;
-        default: unsettled_words++;
-      endcase
+      if (aligned_in(at + i, lost, aligned_at)) aligned_words++;
+      else unaligned_words++;
     end
     seq += 8;
     while (env.cycle < at + 8 + merge + env.hop_latency[k+1] + 60) env.clocks(1);
-    ndb_log::info($sformatf("%s: %0d words aligned, %0d unaligned, %0d unsettled, %0d words sent on", name,
-                            aligned_words, unaligned_words, unsettled_words, env.links[k+1].rec_seen.size()));
+    ndb_log::info($sformatf("%s: %0d words aligned, %0d unaligned, %0d words sent on", name, aligned_words,
+                            unaligned_words, env.links[k+1].rec_seen.size()));
 
     if (aligned_words == 8) begin
       check_contribution(k + 1, 0, 8,
@@ -175,7 +168,7 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
                          28'h1C, snap - 28'(offset), name);
       env.expect_counter(k, AddrCasMergeTimeoutCnt, 1, {name, ": CAS_MERGE_TIMEOUT_CNT"});
       env.expect_counter(k, AddrCasRecDropCnt, 0, {name, ": CAS_REC_DROP_CNT"});
-    end else if (unaligned_words > 0) begin
+    end else begin
       env.check(env.links[k+1].rec_seen.size() == 0, $sformatf(
                 "%s: %0d words sent on although %0d of 8 arrived with the link unaligned", name,
                 env.links[k+1].rec_seen.size(), unaligned_words));
@@ -230,10 +223,11 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     next_key = 28'(env.rng.next());
 
     // Update records from X - 5 to X + 4, then contribution records. Around
-    // the lost marker, update records in the first three rounds and
-    // contribution records in the next two.
-    lost_shifts = '{-3, -1, 1, -3, 1};
-    lost_records = '{0, 0, 0, 1, 1};
+    // the lost marker, update records in the first three rounds,
+    // contribution records in the next two, then update records whose last
+    // or first word arrives with the lost marker.
+    lost_shifts = '{-3, -1, 1, -3, 1, -4, 0};
+    lost_records = '{0, 0, 0, 1, 1, 0, 0};
     for (int shift = -5; shift <= 4; shift++) begin
       x_shifts.push_back(shift);
       x_records.push_back(0);
@@ -290,7 +284,7 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
 
   // Asserts rst_n of chip r delay ps after a rising edge and watches every
   // link output from the edge before to the last edge watched
-  task automatic reset_between_edges(int r, int delay, int period, string name);
+  task automatic reset_between_edges(int r, int delay, int period, bit marked, string name);
     virtual ndb_link_tb_if link;
     link_bits_t after_edge;
     link_bits_t now;
@@ -301,9 +295,10 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     env.check(link.out_valid === 1'b1 && link.out_rec_valid === 1'b1 && link.ret_out_valid === 1'b1, $sformatf(
               "%s: not every link busy at rst_n (cas_out %b, cas_out_rec %b, ret_out %b)", name, link.out_valid,
               link.out_rec_valid, link.ret_out_valid));
+    env.check(link.out_marker === marked, $sformatf("%s: cas_out_marker %b at rst_n", name, link.out_marker));
     #(delay - 1);
     env.chips[r].lane_vif.rst_n = 1'b0;
-    stop_chip(r);
+    env.stop_chip(r);
     #1;
     now = link_bits(r);
     if (now !== after_edge)
@@ -332,18 +327,37 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     end
   endtask
 
-  // The testbench's view of chip r from its rst_n on
-  function void stop_chip(int r);
-    ndb_cas_chip chip;
-    chip = env.chips[r];
-    chip.feed_to(env.cycle);
-    chip.stop_range(env.cycle);
-    chip.index_known = 0;
-    ndb_cas_reset_chip(r);
-  endfunction
+  // The cut update record as the chip before received it. One word left on
+  // the edge before the assertion, at most two more can follow on the edges
+  // before the outputs fall to zero, and nothing after that until the reset
+  // chip has rejoined.
+  task automatic check_cut_record(int r, longint reset_u, longint rejoin, string name);
+    ndb_cas_link link;
+    longint first_at;
+    longint zero_from;
+    longint drops;
+    int cut_words;
+    link = env.links[r];
+    first_at = reset_u + 1 + link.latency;
+    zero_from = reset_u + 1 + ResetZeroEdge + link.latency;
+    cut_words = 0;
+    foreach (link.ret_seen_at[i]) begin
+      if (link.ret_seen_at[i] >= first_at && link.ret_seen_at[i] < zero_from) cut_words++;
+      else if (link.ret_seen_at[i] >= zero_from && link.ret_seen_at[i] <= rejoin)
+        ndb_log::error($sformatf("%s: chip %0d took a return word in clock %0d, outputs zero from %0d", name,
+                                 r - 1, link.ret_seen_at[i], zero_from));
+    end
+    env.check(cut_words >= 1 && cut_words <= ResetZeroEdge, $sformatf(
+              "%s: %0d words of the cut update record reached chip %0d", name, cut_words, r - 1));
+    env.chips[r-1].read_counter(AddrCasRecDropCnt, drops);
+    env.check(drops >= 1, $sformatf("%s: chip %0d counted no discarded record for the cut one", name, r - 1));
+    ndb_log::info($sformatf("%s: %0d words of the cut record reached chip %0d, CAS_REC_DROP_CNT %0d", name,
+                            cut_words, r - 1, drops));
+  endtask
 
   // rst_n of a middle chip at three points of the clock period while a
-  // beat, a record word and a return-link word are on its outputs
+  // beat, a record word and a return-link word are on its outputs, first on
+  // a beat without the frame marker and then on the frame-marked beat
   task automatic link_rst_async();
     int r;
     int merge;
@@ -404,20 +418,36 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     end
     ret_seq = env.links[r+1].ret_total + 16;
 
-    foreach (delays[i]) begin
+    for (int round = 0; round < 2 * delays.size(); round++) begin
       string name;
+      bit marked;
+      int delay;
       longint at;
       longint reset_u;
       longint rejoin;
-      longint frame_index;
+      longint offset;
+      int before_seq;
       logic [31:0] words[$];
-      name = $sformatf("rst_n %0d ps after a rising edge", delays[i]);
+      marked = round >= delays.size();
+      delay = delays[round%delays.size()];
+      name = $sformatf("rst_n %0d ps after a rising edge%s", delay, marked ? " on a marked beat" : "");
       for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
+      clear_record_counts(r - 1);
+      env.links[r].ret_seen.delete();
+      env.links[r].ret_seen_at.delete();
 
       // The time-out void is on cas_out_rec from clock at + record_delay.
       // Return words arrive from one clock after that, so ret_out carries
-      // them from two clocks on, and rst_n falls in the third clock.
+      // them from two clocks on, and rst_n falls in the third clock. On a
+      // marked round that clock is the one after the clock before a marked
+      // beat is seen on cas_out, taken from the next chip's arrivals.
       at = env.cycle + 10;
+      if (marked) begin
+        longint marker_out;
+        marker_out = env.links[r+1].marker_seen_at[$] - env.links[r+1].latency;
+        while (marker_out - 1 - record_delay - 2 < env.cycle + 10) marker_out += FramePeriod;
+        at = marker_out - 1 - record_delay - 2;
+      end
       words = contribution(0, 1, next_key);
       next_key += 28'(4096);
       for (int w = 0; w < 8; w++) put_rec(r, at + w, {3'(w), words[w][28:0]});
@@ -426,20 +456,10 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
       ret_seq += 5;
       while (env.cycle < at + record_delay + 2) env.clocks(1);
       reset_u = env.cycle;
-      reset_between_edges(r, delays[i], period, name);
+      reset_between_edges(r, delay, period, marked, name);
 
       env.clocks(100 + env.rng.range(0, 40));
-      chip.lane_vif.rst_n = 1'b1;
-      chip.release_cycle = env.cycle;
-      env.clocks(4);
-      env.configure(r, chip.lag);
-      env.release_all(1 << r, 0);
-      rejoin = chip.ranges[$].start;
-      while (env.cycle < rejoin + 64) env.clocks(1);
-      chip.apb.rd64(AddrFrameIndexLo, frame_index);
-      chip.index_offset = frame_index - 2 * rejoin;
-      chip.fed_u = rejoin - 1;
-      chip.index_known = 1;
+      env.rejoin(r, rejoin);
       env.wait_u(rejoin + 1000);
 
       check_links();
@@ -453,23 +473,36 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
         env.expect_counter(c, AddrCasMarkerLostCnt, 0, {name, ": CAS_MARKER_LOST_CNT"});
         if (env.chips[c].incomplete_u.size() == 0) begin
           ndb_log::error($sformatf("%s: chip %0d flagged no incomplete beat", name, c));
-          continue;
+        end else begin
+          env.check(env.chips[c].incomplete_u[$] == rejoin - 1, $sformatf(
+                    "%s: chip %0d last incomplete beat %0d, the reset chip rejoined at %0d", name, c,
+                    env.chips[c].incomplete_u[$], rejoin));
+          env.check(env.chips[c].incomplete_u[0] >= reset_u - 64 && env.chips[c].incomplete_u[0] <= reset_u + 1,
+                    $sformatf("%s: chip %0d first incomplete beat %0d, rst_n in clock %0d", name, c,
+                              env.chips[c].incomplete_u[0], reset_u));
+          env.check(longint'(env.chips[c].incomplete_u.size()) == env.chips[c].incomplete_u[$] -
+                    env.chips[c].incomplete_u[0] + 1, $sformatf("%s: chip %0d incomplete beats not one run",
+                                                               name, c));
+          env.expect_counter(c, AddrCasMissingCnt, env.chips[c].incomplete_u.size(), {name, ": CAS_MISSING_CNT"});
+          for (int b = 0; b < env.num_beam; b++)
+            env.expect_counter(c, AddrCasIncompleteCnt + 18'(4 * b), env.chips[c].incomplete_u.size(),
+                               $sformatf("%s: CAS_INCOMPLETE_CNT[%0d]", name, b));
+          ndb_log::info($sformatf("%s: chip %0d incomplete from %0d to %0d, rst_n in clock %0d", name, c,
+                                  env.chips[c].incomplete_u[0], env.chips[c].incomplete_u[$], reset_u));
         end
-        env.check(env.chips[c].incomplete_u[$] == rejoin - 1, $sformatf(
-                  "%s: chip %0d last incomplete beat %0d, the reset chip rejoined at %0d", name, c,
-                  env.chips[c].incomplete_u[$], rejoin));
-        env.check(env.chips[c].incomplete_u[0] >= reset_u - 64 && env.chips[c].incomplete_u[0] <= reset_u + 1,
-                  $sformatf("%s: chip %0d first incomplete beat %0d, rst_n in clock %0d", name, c,
-                            env.chips[c].incomplete_u[0], reset_u));
-        env.check(longint'(env.chips[c].incomplete_u.size()) == env.chips[c].incomplete_u[$] -
-                  env.chips[c].incomplete_u[0] + 1, $sformatf("%s: chip %0d incomplete beats not one run", name, c));
-        env.expect_counter(c, AddrCasMissingCnt, env.chips[c].incomplete_u.size(), {name, ": CAS_MISSING_CNT"});
-        for (int b = 0; b < env.num_beam; b++)
-          env.expect_counter(c, AddrCasIncompleteCnt + 18'(4 * b), env.chips[c].incomplete_u.size(),
-                             $sformatf("%s: CAS_INCOMPLETE_CNT[%0d]", name, b));
-        ndb_log::info($sformatf("%s: chip %0d incomplete from %0d to %0d, rst_n in clock %0d", name, c,
-                                env.chips[c].incomplete_u[0], env.chips[c].incomplete_u[$], reset_u));
       end
+
+      // the return link of the chip before: the cut record, then a whole
+      // one forwarded with the new offset once the 256-clock discard is over
+      check_cut_record(r, reset_u, rejoin, name);
+      before_seq = env.links[r].ret_seen.size() > 0 ? int'(env.links[r].ret_seen[$][31:29]) + 1 : 0;
+      for (int c = 0; c < env.num_chips; c++) env.clear_cascade(c);
+      clear_record_counts(r - 1);
+      clear_record_counts(r);
+      chip.read_offset(offset);
+      ret_case(r, env.cycle + 20, -1, 0, offset, before_seq, {name, ", after the rejoin"});
+      ret_seq = before_seq;
+      env.expect_counter(r - 1, AddrCasRetSeqErrCnt, 0, {name, ", after the rejoin: CAS_RET_SEQ_ERR_CNT"});
     end
   endtask
 
