@@ -40,7 +40,7 @@ class ndb_tests;
         capture_tests = new(env);
         capture_tests.run_capture(name);
       end
-      "snap_drop", "capture_full_buffer": begin : limits
+      "snap_drop", "snap_drop_event", "capture_full_buffer": begin : limits
         ndb_tests_limits limit_tests;
         limit_tests = new(env);
         limit_tests.run_limits(name);

@@ -8,6 +8,8 @@ import "DPI-C" function void ndb_adapt_allow_gaps(int on);
 
 class ndb_tests_limits extends ndb_tests_capture;
   localparam int IrqSnapDrop = 15;
+  localparam int RunKeep = 0;
+  localparam int RunFreeze = 1;
   localparam int DropInterval = 64;
   localparam int CalmInterval = 256;
   localparam int DropSnapshots = 80;
@@ -43,6 +45,7 @@ class ndb_tests_limits extends ndb_tests_capture;
   task automatic run_limits(string name);
     case (name)
       "snap_drop": snap_drop();
+      "snap_drop_event": snap_drop_event();
       "capture_full_buffer": capture_full_buffer();
       default: ndb_log::error($sformatf("unknown test %s", name));
     endcase
@@ -129,33 +132,13 @@ class ndb_tests_limits extends ndb_tests_capture;
   // Beam outputs stay on the zero banks of rst_n while the engine commits
   // without swapping, so the snapshots the block took can be learned from
   // the trajectory records before the engine model runs them.
-  task automatic snap_drop();
+  // Engine model, scene, a page per beam and the aligned stream
+  task automatic drop_setup(int max_cycles);
     int aux[MaxBeam];
-    int updates[MaxBeam];
-    int rows_of[MaxBeam];
-    int offset[MaxBeam];
-    bit have_offset[MaxBeam];
-    longint taken[$];
-    longint row_index[$];
-    int row_beam[$];
-    logic [31:0] row_count[$];
-    logic [31:0] status;
-    logic [31:0] value;
+    int looks;
     longint pulse;
     longint index;
-    longint at;
-    longint gap;
-    longint written;
-    longint offered;
-    longint expected;
-    longint drops;
-    longint base_drops;
-    int rows;
-    int used;
-    int wrong;
-    int looks;
-    env.max_cycles = 160000;
-    start(env.max_cycles);
+    start(max_cycles);
     read_buffer_rows();
     if (ndb_adapt_init(env.num_elem, env.num_beam) != 0) ndb_log::error("engine model not built");
     env.sb.adapt = 1;
@@ -181,6 +164,32 @@ class ndb_tests_limits extends ndb_tests_capture;
       ndb_log::error("scene could not be driven on the lanes");
     env.apb.wr(AddrIrqEnable, 32'(1) << IrqSnapDrop);
     expect_snap_irq(0, "before any snapshot");
+  endtask
+
+  task automatic snap_drop();
+    int updates[MaxBeam];
+    int rows_of[MaxBeam];
+    int offset[MaxBeam];
+    bit have_offset[MaxBeam];
+    longint taken[$];
+    longint row_index[$];
+    int row_beam[$];
+    logic [31:0] row_count[$];
+    logic [31:0] status;
+    logic [31:0] value;
+    longint pulse;
+    longint index;
+    longint at;
+    longint gap;
+    longint written;
+    longint offered;
+    longint expected;
+    longint drops;
+    longint base_drops;
+    int rows;
+    int used;
+    int wrong;
+    drop_setup(160000);
 
     // short interval, every pass recorded
     ndb_adapt_traj_per_update(1);
@@ -374,6 +383,96 @@ class ndb_tests_limits extends ndb_tests_capture;
 
   task automatic wait_model(longint index);
     env.wait_u(env.sb.u_of(index) + 1);
+  endtask
+
+  // Engine-control events whose snapshot falls on an invalid beat after a
+  // CMD.REALIGN. Every beam adapts, and each gets one event between the last
+  // snapshot taken before the realignment and the first one dropped, so
+  // every event rides with a dropped snapshot and goes to the engine alone.
+  // The engine model applies each in sample order before the next snapshot
+  // it takes, and the frozen beams are checked against the rule as well.
+  task automatic snap_drop_event();
+    localparam int Taken = 4;
+    localparam int After = 6;
+    longint step;
+    longint last_taken;
+    longint lost_snap;
+    longint realign_index;
+    longint pulse;
+    longint index;
+    longint at;
+    longint drops;
+    logic [31:0] status;
+    bit frozen_rule[MaxBeam];
+    drop_setup(120000);
+    step = 2 * longint'(CalmInterval);
+
+    // every beam adapting from a cleared wa
+    ndb_adapt_allow_gaps(1);
+    snap_begin(CalmInterval, 3, 1200);
+    for (int b = 0; b < env.num_beam; b++) thaw_clear(b);
+    last_taken = snap_first + step * Taken;
+    lost_snap = last_taken + step;
+
+    // freeze, clear-wa, freeze with clear-wa and clear-wa alone, 16 to 40
+    // clocks after the last snapshot taken
+    wait_index_at(last_taken - 400);
+    for (int b = 0; b < env.num_beam; b++) begin
+      int op;
+      int run;
+      bit clear;
+      run = b % 2 == 0 ? RunFreeze : RunKeep;
+      clear = b % 4 != 0;
+      frozen_rule[b] = run == RunFreeze;
+      op = engine_op(b, clear, run);
+      push_ok(last_taken + 32 + 16 * b, op);
+      ndb_adapt_event(last_taken + 32 + 16 * b, op);
+    end
+
+    // CMD.REALIGN 80 clocks after that snapshot, so the next one is on an
+    // invalid beat well before the new stream
+    wait_index_at(last_taken + 160);
+    env.sb.end_window = 1;
+    env.apb.wr(AddrCmd, 32'(1 << CmdRealignLsb));
+    index_now(realign_index);
+    env.clocks(60);
+    if (env.sb.state != SbIdle) ndb_log::error("stream still running after CMD.REALIGN");
+    env.sb.end_window = 0;
+    env.align(pulse, 300);
+    env.wait_aligned(pulse);
+    ndb_log::info($sformatf("events from %0d, realigned at %0d, snapshot %0d, new stream from %0d",
+                            last_taken + 32, realign_index, lost_snap, env.sb.first_index()));
+    if (realign_index >= lost_snap - 16 || env.sb.first_index() <= lost_snap)
+      ndb_log::error($sformatf("snapshot %0d is not between the realignment at %0d and the new stream at %0d",
+                               lost_snap, realign_index, env.sb.first_index()));
+
+    // the beams that were not frozen adapt on from the new stream
+    wait_index_at(env.sb.first_index() + step * After);
+    snap_end(0, at);
+    env.clocks(EngineSettle);
+    wait_model(at);
+    drops = ndb_adapt_snap_drops();
+    ndb_log::info($sformatf("%0d snapshots in the model, %0d dropped", ndb_adapt_snapshots(), drops));
+    if (drops == 0) ndb_log::error("no snapshot fell on an invalid beat");
+    env.apb.expect_read(AddrSnapDropCnt, 32'(drops), "SNAP_DROP_CNT after the realignment");
+    expect_snap_irq(1, "after the realignment");
+    for (int b = 0; b < env.num_beam; b++) begin
+      env.apb.rd(AddrAdStatus + 18'(BeamStride * b), status);
+      if (status[0] != frozen_rule[b])
+        ndb_log::error($sformatf("beam %0d: AD_STATUS.FROZEN %0b after a lone %0s", b, status[0],
+                                 frozen_rule[b] ? "freeze" : "clear-wa"));
+      expect_engine(b, "after the lone events");
+    end
+    env.apb.expect_read(AddrLateCmdCnt, 0, "LATE_CMD_CNT after the lone events");
+    ndb_log::hit("event_on_dropped_snapshot");
+
+    // the last commits live, every beat against the model
+    for (int b = 0; b < env.num_beam; b++) ndb_adapt_flush(b);
+    env.swap_banks(env.all_beams(), index);
+    env.clocks(600);
+    env.check_active_weights(env.all_beams());
+    env.quiesce(at);
+    env.check_no_loss();
   endtask
 
   // The whole buffer
