@@ -180,7 +180,9 @@ Features
    * - Snapshot former: drop accounting
      - yes
      - ``snap_drop`` (drops while the engine is busy counted exactly, drops
-       on invalid beats after a realignment, ``IRQ_STATUS.SNAP_DROP``)
+       on invalid beats after a realignment, ``IRQ_STATUS.SNAP_DROP``),
+       ``snap_drop_event`` (engine-control events on snapshots dropped on
+       invalid beats go to the engine alone)
      - ``make test``
    * - Engine: 64-lane MAC array, blocking-matrix SRAM, 1 to 8 constraints
        and up to 63 adaptive weights per beam, four beams time-multiplexed
@@ -536,8 +538,9 @@ measurement, or only part of one at this revision.
 * Layout does not yet close for every unit (README, known issues).
 * ``snap_drop`` takes which snapshots were used from the block's own
   trajectory records, because the specification does not fix when the engine
-  frees a snapshot buffer. A dropped snapshot carrying an engine-control
-  event is not tested.
+  frees a snapshot buffer. Engine-control events on dropped snapshots are
+  tested by ``event_compose_dropped`` (one event, a busy drop) and
+  ``snap_drop_event`` (one event per beam, drops on invalid beats).
 * The requirements ask each beam to hold a user against up to three moving
   interferers. The tests use at most two interferers, of which one moves in
   ``mu_sweep``. ``uc1_multiuser``, where each beam also sees the other three

@@ -1411,6 +1411,18 @@ invalid beats are dropped by rule, and the model counts those itself.
        live, and the beats are bit-exact against the model and the active
        banks equal its commits
      - Snapshots, drop accounting
+   * - ``snap_drop_event``
+     - Every beam adapts at 256 clocks from a cleared ``wa``. After the fifth
+       snapshot each beam gets one engine-control event, 16 to 40 clocks
+       later (beam 0 a freeze, beam 1 a clear-wa, beam 2 a freeze with
+       clear-wa, beam 3 a clear-wa), and a ``CMD.REALIGN`` 80 clocks after
+       that snapshot puts the next one on an invalid beat. Every event thus
+       rides with a dropped snapshot and must go to the engine alone, ahead
+       of the next snapshot taken, as the engine model applies it. The frozen
+       beams must show ``FROZEN`` by the rule, and ``AD_STATUS``, the update,
+       commit and trip counters, ``SNAP_DROP_CNT``, the active banks and
+       every beat after six more snapshots must match the model
+     - Engine-control events, snapshots
    * - ``capture_full_buffer``
      - 256 rows of calibrated samples of all lanes from a scheduled capture
        event (``CAP_LENGTH`` 256), with one word of every row read through
@@ -1442,6 +1454,13 @@ about twice over. Seeds 7, 8 and 9 gave the same counts.
      - Of 82 snapshot indices at 64 clocks, 24 taken and 58 dropped, taken
        snapshots at most 512 samples apart, 96 trajectory rows bit-exact. Then
        4 snapshot indices on invalid beats counted. 112,000 clocks, 16 s
+   * - ``snap_drop_event``
+     - pass
+     - Events 16 to 40 clocks after the fifth snapshot, ``CMD.REALIGN`` at
+       index 124,776, the next snapshot (125,110) and three more on invalid
+       beats, new stream from 126,958. 12 snapshots taken and 4 dropped as
+       the model gives, beams 0 and 2 frozen. Run later than the other two,
+       with seed 403, on a build without coverage counters
    * - ``capture_full_buffer``
      - pass
      - 512 write and 512 read bursts, at most 4 of each open, no row
@@ -2110,12 +2129,15 @@ reading.
        (clock ``L``), so the link stays unaligned until the next marker beat
        aligns it in clock ``X``, one frame later. An update record put on
        its ``ret_in`` with its first word in ``X − 5`` to ``X + 4``, and in
-       ``L − 3``, ``L − 1`` and ``L + 1``, must be forwarded word by word:
-       every word that arrives in a clock in which the link is aligned
-       (``X`` counted, as the marker beat aligns it in its clock of arrival)
-       leaves on ``ret_out`` one clock later with the offset added to words
-       1 and 2, and no other word leaves. The word that arrives in ``L``
-       itself is not settled by the specification and is only logged. Chip
+       ``L − 4``, ``L − 3``, ``L − 1``, ``L`` and ``L + 1``, must be
+       forwarded word by word: every word that arrives in a clock in which
+       the link is aligned (``X`` counted, as the marker beat aligns it in
+       its clock of arrival) leaves on ``ret_out`` one clock later with the
+       offset added to words 1 and 2, and no other word leaves. The beat
+       that loses the marker is sorted on an aligned link and leaves it
+       unaligned for the next beat, so ``L`` counts as aligned too: the
+       record from ``L − 4`` must go up whole and the one from ``L`` with
+       its first word only. Chip
        1 must count one ``CAS_REC_DROP_CNT`` for each record it could not
        forward whole and no sequence error, and chip 0 one for a broken
        record that is the head of one (at least one for a tail). Frozen
@@ -2134,7 +2156,15 @@ reading.
        after the third rising edge from the assertion and every edge after
        (``ResetZeroEdge`` in ``ndb_cascade_tests_hops.sv``). The next chip
        must then count and flag as ``cas_reset`` gives it, and every beat it
-       takes complete must match the chain model
+       takes complete must match the chain model. The three cases run again
+       with the assertion in the clock in which a frame-marked beat is on
+       ``cas_out``. In all six the return link of the chip before is checked
+       too: chip 0 must take at most three words of the cut update record
+       (the one on the edge before the assertion and two more), none from the
+       third edge on until the rejoin, and count at least one discarded
+       record. After the rejoin an update record put on chip 1's ``ret_in``
+       must reach chip 0 whole, one clock later, with chip 1's new
+       ``CAS_OFFSET`` added, and chip 0 must count no sequence error
    * - ``cas_snap_drop_first``
      - Chip 0 in the first role with every beam adapting, the other chips
        standalone. The testbench stands in for the chips after it with the
@@ -2150,7 +2180,10 @@ reading.
        interval puts snapshots on invalid beats, which must be dropped.
        ``SNAP_DROP_CNT`` must equal the dropped snapshots, and the record
        counters, ``AD_*`` counters, ``AD_SWAP_INDEX`` and the active bank
-       must match the model
+       must match the model. It runs on the small build (one beam) and on
+       the full build (four beams, ``L = 63``), where the records of a
+       snapshot must also come in beam order and every beam of a snapshot
+       must agree on taken or dropped
    * - ``cas_protocol_window``
      - A protocol checker whose inputs only the test drives: ``tvalid``,
        ``pready``, ``awvalid`` or ``rready`` high in clock 1, 2 or 3 after
@@ -2401,6 +2434,20 @@ counters, ``AD_SWAP_INDEX`` and the active bank match, but 17 of the 58
 dropped snapshots have no record. The snapshot former replaces a dropped
 snapshot that still waits for the engine with the next one.
 
+The extended ``cas_ret_forward_align`` and ``cas_link_rst_async`` and the
+rejoin task that ``cas_reset`` now shares were run again with seed 1 on the
+small build, and all three pass. The word that arrives with the lost
+marker was forwarded in both records that put a word there, so the record
+from ``L − 4`` went up whole and the one from ``L`` with one word. In each of
+the six resets chip 0 took two words of the cut record and counted one
+discarded record, and after the rejoin the next update record went up whole
+with the new offset. ``cas_snap_drop_first`` on the full build, seed 1,
+fails in the same way and is listed too: the 236 records that chip 0 sent
+(23 snapshots taken, 36 dropped, four beams each) came in key and beam
+order and match the model word for word, and ``SNAP_DROP_CNT`` (67), the
+``AD_*`` counters, ``AD_SWAP_INDEX`` and the active banks match, but 31 of
+the 90 snapshot indices have no record on any beam.
+
 Before the repairs, ``cas_ret_forward_align`` saw only the words that
 arrived from ``X + 3`` on forwarded (none for ``k`` = −5 to −2, word 4 for
 −1, words 3 and 4 for 0, all five from 3), and ``cas_link_rst_async`` saw
@@ -2446,28 +2493,32 @@ Open points of these tests
   ``CAS_HOLD_TIMEOUT_CNT`` only when they read zero.
 * ``AD_STATUS.ACQUIRING`` is compared on the last chip only, because the
   specification gives the acquisition count to the last chip alone.
-* ``cas_ret_forward_align`` does not check the word that arrives in the
-  clock of the lost marker, which the specification does not settle, and
-  for a broken record that a chip receives as a tail only it requires at
-  least one count, because the specification does not say whether words of
-  no open record count once or each. No case times a reset to a beat with
-  ``cas_out_marker`` high in ``cas_link_rst_async``, and the return link
-  of the chip before the reset one is not checked there. That test expects
-  the next chip to count as in ``cas_reset``, so outputs that repeated a
-  valid beat in the clocks before they fall to zero would fail it as late
-  beats.
+* ``cas_ret_forward_align`` takes the clock of the lost marker as aligned,
+  from the specification's rule that the beat that costs the alignment
+  leaves the link unaligned for the next beat. For a broken record that a
+  chip receives as a tail only it requires at least one count, because the
+  specification does not say whether words of no open record count once or
+  each. ``cas_link_rst_async`` expects the next chip to count as in
+  ``cas_reset``, so outputs that repeated a valid beat in the clocks before
+  they fall to zero would fail it as late beats. On the chip before, it
+  checks only a lower bound of the discarded records and no sequence count
+  for the cut record, because the specification does not say what the two
+  edges before the outputs fall to zero carry.
 * ``cas_snap_drop_first`` takes from the records which snapshots the chip
   dropped, because the specification does not give the clock in which a
   snapshot buffer is freed. It checks that every snapshot of the schedule
   has its record, that those on invalid beats are dropped, that at least
   one snapshot is dropped and two are taken, and that ``SNAP_DROP_CNT``
   counts every snapshot not taken. The chips after the first are played by
-  the model, and the beam outputs are not scored in that test. It runs on
-  the small build only, whose single beam leaves the beam order within a
-  snapshot unchecked.
+  the model, and the beam outputs are not scored in that test.
 * A late update record, a hold time-out in fault-free operation and a
   stale record are not provoked at the top level, and a dropped snapshot
-  only on a first chip (``cas_snap_drop_first``). The
+  only on a first chip (``cas_snap_drop_first``). A middle or last chip
+  that drops snapshots is not tested, because its own record must meet a
+  partner of the same kind and the specification does not fix which
+  snapshots a chip drops for want of a buffer, so a testbench that plays
+  the chips around it cannot send the matching partner. Lockstep chips
+  are expected to drop the same snapshots, but no test has shown it. The
   model's ``disagreement_trip`` and ``void_updates`` cover them in the
   model alone.
 

@@ -56,7 +56,7 @@ that measured it.
   auto-swap or scheduled-swap mode, and `AD_SWAP_INDEX`, the sample from which
   an engine commit is live (`bitexact_wa`, `uc1_converge`, `update_rate`,
   `guard_trip`, `guard_soft_reset`, `thaw_resume`, `adapt_autoswap`,
-  `distortionless`, `snap_drop`, and `make formal`).
+  `distortionless`, `snap_drop`, `snap_drop_event`, and `make formal`).
 - Covariance estimator (16 × 16 Hermitian, block or exponential averaging)
   and a 1 Mbit capture buffer (elements, beams or weight trajectories) with
   drain and fill over AXI4 and playback into the ingest (`cov_block`,
@@ -187,8 +187,8 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Covariance result of a raw block when `COV_CFG` switches to the calibrated source 1 to 16 clocks after its last snapshot | the exact raw block (specification) | all 272 words exact for every case | `make test` (`cov_source_switch`) |
 | Stale trip whose `A` falls from 4 clocks before to 70 after a snapshot of a beam at L = 63 | a frozen record and no commit but the guard commit (specification) | 75 of 75 trials as the chained model gives | `make test` (`dv/engine_tb` `cascade_trip_pass_start`) |
 | Held commit at `A` beside a guard commit, `A2 − A1` from 2 to 40 clocks, beam 0 running or frozen | every commit written in the clock of its `A` (specification) | every commit in its clock | `make test` (`dv/engine_tb` `cascade_commit_at_apply`) |
-| Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
-| Link outputs at `rst_n` asserted at 1/4, 1/2 and 3/4 of a period | change only on clock edges, zero from the third edge (specification) | as specified at all three points | `make test` (`dv/tb_cascade` `cas_link_rst_async`) |
+| Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` and `L − 4` to `L + 1` around the lost marker | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
+| Link outputs at `rst_n` asserted at 1/4, 1/2 and 3/4 of a period, on a beat without and with the frame marker | change only on clock edges, zero from the third edge (specification) | as specified in all six cases, and the chip before took at most two words after the edge before the assertion | `make test` (`dv/tb_cascade` `cas_link_rst_async`) |
 | Layout of beam_out (4 beams, 1,740 cells) under this revision's constraints (2,712 ps, 100 ps setup and 20 ps hold uncertainty) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +828 ps, hold +36 ps, BC setup +911 ps, hold +25 ps, 20 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,943 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +551 ps, hold +61 ps, BC setup +1,359 ps, hold +20 ps, 109 minutes, 8.3 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_recip (side width 55 bits, 23,288 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +53 ps, BC setup +1,611 ps, hold +19 ps, 58 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
@@ -420,8 +420,11 @@ weakness found, with its reason.
 - `snap_drop` learns which snapshots were taken from the block's own
   trajectory records, because the specification does not fix when the engine
   frees a snapshot buffer. A drop while a buffer was free would only be caught
-  by the first-two-snapshots rule and the 2,848-sample bound. A dropped
-  snapshot carrying an engine-control event is not tested.
+  by the first-two-snapshots rule and the 2,848-sample bound. An
+  engine-control event on a snapshot dropped for want of a buffer is
+  tested by `event_compose_dropped`, and on one dropped for an invalid beat
+  by `snap_drop_event`. Neither drops a snapshot carrying events of two
+  beams for want of a buffer.
 - Whether a capture start acted before a soft reset is not visible at the top
   level, so `reset_soft` checks its capture-start cases only through
   `CAP_STATUS`, `EVENT_CNT` and the bound checkers.
@@ -444,23 +447,31 @@ weakness found, with its reason.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count.
-- `cas_snap_drop_first` (`dv/tb_cascade`, small build) fails and is listed.
-  A first chip whose update records come back 96 to 136 clocks after each
-  decision drops snapshots because both buffers are owned, and 17 of its 58
-  dropped snapshots get no record at all: the snapshot former replaces a
-  dropped snapshot that is still waiting for the engine with the next one.
-  Every record that is sent matches the chained model, and `SNAP_DROP_CNT`
-  is exact. The protocol's one record per snapshot and beam does not hold
-  there, which is a data defect of the cascade role (lockstep chips drop the
-  same snapshots, so the chain stays consistent).
-- Multi-chip tests, weaknesses: `cas_link_rst_async` does not time an
-  assertion to a beat with the marker set and does not check the return
-  link of the chip before, and before the edge at which the link outputs
+- `cas_snap_drop_first` (`dv/tb_cascade`, small and full build) fails and
+  is listed for both builds. A first chip whose update records come back 96
+  to 136 clocks after each decision drops snapshots because both buffers
+  are owned, and 17 of its 58 dropped snapshots at one beam (31 of 67 at
+  four beams) get no record at all: the snapshot former replaces a dropped
+  snapshot that is still waiting for the engine with the next one. Every
+  record that is sent matches the chained model in key and beam order, and
+  `SNAP_DROP_CNT` is exact. The protocol's one record per snapshot and beam does not hold
+  there, which is a data defect of the cascade role (lockstep chips are
+  expected to drop the same snapshots, so the chain would stay consistent,
+  but no test runs two chips that drop).
+- Multi-chip tests, weaknesses: before the edge at which the link outputs
   go to zero a chip in `rst_n` can still send a cut record or an odd beat
-  (on a clock edge), which the next chip counts as a link error.
-  `cas_ret_forward_align` does not check a word that arrives in the clock of
-  the lost marker, and `cas_snap_drop_first` runs at one beam only. Each new
-  multi-chip test runs with one seed.
+  (on a clock edge), which the next chip counts as a link error, so
+  `cas_link_rst_async` checks only a lower bound of the records that the
+  chip before discards and no sequence count for the cut record.
+  `cas_ret_forward_align` takes the clock of the lost marker as aligned,
+  which the specification gives only through the rule that the beat that
+  costs the alignment leaves the link unaligned for the next beat.
+  Dropped snapshots are tested on a first chip only (`cas_snap_drop_first`,
+  one and four beams): a middle or last chip's dropped record must meet a
+  partner of its own kind, and the specification does not fix which
+  snapshots a chip drops for want of a buffer, so a testbench that plays
+  the chips around it cannot send that partner. Each new multi-chip test
+  runs with one seed.
 - Covariance, weaknesses found by reasoning and a unit-level probe (not
   tested at the top): after a switch of `COV_CFG` in the clocks after a
   block's last snapshot, the first block of the new estimate waits for the
