@@ -183,7 +183,7 @@ REGS = [
     ("CAS_ALIGN_CNT", 0x760, "CNT", 0, "Partial-sum link alignments achieved", []),
     ("CAS_SEQ_ERR_CNT", 0x764, "CNT", 0, "Record words out of sequence on the partial-sum link", []),
     ("CAS_RET_SEQ_ERR_CNT", 0x768, "CNT", 0, "Record words out of sequence on the return link", []),
-    ("CAS_REC_DROP_CNT", 0x76C, "CNT", 0, "Records and words discarded by a receiver or at a hop", []),
+    ("CAS_REC_DROP_CNT", 0x76C, "CNT", 0, "Records and words discarded by a receiver or at a hop, and dropped snapshots that found the drop queue full", []),
     ("CAS_STALE_CNT", 0x770, "CNT", 0, "Stale upstream records discarded at the merge", []),
     ("CAS_DISAGREE_CNT", 0x774, "CNT", 0, "Trip requests formed at this chip's merge", []),
     ("CAS_MERGE_TIMEOUT_CNT", 0x778, "CNT", 0, "Records popped alone by the merge time-out", []),

@@ -110,6 +110,7 @@ module ndb_chain_tb;
         .ret_out_rec(tb.ret_out_rec[c]),
         .contrib_valid(tb.contrib_valid[c]),
         .contrib(tb.contrib[c]),
+        .snap_lost(1'b0),
         .merged_valid(tb.merged_valid[c]),
         .merged_ready(tb.merged_ready[c]),
         .merged(tb.merged[c]),

@@ -31,6 +31,7 @@ module ndb_records_tb;
       .ret_out_rec(tb.ret_out_rec),
       .contrib_valid(tb.contrib_valid),
       .contrib(tb.contrib),
+      .snap_lost(1'b0),
       .merged_valid(tb.merged_valid),
       .merged_ready(tb.merged_ready),
       .merged(tb.merged),

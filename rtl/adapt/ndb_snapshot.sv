@@ -7,12 +7,15 @@
 // when that snapshot is dropped or snapshots are off. Descriptors go to the
 // engine in sample order, and a buffer stays busy until the engine releases it.
 // In cascade roles a dropped snapshot also goes to the engine, as a descriptor
-// without data, so that the engine can send its dropped records in order.
+// without data that carries the events left before it, so that the engine can
+// send its dropped records in order. Dropped snapshots that the engine cannot
+// take yet wait in a queue, and a capture waits until it is empty.
 module ndb_snapshot
   import ndb_pkg::*;
 #(
-    parameter int unsigned NumElem = 16,
-    parameter int unsigned NumBeam = 4
+    parameter int unsigned NumElem   = 16,
+    parameter int unsigned NumBeam   = 4,
+    parameter int unsigned DropDepth = 24
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +26,7 @@ module ndb_snapshot
 
     input  adapt_cfg_t cfg,
     output logic       drop,
+    output logic       drop_lost,
 
     ndb_snap_if.former snap,
 
@@ -33,6 +37,8 @@ module ndb_snapshot
   localparam int unsigned Entries = NumElem * StTaps;
   localparam int unsigned SampleWidth = 2 * CalWidth;
   localparam logic [15:0] MinInterval = 16'd8;
+  localparam int unsigned DropPtrWidth = $clog2(DropDepth);
+  localparam int unsigned DropCountWidth = $clog2(DropDepth + 1);
 
   typedef logic [NumElem-1:0][SampleWidth-1:0] samples_t;
 
@@ -147,15 +153,21 @@ module ndb_snapshot
 
   assign free = ~busy | snap.release_buffer;
   assign desc_free = !snap.valid || snap.ready;
-  // A dropped snapshot waiting for the descriptor channel goes ahead of the
-  // next capture, which keeps the descriptors in sample order
-  logic   drop_pend;
-  index_t drop_index;
-  logic   send_drop;
 
-  assign capture = hit_q && valid_q && (free != '0) && desc_free && !drop_pend;
+  // Dropped snapshots still waiting for the descriptor channel go ahead of
+  // the next capture and of lone events, which keeps the descriptors in
+  // sample order
+  logic drop_empty;
+  logic drop_full;
+  logic drop_push;
+  logic send_drop;
+  logic lone_free;
+
+  assign capture = hit_q && valid_q && (free != '0) && desc_free && drop_empty;
   assign capture_drop = hit_q && !capture;
   assign capture_buffer = !free[0];
+  assign drop_push = cascade && capture_drop && !drop_full;
+  assign lone_free = desc_free && drop_empty;
 
   // Event slots
   logic [NumBeam-1:0] slot_valid;
@@ -188,7 +200,7 @@ module ndb_snapshot
       slot_lone_next[beam]  = slot_lone[beam];
       slot_op_next[beam]    = slot_op[beam];
 
-      if (capture) begin
+      if (capture || drop_push) begin
         // Both go with the snapshot, the same as sending the older one alone just before it
         attach_valid[beam] = slot_valid[beam] || early;
         if (slot_valid[beam] && early) begin
@@ -199,7 +211,7 @@ module ndb_snapshot
         slot_valid_next[beam] = arrived && !early;
         slot_lone_next[beam]  = 1'b0;
         slot_op_next[beam]    = event_op_q[beam];
-      end else if (slot_valid[beam] && arrived && desc_free) begin
+      end else if (slot_valid[beam] && arrived && lone_free) begin
         // A second event sends the first one alone
         displaced[beam]      = 1'b1;
         slot_op_next[beam]   = event_op_q[beam];
@@ -228,26 +240,81 @@ module ndb_snapshot
       end
     end
 
-    send_lone = !capture && desc_free && (lone_valid != '0);
+    send_lone = !capture && lone_free && (lone_valid != '0);
   end
 
-  // Dropped snapshots, cascade roles only. A second drop while one still
-  // waits replaces it.
-  assign send_drop = drop_pend && desc_free && !send_lone;
+  // Dropped snapshot queue, cascade roles only. Each entry keeps its index
+  // and the events attached to it.
+  typedef struct packed {
+    index_t index;
+    logic [NumBeam-1:0] event_valid;
+    ectl_t [NumBeam-1:0] event_op;
+  } drop_entry_t;
+
+  drop_entry_t [DropDepth-1:0] drop_queue;
+  logic [DropPtrWidth-1:0] drop_write;
+  logic [DropPtrWidth-1:0] drop_read;
+  logic [DropCountWidth-1:0] drop_count;
+  drop_entry_t drop_head;
+
+  assign drop_empty = drop_count == '0;
+  assign drop_full = drop_count == DropCountWidth'(DropDepth);
+  assign drop_head = drop_queue[drop_read];
+  assign send_drop = !drop_empty && desc_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
-      drop_pend <= 1'b0;
-    end else if (cascade && capture_drop) begin
-      drop_pend <= 1'b1;
-    end else if (send_drop) begin
-      drop_pend <= 1'b0;
+      drop_write <= '0;
+      drop_read  <= '0;
+      drop_count <= '0;
+    end else begin
+      if (drop_push) begin
+        drop_write <= (drop_write == DropPtrWidth'(DropDepth - 1)) ? '0 : drop_write + 1'b1;
+      end
+      if (send_drop) begin
+        drop_read <= (drop_read == DropPtrWidth'(DropDepth - 1)) ? '0 : drop_read + 1'b1;
+      end
+      drop_count <= drop_count + DropCountWidth'(drop_push) - DropCountWidth'(send_drop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (capture_drop) begin
-      drop_index <= hit_index_q;
+    if (drop_push) begin
+      drop_queue[drop_write] <= '{index: hit_index_q, event_valid: attach_valid, event_op: attach_op};
+    end
+  end
+
+  // Events per beam waiting in the queue, and the page of the newest
+  logic [NumBeam-1:0][DropCountWidth-1:0] queued_events;
+  logic [NumBeam-1:0] queued_page;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      queued_events <= '0;
+    end else begin
+      for (int beam = 0; beam < NumBeam; beam++) begin
+        queued_events[beam] <= queued_events[beam]
+            + DropCountWidth'(drop_push && attach_valid[beam])
+            - DropCountWidth'(send_drop && drop_head.event_valid[beam]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      if (drop_push && attach_valid[beam]) begin
+        queued_page[beam] <= attach_op[beam].page;
+      end
+    end
+  end
+
+  // A drop that finds the queue full gets no descriptor. Its events stay in
+  // the slots and leave with a later descriptor.
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      drop_lost <= 1'b0;
+    end else begin
+      drop_lost <= cascade && capture_drop && drop_full;
     end
   end
 
@@ -332,8 +399,9 @@ module ndb_snapshot
       snap.has_data    <= 1'b0;
       snap.dropped     <= 1'b1;
       snap.buffer      <= 1'b0;
-      snap.index       <= drop_index;
-      snap.event_valid <= '0;
+      snap.index       <= drop_head.index;
+      snap.event_valid <= drop_head.event_valid;
+      snap.event_op    <= drop_head.event_op;
     end
   end
 
@@ -348,8 +416,15 @@ module ndb_snapshot
   // Events not yet taken by the engine, the newest per beam
   always_comb begin
     for (int beam = 0; beam < NumBeam; beam++) begin
-      pending_valid[beam] = slot_valid[beam] || (snap.valid && snap.event_valid[beam]);
-      pending_page[beam]  = slot_valid[beam] ? slot_op[beam].page : snap.event_op[beam].page;
+      pending_valid[beam] = slot_valid[beam] || queued_events[beam] != '0
+          || (snap.valid && snap.event_valid[beam]);
+      if (slot_valid[beam]) begin
+        pending_page[beam] = slot_op[beam].page;
+      end else if (queued_events[beam] != '0) begin
+        pending_page[beam] = queued_page[beam];
+      end else begin
+        pending_page[beam] = snap.event_op[beam].page;
+      end
     end
   end
 

@@ -330,8 +330,9 @@ bind ndb_top ndb_cascade_reset_chk #(
 );
 
 bind ndb_snapshot ndb_snapshot_chk #(
-    .NumElem(NumElem),
-    .NumBeam(NumBeam)
+    .NumElem  (NumElem),
+    .NumBeam  (NumBeam),
+    .DropDepth(DropDepth)
 ) u_snapshot_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -349,6 +350,12 @@ bind ndb_snapshot ndb_snapshot_chk #(
     .busy          (busy),
     .capture       (capture),
     .capture_buffer(capture_buffer),
+    .capture_drop  (capture_drop),
+    .drop_index    (hit_index_q),
+    .drop_push     (drop_push),
+    .drop_full     (drop_full),
+    .drop_count    (drop_count),
+    .drop_lost     (drop_lost),
     .x             (snap.x)
 );
 

@@ -4,7 +4,9 @@ module ndb_snapshot_chk
 #(
     parameter  int unsigned NumElem = 16,
     parameter  int unsigned NumBeam = 4,
-    localparam int unsigned Entries = NumElem * StTaps
+    parameter  int unsigned DropDepth = 8,
+    localparam int unsigned Entries = NumElem * StTaps,
+    localparam int unsigned DropCountWidth = $clog2(DropDepth + 1)
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -22,6 +24,12 @@ module ndb_snapshot_chk
     input logic   [        1:0]                              busy,
     input logic                                              capture,
     input logic                                              capture_buffer,
+    input logic                                              capture_drop,
+    input index_t                                            drop_index,
+    input logic                                              drop_push,
+    input logic                                              drop_full,
+    input logic   [DropCountWidth-1:0]                       drop_count,
+    input logic                                              drop_lost,
     input logic   [        1:0][Entries-1:0][2*CalWidth-1:0] x
 );
 
@@ -51,9 +59,92 @@ module ndb_snapshot_chk
   assert property (valid && dropped |-> cascade)
   else $error("ndb_snapshot_chk: dropped snapshot outside a cascade role");
 
-  a_dropped_empty :
-  assert property (valid && dropped |-> !has_data && event_valid == '0)
-  else $error("ndb_snapshot_chk: dropped snapshot with data or an event");
+  a_dropped_no_data :
+  assert property (valid && dropped |-> !has_data)
+  else $error("ndb_snapshot_chk: dropped snapshot with data");
+
+  // Snapshots reach the engine in sample order
+  logic   take_snapshot;
+  logic   have_last;
+  index_t last_index;
+
+  assign take_snapshot = valid && ready && (has_data || dropped);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      have_last <= 1'b0;
+    end else if (take_snapshot) begin
+      have_last  <= 1'b1;
+      last_index <= index;
+    end
+  end
+
+  a_snapshot_order :
+  assert property (take_snapshot && have_last |-> index > last_index)
+  else $error("ndb_snapshot_chk: snapshot %0d after snapshot %0d", index, last_index);
+
+  // Dropped snapshot queue. Every drop in a cascade role is queued or, with
+  // the queue full, counted as lost, and the engine gets the queued ones in
+  // order, each once.
+  a_drop_queued :
+  assert property (cascade && capture_drop |-> drop_push || drop_full)
+  else $error("ndb_snapshot_chk: drop in a cascade role neither queued nor counted");
+
+  a_drop_no_push_full :
+  assert property (drop_push |-> !drop_full)
+  else $error("ndb_snapshot_chk: push into the full drop queue");
+
+  a_drop_count_bound :
+  assert property (drop_count <= DropCountWidth'(DropDepth))
+  else $error("ndb_snapshot_chk: drop queue holds %0d of %0d", drop_count, DropDepth);
+
+  a_drop_lost_counted :
+  assert property (cascade && capture_drop && drop_full |=> drop_lost)
+  else $error("ndb_snapshot_chk: drop with the queue full not counted");
+
+  a_drop_lost_cause :
+  assert property (drop_lost |-> $past(cascade && capture_drop && drop_full))
+  else $error("ndb_snapshot_chk: lost drop counted without an overflow");
+
+  // Shadow of the queue and the descriptor register, by index alone
+  localparam int unsigned ShadowDepth = DropDepth + 1;
+
+  index_t shadow[ShadowDepth];
+  int unsigned shadow_count;
+  logic take_dropped;
+
+  assign take_dropped = valid && ready && dropped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      shadow_count <= 0;
+    end else begin
+      automatic int unsigned count = shadow_count;
+      if (take_dropped && count > 0) begin
+        for (int position = 0; position < ShadowDepth - 1; position++) begin
+          shadow[position] <= shadow[position+1];
+        end
+        count--;
+      end
+      if (drop_push && count < ShadowDepth) begin
+        shadow[count] <= drop_index;
+        count++;
+      end
+      shadow_count <= count;
+    end
+  end
+
+  a_drop_shadow_bound :
+  assert property (drop_push |-> shadow_count < ShadowDepth || take_dropped)
+  else $error("ndb_snapshot_chk: more than %0d dropped snapshots on their way", ShadowDepth);
+
+  a_dropped_expected :
+  assert property (take_dropped |-> shadow_count > 0)
+  else $error("ndb_snapshot_chk: dropped snapshot %0d that was never queued", index);
+
+  a_dropped_in_order :
+  assert property (take_dropped && shadow_count > 0 |-> index == shadow[0])
+  else $error("ndb_snapshot_chk: dropped snapshot %0d where %0d is next", index, shadow[0]);
 
   // Buffer ownership
   a_capture_free :
@@ -90,5 +181,14 @@ module ndb_snapshot_chk
 
   c_both_busy :
   cover property (busy == 2'b11);
+
+  c_drops_queued :
+  cover property (drop_count >= DropCountWidth'(2));
+
+  c_drop_event :
+  cover property (take_dropped && event_valid != '0);
+
+  c_drop_lost :
+  cover property (drop_lost);
 
 endmodule

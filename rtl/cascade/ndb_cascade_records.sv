@@ -32,6 +32,7 @@ module ndb_cascade_records
     output logic      [RecWidth-1:0] ret_out_rec,
     input  logic                     contrib_valid,
     input  contrib_t                 contrib,
+    input  logic                     snap_lost,
     output logic                     merged_valid,
     input  logic                     merged_ready,
     output contrib_t                 merged,
@@ -251,7 +252,7 @@ module ndb_cascade_records
   logic [          3:0] drops_now;
 
   assign drops_now = 4'(down_drops) + 4'(ret_drops) + 4'(own_drop) + 4'(up_drop) +
-      4'(tx_take && !joined);
+      4'(tx_take && !joined) + 4'(snap_lost);
   assign drops_next = {1'b0, drops_q} + (DropWidth + 1)'(drops_now);
 
   always_ff @(posedge clk) begin

@@ -383,6 +383,7 @@ module ndb_top
   contrib_t rec_merged;
   logic     rec_decided_valid;
   update_t  rec_decided;
+  logic     snap_lost;
   logic     rec_update_valid;
   update_t  rec_update;
   index_t   rec_update_apply;
@@ -421,6 +422,7 @@ module ndb_top
       .frame            (raw_stream.valid && raw_stream.frame),
       .contrib_valid    (rec_contrib_valid),
       .contrib          (rec_contrib),
+      .snap_lost        (snap_lost),
       .merged_valid     (rec_merged_valid),
       .merged_ready     (rec_merged_ready),
       .merged           (rec_merged),
@@ -481,6 +483,7 @@ module ndb_top
       .in           (cal_stream),
       .cfg          (adapt_cfg),
       .drop         (snap_drop),
+      .drop_lost    (snap_lost),
       .snap         (snaps),
       .pending_valid(pending_valid),
       .pending_page (pending_page)

@@ -393,6 +393,7 @@ module ndb_pnr_snapshot
     `NDB_PNR_ELEM_PORTS(in, input, NumElem, NumBeam, CalWidth),
     input adapt_cfg_t cfg,
     output logic drop,
+    output logic drop_lost,
     `NDB_PNR_SNAP_PORTS(snap, output, input, NumElem, NumBeam),
     output logic [NumBeam-1:0] pending_valid,
     output logic [NumBeam-1:0] pending_page
