@@ -1,4 +1,4 @@
-// Snapshot former proof harness: descriptor handshake, buffer ownership and event delivery
+// Snapshot former proof harness: descriptor handshake, buffer ownership, event delivery and dropped snapshots
 
 // Harness state is read by one branch only, and the proof needs its first-clock flag
 /* verilator lint_off UNUSEDSIGNAL */
@@ -10,12 +10,14 @@ module ndb_snapshot_prop
     parameter  int unsigned NumElem     = 1,
     parameter  int unsigned NumBeam     = 2,
     parameter  int unsigned LoneBound   = 4,
+    parameter  int unsigned DropDepth   = 3,
     localparam int unsigned Entries     = NumElem * StTaps,
     localparam int unsigned SampleWidth = 2 * CalWidth
 ) (
     input logic                                                         clk,
     input logic                                                         rst_n,
     input logic                                                         soft_rst,
+    input logic                                                         cascade,
     input logic                                                         in_valid,
     input index_t                                                       in_index,
     input logic       [SamplesPerClk-1:0][NumElem-1:0][SampleWidth-1:0] in_data,
@@ -40,6 +42,7 @@ module ndb_snapshot_prop
   ) snap ();
 
   logic               drop;
+  logic               drop_lost;
   logic [NumBeam-1:0] pending_valid;
   logic [NumBeam-1:0] pending_page;
 
@@ -59,31 +62,39 @@ module ndb_snapshot_prop
   assign snap.release_buffer = release_buffer;
 
   ndb_snapshot #(
-      .NumElem(NumElem),
-      .NumBeam(NumBeam)
+      .NumElem  (NumElem),
+      .NumBeam  (NumBeam),
+      .DropDepth(DropDepth)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .soft_rst     (soft_rst),
-      .cascade      (1'b0),
+      .cascade      (cascade),
       .in           (elem),
       .cfg          (cfg),
       .drop         (drop),
+      .drop_lost    (drop_lost),
       .snap         (snap),
       .pending_valid(pending_valid),
       .pending_page (pending_page)
   );
 
   // Descriptor as one word
-  localparam int unsigned DescWidth = 2 + IndexWidth + NumBeam * (1 + $bits(ectl_t));
+  localparam int unsigned DescWidth = 3 + IndexWidth + NumBeam * (1 + $bits(ectl_t));
 
   logic [DescWidth-1:0] desc;
   logic                 take;
   logic                 take_data;
+  logic                 take_snapshot;
+  logic                 take_dropped;
 
-  assign desc = {snap.has_data, snap.buffer, snap.index, snap.event_valid, snap.event_op};
+  assign desc = {
+    snap.has_data, snap.dropped, snap.buffer, snap.index, snap.event_valid, snap.event_op
+  };
   assign take = snap.valid && ready;
   assign take_data = take && snap.has_data;
+  assign take_dropped = take && snap.dropped;
+  assign take_snapshot = take_data || take_dropped;
 
   // Buffers the engine owns: offered in a descriptor, or taken and not yet
   // released. A soft reset flushes the engine too, so it gives both up.
@@ -112,6 +123,10 @@ module ndb_snapshot_prop
   ectl_t        token_op;
   index_t       token_sample;
   logic   [3:0] lone_wait;
+  logic   [3:0] lone_bound;
+
+  // In a cascade role a lone event also waits behind the queued drops
+  assign lone_bound = cascade ? 4'(LoneBound + DropDepth + 1) : 4'(LoneBound);
 
   assign arrival     = ev_engine[0][0] || ev_engine[1][0];
   assign quiet       = !arrival_q && !arrival_q2 && !pending_valid[0];
@@ -130,6 +145,8 @@ module ndb_snapshot_prop
   buffer_t [          1:0] x_q;
   logic                    have_last;
   index_t                  last_index;
+  logic                    cascade_q;
+  logic    [          5:0] drops_owed;
 
   assign live     = rst_n && !soft_rst;
   assign checking = started && live && live_q;
@@ -145,6 +162,16 @@ module ndb_snapshot_prop
     x_q        <= snap.x;
     arrival_q  <= arrival;
     arrival_q2 <= arrival_q;
+    cascade_q  <= cascade;
+  end
+
+  // Drops in a cascade role not yet taken by the engine or counted as lost
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      drops_owed <= '0;
+    end else begin
+      drops_owed <= drops_owed + 6'(drop && cascade) - 6'(take_dropped) - 6'(drop_lost);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -202,6 +229,10 @@ module ndb_snapshot_prop
     assume ((release_buffer & ~held) == '0);
     assume (!tracking || !arrival);
     assume (!tracking || !soft_rst);
+    // The role changes only in rst_n
+    if (started && rst_n_q) begin
+      assume (cascade == cascade_q);
+    end
   end
 
   always_comb begin
@@ -211,17 +242,20 @@ module ndb_snapshot_prop
       a_owned_buffer_0 : assert (!keep_q[0] || snap.x[0] == x_q[0]);
       a_owned_buffer_1 : assert (!keep_q[1] || snap.x[1] == x_q[1]);
       a_sample_order : assert (!(take && have_last) || snap.index >= last_index);
+      a_dropped_cascade : assert (!(snap.valid && snap.dropped) || cascade);
+      a_drop_owed : assert (!take_dropped || drops_owed != '0);
+      a_drop_bound : assert (drops_owed <= 6'(DropDepth + 2));
     end
     if (started && live) begin
       a_event_once : assert (!(token_take && delivered));
       a_event_op : assert (!token_take || snap.event_op[0] == token_op);
       a_event_with_later_snapshot :
-      assert (!(token_take && snap.has_data) || snap.index >= token_sample);
+      assert (!(token_take && (snap.has_data || snap.dropped)) || snap.index >= token_sample);
       a_no_snapshot_overtakes :
-      assert (!(tracking && !delivered && take_data
+      assert (!(tracking && !delivered && take_snapshot
           && !snap.event_valid[0]) || snap.index < token_sample);
       a_event_pending : assert (!(in_slot && !delivered) || pending_valid[0] || token_take);
-      a_lone_event_sent : assert (lone_wait < 4'(LoneBound));
+      a_lone_event_sent : assert (lone_wait < lone_bound);
     end
   end
 
@@ -230,6 +264,8 @@ module ndb_snapshot_prop
       c_token_attached : cover (token_take && snap.has_data);
       c_token_lone : cover (token_take && !snap.has_data);
       c_both_buffers_owned : cover (owned == 2'b11);
+      c_token_dropped : cover (token_take && snap.dropped);
+      c_drop_lost : cover (drop_lost);
     end
   end
 `else
@@ -260,17 +296,29 @@ module ndb_snapshot_prop
   else $error("ndb_snapshot_prop: tracked event delivered with another operand");
 
   a_no_snapshot_overtakes_sva :
-  assert property (tracking && !delivered && take_data && !snap.event_valid[0]
+  assert property (tracking && !delivered && take_snapshot && !snap.event_valid[0]
       |-> snap.index < token_sample)
   else $error("ndb_snapshot_prop: snapshot %0d passed the event at %0d", snap.index, token_sample);
 
   a_event_with_later_snapshot_sva :
-  assert property (token_take && snap.has_data |-> snap.index >= token_sample)
+  assert property (token_take && (snap.has_data || snap.dropped) |-> snap.index >= token_sample)
   else $error("ndb_snapshot_prop: event at %0d sent with snapshot %0d", token_sample, snap.index);
 
   a_lone_event_sent_sva :
-  assert property (lone_wait < 4'(LoneBound))
+  assert property (lone_wait < lone_bound)
   else $error("ndb_snapshot_prop: lone event held for %0d ready clocks", lone_wait);
+
+  a_dropped_cascade_sva :
+  assert property (snap.valid && snap.dropped |-> cascade)
+  else $error("ndb_snapshot_prop: dropped snapshot outside a cascade role");
+
+  a_drop_owed_sva :
+  assert property (take_dropped |-> drops_owed != '0)
+  else $error("ndb_snapshot_prop: dropped snapshot taken that was never dropped");
+
+  a_drop_bound_sva :
+  assert property (drops_owed <= 6'(DropDepth + 2))
+  else $error("ndb_snapshot_prop: %0d drops neither taken nor counted", drops_owed);
 
   a_event_pending_sva :
   assert property (in_slot && !delivered && !token_take |-> pending_valid[0])

@@ -16,6 +16,7 @@ module ndb_snapshot_sim
   logic                                                         clk = 1'b0;
   logic                                                         rst_n = 1'b0;
   logic                                                         soft_rst = 1'b0;
+  logic                                                         cascade = 1'b0;
   logic                                                         in_valid = 1'b0;
   index_t                                                       in_index = '0;
   logic       [SamplesPerClk-1:0][NumElem-1:0][SampleWidth-1:0] in_data = '0;
@@ -33,6 +34,7 @@ module ndb_snapshot_sim
       .clk           (clk),
       .rst_n         (rst_n),
       .soft_rst      (soft_rst),
+      .cascade       (cascade),
       .in_valid      (in_valid),
       .in_index      (in_index),
       .in_data       (in_data),
@@ -58,6 +60,9 @@ module ndb_snapshot_sim
     in_index <= rst_n ? in_index + index_t'(SamplesPerClk) : '0;
     rst_n    <= clock_count >= 1 && $urandom_range(2999) != 0;
     soft_rst <= !tracking && $urandom_range(1999) == 0;
+    if (!rst_n) begin
+      cascade <= $urandom_range(1) == 0;
+    end
     in_valid <= $urandom_range(7) != 0;
     for (int s = 0; s < SamplesPerClk; s++) begin
       for (int e = 0; e < NumElem; e++) begin
@@ -96,19 +101,24 @@ module ndb_snapshot_sim
   int unsigned lone;
   int unsigned held_waits;
   int unsigned both_owned;
+  int unsigned with_dropped;
+  int unsigned lost;
 
   always @(posedge clk) begin
     if (rst_n && u_prop.started) begin
       if (u_prop.token_take && u_prop.snap.has_data) attached++;
-      if (u_prop.token_take && !u_prop.snap.has_data) lone++;
+      if (u_prop.token_take && !u_prop.snap.has_data && !u_prop.snap.dropped) lone++;
+      if (u_prop.token_take && u_prop.snap.dropped) with_dropped++;
+      if (u_prop.drop_lost) lost++;
       if (u_prop.snap.valid && !ready) held_waits++;
       if (u_prop.owned == 2'b11) both_owned++;
     end
     if (clock_count == Clocks) begin
       $display(
-          "ndb_snapshot_sim: %0d clocks, tracked event with a snapshot %0d, alone %0d, descriptor held %0d, both buffers owned %0d",
-          Clocks, attached, lone, held_waits, both_owned);
-      if (attached == 0 || lone == 0 || held_waits == 0 || both_owned == 0) begin
+          "ndb_snapshot_sim: %0d clocks, tracked event with a snapshot %0d, alone %0d, with a dropped snapshot %0d, descriptor held %0d, both buffers owned %0d, drops lost %0d",
+          Clocks, attached, lone, with_dropped, held_waits, both_owned, lost);
+      if (attached == 0 || lone == 0 || with_dropped == 0 || held_waits == 0 || both_owned == 0
+          || lost == 0) begin
         $fatal(1, "ndb_snapshot_sim: stimulus did not reach every antecedent");
       end
       $display("ndb_snapshot_sim: PASS");
