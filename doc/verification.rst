@@ -1492,6 +1492,14 @@ on the reduced build (``NumElem=4 NumBeam=1``), on which both tests pass.
    * - Capture expected from one beat after the event
      - ``capture_full_buffer``
      - caught, 263 errors
+
+``snap_drop_event`` was also run once on copies of the RTL under ``build/``
+with a row of ``dv/mutants.tsv`` applied, on the RTL before the cascade
+drop queue was added. With M018 (the lone-event branch of the snapshot
+former inverted) it stopped at the snapshot checker's ``a_desc_not_empty``
+about 950 clocks before the ``CMD.REALIGN``, at the thaws of the set-up, so
+that run does not show a fault of the dropped-snapshot path itself being
+caught. M022, which ``event_with_snapshot`` kills, survived it.
    * - One bit of the last word of row 255 flipped in the expectation
      - ``capture_full_buffer``
      - caught, row 255 of the drain
@@ -2447,6 +2455,14 @@ fails in the same way and is listed too: the 236 records that chip 0 sent
 order and match the model word for word, and ``SNAP_DROP_CNT`` (67), the
 ``AD_*`` counters, ``AD_SWAP_INDEX`` and the active banks match, but 31 of
 the 90 snapshot indices have no record on any beam.
+
+To see that the new checks can fail, the row M040 that ``scripts/mutants.py
+draw`` gave for ``ndb_cascade_ret.sv`` (the offset subtracted instead of
+added when a middle chip forwards a return-link word) was applied to a copy
+of the RTL under ``build/`` and the small build run with seed 1.
+``cas_link_rst_async`` failed with 12 errors, all of them in the update
+records forwarded after the rejoin, and ``cas_ret_forward_align`` with 18.
+The row was drawn in that copy only and is not in the table.
 
 Before the repairs, ``cas_ret_forward_align`` saw only the words that
 arrived from ``X + 3`` on forwarded (none for ``k`` = −5 to −2, word 4 for
