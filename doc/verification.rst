@@ -1497,9 +1497,9 @@ on the reduced build (``NumElem=4 NumBeam=1``), on which both tests pass.
 with a row of ``dv/mutants.tsv`` applied, on the RTL before the cascade
 drop queue was added. With M018 (the lone-event branch of the snapshot
 former inverted) it stopped at the snapshot checker's ``a_desc_not_empty``
-about 950 clocks before the ``CMD.REALIGN``, at the thaws of the set-up, so
-that run does not show a fault of the dropped-snapshot path itself being
-caught. M022, which ``event_with_snapshot`` kills, survived it.
+about 950 clocks before the ``CMD.REALIGN``, just after the first snapshot
+that followed the lone thaws of the set-up, so that run does not show a
+fault of the dropped-snapshot path itself being caught. M022, which ``event_with_snapshot`` kills, survived it.
    * - One bit of the last word of row 255 flipped in the expectation
      - ``capture_full_buffer``
      - caught, row 255 of the drain
