@@ -56,11 +56,12 @@ Builds and environment
        the one before fires when, one clock earlier, its index fell in the
        beat 4 samples ahead of the output, and never in soft reset.
    * - ``ndb_snapshot``
-     - 1 element, 2 beams
+     - 1 element, 2 beams, a drop queue of 3
      - The index starts at zero after ``rst_n`` and steps by 2 each clock.
        At most one engine event per beam and beat. The engine releases only
        a buffer whose descriptor it has taken, and a soft reset frees both
-       buffers on the engine side too.
+       buffers on the engine side too. The role (standalone or cascade) is
+       free and changes only in ``rst_n``.
    * - ``ndb_engine``
      - 1 element, 2 beams, NLMS tail cut out
      - Reset in the first clock. A descriptor stays valid and unchanged until
@@ -184,8 +185,8 @@ reset, counting the reset clock.
      - bmc
      - smtbmc bitwuzla
      - 20
-     - 34 s
-     - 33 s
+     - 495 s
+     - 449 s
    * - ``ndb_snapshot`` ``cover``
      - cover
      - smtbmc bitwuzla
@@ -219,7 +220,10 @@ reset, counting the reset clock.
 
 The two ``ndb_cascade_merge`` rows come from ``make -C formal
 ndb_cascade_merge`` on its own, run on the shared machine after the other
-rows, and are not part of the total above.
+rows, and are not part of the total above. The ``ndb_snapshot`` ``prove`` row
+comes from ``make -C formal ndb_snapshot`` after the harness took the cascade
+role and the drop queue (load average about 21), and is not part of the
+total either. With the standalone role only it took 34 s.
 
 Properties
 ----------
@@ -300,12 +304,20 @@ Properties
        (``a_sample_order``)
      - snapshot ``prove``
      - pass, bounded
+   * - A dropped snapshot goes to the engine only in a cascade role, only
+       for a drop that happened, and every drop is taken by the engine or
+       counted as lost within the queue depth plus two
+       (``a_dropped_cascade``, ``a_drop_owed``, ``a_drop_bound``)
+     - snapshot ``prove``
+     - pass, bounded
    * - The tracked event is delivered at most once, with its own operand,
-       with no later snapshot ahead of it, only with a snapshot at or after
-       its sample, is reported pending until then, and goes alone within 4
-       ready clocks when snapshots are off (``a_event_once``, ``a_event_op``,
-       ``a_no_snapshot_overtakes``, ``a_event_with_later_snapshot``,
-       ``a_event_pending``, ``a_lone_event_sent``)
+       with no later snapshot (taken or dropped) ahead of it, only with a
+       snapshot at or after its sample, is reported pending until then, and
+       goes alone within 4 ready clocks when snapshots are off, 8 in a
+       cascade role, where it waits behind the queued drops
+       (``a_event_once``, ``a_event_op``, ``a_no_snapshot_overtakes``,
+       ``a_event_with_later_snapshot``, ``a_event_pending``,
+       ``a_lone_event_sent``)
      - snapshot ``prove``
      - pass, bounded
    * - No commit write of a pass that started before an engine-control event
@@ -338,8 +350,9 @@ vacuous environment shows up as an unreached cover. All of them are reached:
 a swap together with a commit, with a window write and with a commit that
 asks for its own swap, a tracked command armed, fired and discarded as late,
 two queued commands, a head waiting on an armed slot of its target while the
-tracked command holds it, a tracked event sent alone and attached to a
-snapshot, both snapshot buffers owned, an applied event with a snapshot, a
+tracked command holds it, a tracked event sent alone, attached to a
+snapshot and carried by a dropped snapshot, both snapshot buffers owned, a
+drop lost to a full queue, an applied event with a snapshot, a
 commit write of a new pass after the tracked event, a guard commit, and an
 event applied after a guard pass of an old trip.
 
@@ -350,7 +363,9 @@ The simulations run at the proof builds, with the same harness and the same
 environment rules kept by the stimulus. The engine simulation has the whole
 datapath, loads pages through the staging window and ``PAGE_CMD``, and sets
 small guard values so that beams trip. Figures are those of the ``make
-formal`` run above, each the number of times an antecedent was reached.
+formal`` run above, each the number of times an antecedent was reached,
+except the snapshot row, which is from ``make -C formal sim`` after the drop
+queue was added.
 
 .. list-table::
    :header-rows: 1
@@ -370,8 +385,10 @@ formal`` run above, each the number of times an antecedent was reached.
        clocks
    * - ``ndb_snapshot_sim``
      - 2,000,000
-     - tracked event with a snapshot 461, alone 184, descriptor held 63,395,
-       both buffers owned 107,686
+     - tracked event with a snapshot 394, alone 203, with a dropped
+       snapshot 47, descriptor held 298,152, both buffers owned 88,263,
+       drops lost to a full queue 2,547 (both roles, the engine stalling
+       now and then)
    * - ``ndb_engine_sim``
      - 1,000,000
      - tracked events applied 469, later commit writes 9,547, guard writes
@@ -482,7 +499,11 @@ proofs do not replace them, and the checkers do not replace the proofs.
      - ``ndb_snapshot_chk.a_buffer_stable``, which takes ownership from the
        former's own busy flags rather than from the engine side
    * - ``a_sample_order`` and the event token checks
-     - none
+     - ``ndb_snapshot_chk.a_snapshot_order`` for taken and dropped
+       snapshots, the event token checks none
+   * - ``a_dropped_cascade``, ``a_drop_owed``, ``a_drop_bound``
+     - ``ndb_snapshot_chk.a_dropped_cascade``, ``a_drop_queued``,
+       ``a_drop_lost_counted`` and the index shadow of ``a_dropped_in_order``
    * - ``a_event_after_commits``, ``a_snapshots_in_order``,
        ``a_passes_after_events``
      - none

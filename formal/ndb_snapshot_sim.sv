@@ -50,6 +50,7 @@ module ndb_snapshot_sim
 
   // Stimulus
   int unsigned clock_count = 0;
+  int unsigned stall = 0;
 
   always @(negedge clk) begin
     logic tracking;
@@ -80,8 +81,14 @@ module ndb_snapshot_sim
     end
     pick <= $urandom_range(1) == 0;
 
-    // Engine side, releasing only buffers it holds
-    ready <= $urandom_range(3) != 0;
+    // Engine side, releasing only buffers it holds. Now and then it stalls
+    // long enough for drops to fill the queue.
+    if (stall != 0) begin
+      stall <= stall - 1;
+    end else if ($urandom_range(499) == 0) begin
+      stall <= $urandom_range(150);
+    end
+    ready <= stall == 0 && $urandom_range(3) != 0;
     release_buffer <= u_prop.held & 2'($urandom) & {2{$urandom_range(3) == 0}};
 
     // Snapshot timing
