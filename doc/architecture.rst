@@ -371,6 +371,19 @@ index of the next clock and registers the action). On the last chip
 and reciprocal, which the chip's own passes no longer use, and keeps ``p``,
 the commit countdowns and the acquisition counts.
 
+The snapshot former hands a dropped snapshot to the engine as a descriptor
+without data, with the events that it leaves attached in the same way as to
+a taken snapshot. The engine's queue holds two descriptors, so while it works
+on a snapshot whose passes wait for their updates, the dropped ones behind
+it wait in the former, in a ring of 24 entries in flops (index and events,
+84 bits each at four beams) with a count. The descriptor register takes the
+head whenever the channel is free, and a capture or a lone event goes only
+when the ring is empty, which keeps the descriptors in sample order. The
+former reports the page of the newest queued event of each beam to the page
+locks, from a per-beam count of queued events and the page of the last one
+pushed. The depth is argued in doc/interface.rst (Record protocol, Dropped
+snapshots).
+
 A trip in the clock of ``A`` reaches every pass of its beam that has started
 by then. A pass whose record is still queued, or is pushed in that clock or
 the next, leaves as a frozen record, its key is never registered, and the

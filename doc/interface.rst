@@ -471,7 +471,9 @@ Engine-control events travel with the snapshots. An event at sample ``m`` is
 attached to the next accepted snapshot at or after ``m``. It is sent alone
 instead when that snapshot is dropped, when snapshots are disabled, or when a
 second event for the same beam arrives first. The engine takes snapshots and
-lone events in sample order.
+lone events in sample order. In a cascade role a dropped snapshot also goes
+to the engine, carrying the events that it leaves (see Record protocol,
+Dropped snapshots).
 
 Pages
 ~~~~~
@@ -1832,6 +1834,37 @@ pass record has left, and at this pace they enter a merge's own FIFO no
 faster than their partners arrive from the link, so a burst costs no wait at
 the merge. Lockstep chips pace the same records in the same clocks.
 
+**Dropped snapshots.** A dropped snapshot reaches the engine as a descriptor
+without data, so that it gets its dropped records in key order. The events
+that it leaves go with it, where a standalone chip sends them alone. Dropped
+snapshots that the engine cannot take yet wait in the snapshot former, up to
+24 of them. While any of them waits, the next snapshot is dropped too, even
+with a buffer free, and lone events wait behind them, so the engine still
+takes everything in sample order. A dropped snapshot that finds 24 waiting
+gets no descriptor and no records, and counts in ``CAS_REC_DROP_CNT`` as well
+as ``SNAP_DROP_CNT``. Its events stay for the next snapshot. The chips after
+it then miss a partner, so their merges time out or the beam trips.
+
+The depth covers fault-free operation with snapshots at least 64 clocks
+apart, four beams at ``L = 63`` and ``CAS_TIMEOUT.HOLD`` at its reset value
+``H = 224``. Drops start only once both buffers are owned, and no snapshot is
+taken while a drop waits, so at most two snapshots with data, ``s1`` and
+``s2``, are ahead of the waiting drops. Let ``t`` be the clock in which the
+engine starts on ``s1``. Every earlier pass has ended by then, and its update
+is applied within ``H`` clocks of its end or the pass is given up at ``H +
+1``, after which write-back and commit take at most 200 clocks. So every beam
+is idle by ``t + H + 201``, and the four passes of ``s1`` (280 clocks) have
+all started by ``t + 705``. The engine's record queue delays a pass by at
+most 8 clocks, 32 per snapshot. ``s2`` is done within the next 737 clocks on
+the same count, so the drops wait for at most 1,474 clocks. The first comes
+at least 64 clocks after ``s2``, so at most 23 are dropped in that time. Two
+of them wait in the engine's queue and one on the descriptor channel, which
+leaves at most 20 for the former. Once ``s2`` is
+done the engine takes a dropped snapshot every 32 clocks at most (four
+records at the record pace), faster than they arrive, and the queue drains.
+A longer ``HOLD`` or a fault in the chain can exceed the depth, and the count
+shows it.
+
 **Timing.** The three settings must cover fault-free operation, because a
 time-out or a late update there costs a void or a trip. Let ``N`` be the
 number of chips, ``d`` the largest hop latency, ``m = 4`` the clocks from a
@@ -1895,7 +1928,8 @@ settings.
        ``HOLD`` [31:16], clocks a pass waits for its update record
      - ``MERGE`` 112, ``HOLD`` 224
    * - ``CAS_REC_DROP_CNT``
-     - Records and words discarded by a receiver or at a hop
+     - Records and words discarded by a receiver or at a hop, and dropped
+       snapshots that found the drop queue full
      - 0
    * - ``CAS_STALE_CNT``
      - Stale records at the merge, discarded or popped as trip requests

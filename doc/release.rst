@@ -336,8 +336,8 @@ Features
        ``cascade_commit_at_apply``, ``cascade_guard_meets_commit``. Top
        level (``dv/tb_cascade``): ``cas_adapt``, ``cas_adapt_regs``,
        ``cas_records``, ``cas_soft_reset_inputs``,
-       ``cas_ret_forward_align``, and the listed ``cas_adapt_reset`` and
-       ``cas_snap_drop_first``. Merge proof ``ndb_cascade_merge`` in
+       ``cas_ret_forward_align``, ``cas_snap_drop_first``, and the listed
+       ``cas_adapt_reset``. Merge proof ``ndb_cascade_merge`` in
        ``make formal``.
        Record protocol model-checked in Murphi (``two_chips``,
        ``three_chips``, ``two_chips_word_drop``, ``three_chips_word_drop``,

@@ -2393,13 +2393,14 @@ Results of the hop tests
 
 The three tests were run with seed 1 on the small build.
 ``cas_ret_forward_align`` and ``cas_link_rst_async`` pass.
-``cas_snap_drop_first`` fails and is listed in
-``dv/tb_cascade/known_fail.txt``: the 32 pass records and 41 dropped
-records that chip 0 sends match the model word for word, ``APPLIED``
-included, and ``SNAP_DROP_CNT`` (58), the record counters, the ``AD_*``
-counters, ``AD_SWAP_INDEX`` and the active bank match, but 17 of the 58
-dropped snapshots have no record. The snapshot former replaces a dropped
-snapshot that still waits for the engine with the next one.
+``cas_snap_drop_first`` passes since dropped snapshots of a cascade role
+wait for the engine in a queue: chip 0 sends 90 records, 32 pass records
+equal to the model's and a dropped record for every one of the 58 dropped
+snapshots, with none missing, and the counters, ``AD_SWAP_INDEX`` and the
+active bank match. Before, 17 of the 58 had no record, because the
+snapshot former replaced a dropped snapshot that still waited for the
+engine with the next one, while the records that were sent matched the
+model.
 
 Before the repairs, ``cas_ret_forward_align`` saw only the words that
 arrived from ``X + 3`` on forwarded (none for ``k`` = −5 to −2, word 4 for

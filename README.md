@@ -192,7 +192,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Layout of beam_out (4 beams, 1,740 cells) under this revision's constraints (2,712 ps, 100 ps setup and 20 ps hold uncertainty) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +828 ps, hold +36 ps, BC setup +911 ps, hold +25 ps, 20 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,943 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +551 ps, hold +61 ps, BC setup +1,359 ps, hold +20 ps, 109 minutes, 8.3 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_recip (side width 55 bits, 23,288 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +53 ps, BC setup +1,611 ps, hold +19 ps, 58 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, whose snapshot RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
+| Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, before the drop queue of the cascade role was added | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB; run directory not kept | `make pnr` |
 | Layout of combiner (1 element, 1 beam, 1 tap, 20,210 cells), revision `1e5dbe2`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 129 minutes; run directory not kept | `make pnr` |
 | Layout of combiner again (1 element, 1 beam, 1 tap, 20,347 cells), revision `9d61583`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +968 ps, hold +49 ps, BC setup +1,654 ps, hold +20 ps, 33 minutes, 6.5 GB; run directory kept on the machine that ran it, not in `syn/pnr_results.rst` | `make pnr` (`UNITS=combiner`) |
@@ -296,10 +296,7 @@ weakness found, with its reason.
   where one chip alone drops or freezes a snapshot the engine can send its
   next record before the trip comes back, and the engine tests
   `cascade_first` and `cascade_middle` wait for outstanding update records in
-  those cases, which are therefore not compared with the model. The snapshot
-  former replaces a waiting dropped snapshot with a second one, which then
-  gets no record at all; lockstep chips do the same, but the protocol's one
-  record per snapshot and beam does not hold there. A beam frozen by firmware
+  those cases, which are therefore not compared with the model. A beam frozen by firmware
   on one chip only takes voids on every chip, counted as merge time-outs and
   stale records with their interrupt, rather than tripping. Late update
   records, rst_n or a soft reset with passes in flight on a chip in a
@@ -411,7 +408,9 @@ weakness found, with its reason.
   event ordering are bounded (14, 20 and 32 clocks). The engine proof cuts out
   the NLMS tail under a contract that only the formal simulation checks
   against the real tail. How long a late command can wait behind others with
-  the same index is not proved.
+  the same index is not proved. The snapshot proof now takes both roles with
+  a drop queue of 3, and its bounded proof took 495 s under load, against
+  34 s before (`make -C formal ndb_snapshot`).
 - `guard_trip_soft_reset` tells an aborted trip from a completed one by
   `AD_UPDATE_CNT`, not by the clock of the count, and polls `FROZEN` for up to
   40 clocks.
@@ -444,15 +443,20 @@ weakness found, with its reason.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count.
-- `cas_snap_drop_first` (`dv/tb_cascade`, small build) fails and is listed.
-  A first chip whose update records come back 96 to 136 clocks after each
-  decision drops snapshots because both buffers are owned, and 17 of its 58
-  dropped snapshots get no record at all: the snapshot former replaces a
-  dropped snapshot that is still waiting for the engine with the next one.
-  Every record that is sent matches the chained model, and `SNAP_DROP_CNT`
-  is exact. The protocol's one record per snapshot and beam does not hold
-  there, which is a data defect of the cascade role (lockstep chips drop the
-  same snapshots, so the chain stays consistent).
+- Dropped snapshots in a cascade role now wait for the engine in a queue of
+  24 in the snapshot former, each with its own index and events. Its depth
+  rests on the argument in `doc/interface.rst` (Record protocol, Dropped
+  snapshots) for fault-free operation at snapshots 64 clocks apart, four
+  beams at `L = 63` and the reset value of `CAS_TIMEOUT.HOLD`, and no test
+  runs at that load or measures the fill. A drop that finds the queue full
+  gets no records and counts in `CAS_REC_DROP_CNT`, which only the formal
+  proof reaches (with a queue of 3). While a drop waits, the next snapshot is
+  dropped too, even with a buffer free, so a chip that starts dropping keeps
+  dropping until the queue has drained. The page locks see only the newest
+  queued event of each beam, so an older queued event of the same beam that
+  selects the other page does not lock that page. The queue adds about
+  1,700 flops to the snapshot unit at one beam (2,000 at four), which no
+  layout or synthesis has seen yet.
 - Multi-chip tests, weaknesses: `cas_link_rst_async` does not time an
   assertion to a beat with the marker set and does not check the return
   link of the chip before, and before the edge at which the link outputs
