@@ -1847,19 +1847,18 @@ it then miss a partner, so their merges time out or the beam trips.
 
 The depth covers fault-free operation with snapshots at least 64 clocks
 apart, four beams at ``L = 63`` and ``CAS_TIMEOUT.HOLD`` at its reset value
-``H = 224``. Drops start only once both buffers are owned, and no snapshot is
-taken while a drop waits, so at most two snapshots with data, ``s1`` and
-``s2``, are ahead of the waiting drops. Let ``t`` be the clock in which the
+``H = 224``. There are two buffers and no snapshot is taken while a drop
+waits, so at most two snapshots with data, ``s1`` and ``s2``, are ahead of
+the waiting drops. Let ``t`` be the clock in which the
 engine starts on ``s1``. Every earlier pass has ended by then, and its update
 is applied within ``H`` clocks of its end or the pass is given up at ``H +
 1``, after which write-back and commit take at most 200 clocks. So every beam
-is idle by ``t + H + 201``, and the four passes of ``s1`` (280 clocks) have
-all started by ``t + 705``. The engine's record queue delays a pass by at
-most 8 clocks, 32 per snapshot. ``s2`` is done within the next 737 clocks on
-the same count, so the drops wait for at most 1,474 clocks. The first comes
-at least 64 clocks after ``s2``, so at most 23 are dropped in that time. Two
-of them wait in the engine's queue and one on the descriptor channel, which
-leaves at most 20 for the former. Once ``s2`` is
+is idle by ``t + H + 201``. The four passes of ``s1`` take 280 clocks, and
+the engine's record queue can hold each back by 8 clocks, so ``s1`` is done
+by ``t + 737``, and ``s2`` by ``t + 1,474`` on the same count. The first drop
+comes at least 64 clocks after ``s2`` is taken, so at most 23 snapshots are
+dropped by then. Two of them wait in the engine's queue and one on the
+descriptor channel, which leaves at most 20 for the former. Once ``s2`` is
 done the engine takes a dropped snapshot every 32 clocks at most (four
 records at the record pace), faster than they arrive, and the queue drains.
 A longer ``HOLD`` or a fault in the chain can exceed the depth, and the count
