@@ -467,8 +467,10 @@ weakness found, with its reason.
   go to zero a chip in `rst_n` can still send a cut record or an odd beat
   (on a clock edge), which the next chip counts as a link error.
   `cas_ret_forward_align` does not check a word that arrives in the clock of
-  the lost marker, and `cas_snap_drop_first` runs at one beam only. Each new
-  multi-chip test runs with one seed.
+  the lost marker, and `cas_snap_drop_first` runs at one beam only in
+  `make test` (at four beams on the full build it passed once by hand, seed
+  1, 360 records and none missing). Each new multi-chip test runs with one
+  seed.
 - Covariance, weaknesses found by reasoning and a unit-level probe (not
   tested at the top): after a switch of `COV_CFG` in the clocks after a
   block's last snapshot, the first block of the new estimate waits for the
