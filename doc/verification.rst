@@ -1495,7 +1495,7 @@ on the reduced build (``NumElem=4 NumBeam=1``), on which both tests pass.
 
 ``snap_drop_event`` was also run once on copies of the RTL under ``build/``
 with a row of ``dv/mutants.tsv`` applied, on the RTL before the cascade
-drop queue was added. With M018 (the lone-event branch of the snapshot
+drop queue was added (the rows then at lines 324 and 216). With M018 (the lone-event branch of the snapshot
 former inverted) it stopped at the snapshot checker's ``a_desc_not_empty``
 about 950 clocks before the ``CMD.REALIGN``, just after the first snapshot
 that followed the lone thaws of the set-up, so that run does not show a
@@ -2434,13 +2434,14 @@ Results of the hop tests
 
 The three tests were run with seed 1 on the small build.
 ``cas_ret_forward_align`` and ``cas_link_rst_async`` pass.
-``cas_snap_drop_first`` fails and is listed in
-``dv/tb_cascade/known_fail.txt``: the 32 pass records and 41 dropped
-records that chip 0 sends match the model word for word, ``APPLIED``
-included, and ``SNAP_DROP_CNT`` (58), the record counters, the ``AD_*``
-counters, ``AD_SWAP_INDEX`` and the active bank match, but 17 of the 58
-dropped snapshots have no record. The snapshot former replaces a dropped
-snapshot that still waits for the engine with the next one.
+``cas_snap_drop_first`` passes since dropped snapshots of a cascade role
+wait for the engine in a queue: chip 0 sends 90 records, 32 pass records
+equal to the model's and a dropped record for every one of the 58 dropped
+snapshots, with none missing, and the counters, ``AD_SWAP_INDEX`` and the
+active bank match. Before, 17 of the 58 had no record, because the
+snapshot former replaced a dropped snapshot that still waited for the
+engine with the next one, while the records that were sent matched the
+model.
 
 The extended ``cas_ret_forward_align`` and ``cas_link_rst_async`` and the
 rejoin task that ``cas_reset`` now shares were run again with seed 1 on the
@@ -2450,19 +2451,20 @@ from ``L − 4`` went up whole and the one from ``L`` with one word. In each of
 the six resets chip 0 took two words of the cut record and counted one
 discarded record, and after the rejoin the next update record went up whole
 with the new offset. ``cas_snap_drop_first`` on the full build, seed 1,
-fails in the same way and is listed too: the 236 records that chip 0 sent
-(23 snapshots taken, 36 dropped, four beams each) came in key and beam
-order and match the model word for word, and ``SNAP_DROP_CNT`` (67), the
-``AD_*`` counters, ``AD_SWAP_INDEX`` and the active banks match, but 31 of
-the 90 snapshot indices have no record on any beam.
+passes on the RTL with the drop queue: chip 0 sent 360 records (20
+snapshots taken, 70 dropped, four beams each) in key and beam order, equal
+to the model word for word, none missing, and ``SNAP_DROP_CNT`` (70), the
+``AD_*`` counters, ``AD_SWAP_INDEX`` and the active banks match. On the RTL
+before the queue, 31 of its 90 snapshot indices had no record on any beam,
+while the 236 records that were sent matched the model.
 
-To see that the new checks can fail, the row M040 that ``scripts/mutants.py
-draw`` gave for ``ndb_cascade_ret.sv`` (the offset subtracted instead of
-added when a middle chip forwards a return-link word) was applied to a copy
-of the RTL under ``build/`` and the small build run with seed 1.
+To see that the new checks can fail, a row that ``scripts/mutants.py draw``
+gave for ``ndb_cascade_ret.sv`` in a copy of the repository (the offset
+subtracted instead of added when a middle chip forwards a return-link word,
+a row that is not in the table) was applied to a copy of the RTL under
+``build/``, before the drop queue, and the small build run with seed 1.
 ``cas_link_rst_async`` failed with 12 errors, all of them in the update
 records forwarded after the rejoin, and ``cas_ret_forward_align`` with 18.
-The row was drawn in that copy only and is not in the table.
 
 Before the repairs, ``cas_ret_forward_align`` saw only the words that
 arrived from ``X + 3`` on forwarded (none for ``k`` = −5 to −2, word 4 for
