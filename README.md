@@ -188,7 +188,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Stale trip whose `A` falls from 4 clocks before to 70 after a snapshot of a beam at L = 63 | a frozen record and no commit but the guard commit (specification) | 75 of 75 trials as the chained model gives | `make test` (`dv/engine_tb` `cascade_trip_pass_start`) |
 | Held commit at `A` beside a guard commit, `A2 − A1` from 2 to 40 clocks, beam 0 running or frozen | every commit written in the clock of its `A` (specification) | every commit in its clock | `make test` (`dv/engine_tb` `cascade_commit_at_apply`) |
 | Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` and `L − 4` to `L + 1` around the lost marker | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
-| Link outputs at `rst_n` asserted at 1/4, 1/2 and 3/4 of a period, on a beat without and with the frame marker | change only on clock edges, zero from the third edge (specification) | as specified in all six cases, and the chip before took at most two words after the edge before the assertion | `make test` (`dv/tb_cascade` `cas_link_rst_async`) |
+| Link outputs at `rst_n` asserted at 1/4, 1/2 and 3/4 of a period, on a beat without and with the frame marker | change only on clock edges, zero from the third edge (specification) | as specified in all six cases, and the chip before took two words of the cut update record from the edge before the assertion on and none from the third edge | `make test` (`dv/tb_cascade` `cas_link_rst_async`) |
 | Layout of beam_out (4 beams, 1,740 cells) under this revision's constraints (2,712 ps, 100 ps setup and 20 ps hold uncertainty) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +828 ps, hold +36 ps, BC setup +911 ps, hold +25 ps, 20 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,943 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +551 ps, hold +61 ps, BC setup +1,359 ps, hold +20 ps, 109 minutes, 8.3 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_recip (side width 55 bits, 23,288 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +53 ps, BC setup +1,611 ps, hold +19 ps, 58 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
