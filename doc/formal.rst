@@ -559,52 +559,59 @@ them.
      - Result
    * - Neither FIFO holds more than its depth (``a_own_fill``,
        ``a_up_fill``)
-     - ``bmc``
-     - pass, bounded
+     - ``prove``
+     - pass, unbounded
    * - Every record that leaves comes after the one before in key order, so
        none leaves twice, except a trip request popped alone, which does not
        move the key the next record is compared with (``a_out_order``)
-     - ``bmc``
-     - pass, bounded
+     - ``prove``
+     - pass, unbounded
    * - A tracked trip request is never discarded as stale, and it leaves as a
        trip request (``a_own_trip_kept``, ``a_up_trip_kept``,
        ``a_own_trip_out``, ``a_up_trip_out``)
-     - ``bmc``
-     - pass, bounded
+     - ``prove``
+     - pass, unbounded
    * - A tracked record stays in its FIFO until it is the head that is
        popped, that head is exactly the record pushed, and it then leaves as
        the output record with its key or as a counted stale discard
        (``a_own_token_inside``, ``a_up_token_inside``, ``a_own_token_head``,
        ``a_up_token_head``, ``a_own_token_out``, ``a_up_token_out``,
        ``a_own_token_stale``, ``a_up_token_stale``)
-     - ``bmc``
-     - pass, bounded
+     - ``prove``
+     - pass, unbounded
    * - A head alone is popped in the first clock in which it has waited
        ``CAS_TIMEOUT.MERGE`` clocks, once the other FIFO was empty in the
        clock before and the output is free (``a_own_timeout``,
        ``a_up_timeout``)
-     - ``bmc``
-     - pass, bounded
+     - ``prove``
+     - pass, unbounded
    * - A merged pair carries the sums of Distributed adaptation arithmetic
        (``a_pair_sums_sva``)
      - simulation only
      - pass
 
-The bound of 24 clocks covers both FIFOs filling, time-outs of a head alone,
-stale discards and the tracked records leaving in every way. The cover task
+The ``prove`` task runs ABC's PDR, which closes every assertion without a
+bound, so the proof holds in every state the harness can reach, with both
+FIFOs full, any wait count up to its saturation and any mix of stale
+discards, time-outs and tracked records. Until this revision the same
+assertions ran as a bounded proof of 24 clocks with smtbmc and Bitwuzla,
+which took 649 s alone and over an hour beside the CI builds. PDR took 642 s
+of process time on the loaded machine, and it needs no bound. To check that
+it still finds faults, we ran the task on a copy of the merge whose last key
+is never updated on a pop, a deliberate test bug made outside the
+repository. PDR gave a counterexample to ``a_out_order`` at step 10 after
+159 s of process time. The cover task
 reaches a merged pair, a stale discard, a disagreement, a time-out, a refused
 push and a tracked record leaving as output. It also holds ``c_stale_trip``, a
 stale trip request leaving before the last key. The simulation copy (``make
 -C formal sim``) counts such records and fails without them, and it saw 10,600
-in its 1,000,000 clocks. The bounded proof of the present merge, with stale
-trip requests kept, passed in a ``bash .ci/run`` of ``cf77ccf`` in 41 minutes
-beside other builds, where the merge before that rule took 11. A copy of the merge with the
-stale discard of upstream heads taken out fails ``a_out_order_sva`` in the
-simulation copy in its first 20 clocks. That copy is a deliberate test bug, made
-outside the repository.
+in its 1,000,000 clocks. A copy of the merge with the stale discard of
+upstream heads taken out fails ``a_out_order_sva`` in the simulation copy in
+its first 20 clocks. That copy is a deliberate test bug, made outside the
+repository.
 
-The gaps are these. The proof is bounded and runs at a FIFO depth of 2, not
-16. It does not reach the saturation of the 16-bit wait counts. The rules of
+The gaps are these. The proof runs at a FIFO depth of 2, not 16, with keys
+in a window of 16 snapshot indices and one bit of ``APPLIED``. The rules of
 the record words on the links, the rejoin after a reset and the return path
 are checked by ``ndb_cascade_records_chk`` in simulation only.
 

@@ -1,15 +1,14 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 24
+prove: mode prove
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: smtbmc bitwuzla
+prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
