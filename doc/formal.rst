@@ -204,22 +204,27 @@ reset, counting the reset clock.
      - 22
      - 82 s
      - 69 s
-   * - ``ndb_cascade_merge`` ``bmc``
-     - bmc
-     - smtbmc bitwuzla
-     - 24
-     - 649 s
-     - 648 s
+   * - ``ndb_cascade_merge`` ``prove``
+     - prove
+     - abc pdr
+     - unbounded (PDR)
+     - 1,870 s
+     - 1,308 s
    * - ``ndb_cascade_merge`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 16
-     - 2 s
-     - 2 s
+     - 673 s
+     - 8 s
 
-The two ``ndb_cascade_merge`` rows come from ``make -C formal
-ndb_cascade_merge`` on its own, run on the shared machine after the other
-rows, and are not part of the total above.
+The two ``ndb_cascade_merge`` rows come from a later ``make -j2 formal``
+pinned to two cores (``taskset -c 6,7``) beside two layouts and other builds,
+at a load average of 17 to 27 on 8 cores, and are not part of the total
+above. That run took 1,871 s of wall time and 1,743 s of user CPU time, and
+the merge's cover task spent most of its wall time waiting for a job slot.
+PDR gives each output a time slice in turn, so its run time depends on the
+load. Alone on one core at a load of 15 to 19 the same task took 903 s of
+wall time and 642 s of process time.
 
 Properties
 ----------
@@ -595,8 +600,9 @@ bound, so the proof holds in every state the harness can reach, with both
 FIFOs full, any wait count up to its saturation and any mix of stale
 discards, time-outs and tracked records. Until this revision the same
 assertions ran as a bounded proof of 24 clocks with smtbmc and Bitwuzla,
-which took 649 s alone and over an hour beside the CI builds. PDR took 642 s
-of process time on the loaded machine, and it needs no bound. To check that
+which took 649 s alone and was still at step 22 after an hour beside the CI
+builds. PDR took 642 s and 1,308 s of process time in two runs on the loaded
+machine (see the task table), and it needs no bound. To check that
 it still finds faults, we ran the task on a copy of the merge whose last key
 is never updated on a pop, a deliberate test bug made outside the
 repository. PDR gave a counterexample to ``a_out_order`` at step 10 after

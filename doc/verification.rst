@@ -3522,6 +3522,40 @@ and on the full-size build, gave the same digests for its three X seeds and a di
 stimulus seed. It then ended with an error because the runs of that list
 digested no beam beats, which the whole list does.
 
+Continuous integration
+----------------------
+
+``bash .ci/run`` is the CI entry point. It installs the system packages it
+uses when they are missing, stops when an EDA tool of the machine image is
+not on the path, and then runs the make targets in three chains that start
+together. Each step is one ``make -k`` call with its log in ``build/ci``. The
+run fails when any step fails or leaves no result line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain
+     - Steps, in order
+     - Make jobs
+   * - tests
+     - ``make test coverage``, then ``make xinit`` on the full-size build of
+       ``make test``, then ``make mutants-ci``
+     - one per core
+   * - lint
+     - ``make lint``, then ``make elab``
+     - two, or one on a machine with two cores
+   * - formal
+     - ``make formal``
+     - two, or one on a machine with two cores
+
+The mutants follow the X-initialization check rather than every chain. Their
+copies build without coverage and with C++ optimization off, so they take no
+object from the test builds and have no reason to wait for lint, elaboration
+or the proofs. On two cores the chains only share the CPU, so the run takes
+close to the process time of all its steps divided by two. The proofs no
+longer set the length of the run since the record merge is proved by PDR
+(doc/formal.rst).
+
 Gate-level checks
 -----------------
 

@@ -176,7 +176,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Branch coverage of the shipped RTL | at least 90% | 98.5% (1,102 of 1,119) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 33 rows (4 of the cascade drawn later, of which M032 left with its line): 31 killed, 2 waived (M026, M034), 0 survived | `make mutants-ci` |
-| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, bounded at 24 clocks, with its cover task; and the Verilator run of every SVA copy | `make formal` |
+| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, now unbounded by PDR, with its cover task; and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | not measured whole at this revision. A clean clone of `1643e0e` (the RTL and checkers of this revision) with an empty HOME, beside two layouts and other builds (load up to 23 on 8 cores), passed lint in 76 s, elab in 531 s, test and coverage in 1,505 s and X-initialization in 184 s; its formal step was still in the record merge's bounded proof after 53 minutes when this revision was committed, and its mutants had not started. The last whole run, of `cf77ccf`, took 3,023 s, over the aim | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
@@ -350,15 +350,28 @@ weakness found, with its reason.
   RTL of the readers, not proved. The k-induction proof that once backed M026
   was of the earlier row packer and was not rerun. The beam output unit has
   no row.
-- CI's time pinned to two cores, 3,781 s, was measured with two layouts and
-  two other builds running on the machine beside it. The 8-core figure,
-  2,544 s, is of an earlier revision and over the half-hour aim, and was
-  measured with two layouts and a full-size synthesis beside it, so the time
-  on an idle machine is not known. The record merge's bounded proof (24 clocks) took over 30
-  minutes under load after the stale-trip rule was added, where the proof
-  before that rule took 11, so `make formal` now sets CI's length (3,023 s
-  in all at this revision under load, over the half-hour aim). The time on
-  two cores is not measured at this revision.
+- CI's length is not measured whole at this revision, and on two cores it
+  stays over the half-hour aim. The record merge's proof no longer sets it.
+  `make formal` pinned to two cores (`taskset -c 6,7 make -j2 formal`) took
+  1,871 s at a load of 17 to 27 on 8 cores, of which the merge's PDR proof
+  took 1,308 s of process time. Alone on one core at a load of 15 to 19 that
+  proof took 642 s. The 24-clock bounded run it replaces was still at step
+  22 after 61 minutes in the 8-core CI run of `1643e0e` (load up to 23), and
+  PDR's time slices make its own time depend on the load. Most of the
+  remaining work is in the tests. In that 8-core run the simulations whose
+  logs remain (chain, engine, record-path, multi-chip and X-initialization
+  runs) add up to about 4,400 s, and the builds of `make test` took 3 to 19
+  minutes each, so on two cores `make test coverage` alone is far over half
+  an hour. `make lint`, `make elab`, `make test`, `make coverage`, `make
+  xinit` and `make mutants-ci` were not timed on two cores at this revision.
+  The last whole runs took 3,781 s on two cores (`adef413`, before the merge
+  proof) and 3,023 s on 8 cores (`cf77ccf`).
+- The mutant copies take almost nothing from ccache. In a run of one row
+  (`python3 scripts/mutants.py run --id M031 --jobs 1`, one core, load
+  about 25, 753 s), 4 of 241 compiles hit the cache. Every generated C++
+  file includes the class header of the flattened design, which changes with
+  any mutant, and the precompiled header differs from build to build, so
+  each row costs a full build of its testbench.
 - The equalizer and combiner `Taps` parameters serve layout only. No
   project simulation runs with fewer taps. The equalizer checker now takes
   the unit's tap count, and every layout configuration is linted and
