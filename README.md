@@ -370,12 +370,14 @@ weakness found, with its reason.
   xinit` and `make mutants-ci` were not timed on two cores at this revision.
   The last whole runs took 3,781 s on two cores (`adef413`, before the merge
   proof) and 3,023 s on 8 cores (`cf77ccf`).
-- The mutant copies take almost nothing from ccache. In a run of one row
-  (`python3 scripts/mutants.py run --id M031 --jobs 1`, one core, load
-  about 25, 753 s), 4 of 241 compiles hit the cache. Every generated C++
-  file includes the class header of the flattened design, which changes with
-  any mutant, and the precompiled header differs from build to build, so
-  each row costs a full build of its testbench.
+- On a clean clone the mutant copies take almost nothing from ccache. In a
+  run of one row on an empty cache (`python3 scripts/mutants.py run --id
+  M031 --jobs 1`, one core, load about 25, 753 s), 4 of 241 compiles of the
+  baseline and the row hit the cache. Every generated C++ file includes the
+  class header of the flattened design, which changes with any mutant, and
+  the precompiled header differs from build to build, so each row costs a
+  full build of its testbench. Only a row built before is served from the
+  cache, as in the 1,944 s run of `make mutants-ci` above.
 - The equalizer and combiner `Taps` parameters serve layout only. No
   project simulation runs with fewer taps. The equalizer checker now takes
   the unit's tap count, and every layout configuration is linted and
