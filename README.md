@@ -372,8 +372,9 @@ weakness found, with its reason.
   proof) and 3,023 s on 8 cores (`cf77ccf`).
 - On a clean clone the mutant copies take almost nothing from ccache. In a
   run of one row on an empty cache (`python3 scripts/mutants.py run --id
-  M031 --jobs 1`, one core, load about 25, 753 s), 4 of 241 compiles of the
-  baseline and the row hit the cache. Every generated C++ file includes the
+  M031 --jobs 1`, one core, load about 25, 753 s, with a trial change that
+  took the multi-chip testbench's sources from the repository and was not
+  kept), 4 of 241 compiles of the baseline and the row hit the cache. Every generated C++ file includes the
   class header of the flattened design, which changes with any mutant, and
   the precompiled header differs from build to build, so each row costs a
   full build of its testbench. Only a row built before is served from the
