@@ -206,25 +206,23 @@ reset, counting the reset clock.
      - 69 s
    * - ``ndb_cascade_merge`` ``prove``
      - prove
-     - abc pdr
-     - unbounded (PDR)
-     - 1,870 s
-     - 1,308 s
+     - smtbmc yices
+     - unbounded (induction, k = 12)
+     - 59 s
+     - 46 s
    * - ``ndb_cascade_merge`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 16
-     - 673 s
-     - 8 s
+     - 62 s
+     - 50 s
 
 The two ``ndb_cascade_merge`` rows come from a later ``make -j2 formal``
 pinned to two cores (``taskset -c 6,7``) beside two layouts and other builds,
-at a load average of 17 to 27 on 8 cores, and are not part of the total
-above. That run took 1,871 s of wall time and 1,743 s of user CPU time, and
-the merge's cover task spent most of its wall time waiting for a job slot.
-PDR gives each output a time slice in turn, so its run time depends on the
-load. Alone on one core at a load of 15 to 19 the same task took 903 s of
-wall time and 642 s of process time.
+at a load average of 20 to 23 on 8 cores, and are not part of the total
+above. That whole run took 307 s of wall time and 438 s of user CPU time.
+The invariants of the merge's harness are in its cover task's model too,
+and that task went from 2 s to 50 s of process time.
 
 Properties
 ----------
@@ -565,17 +563,17 @@ them.
    * - Neither FIFO holds more than its depth (``a_own_fill``,
        ``a_up_fill``)
      - ``prove``
-     - pass, unbounded
+     - pass, unbounded (k-induction)
    * - Every record that leaves comes after the one before in key order, so
        none leaves twice, except a trip request popped alone, which does not
        move the key the next record is compared with (``a_out_order``)
      - ``prove``
-     - pass, unbounded
+     - pass, unbounded (k-induction)
    * - A tracked trip request is never discarded as stale, and it leaves as a
        trip request (``a_own_trip_kept``, ``a_up_trip_kept``,
        ``a_own_trip_out``, ``a_up_trip_out``)
      - ``prove``
-     - pass, unbounded
+     - pass, unbounded (k-induction)
    * - A tracked record stays in its FIFO until it is the head that is
        popped, that head is exactly the record pushed, and it then leaves as
        the output record with its key or as a counted stale discard
@@ -583,30 +581,52 @@ them.
        ``a_up_token_head``, ``a_own_token_out``, ``a_up_token_out``,
        ``a_own_token_stale``, ``a_up_token_stale``)
      - ``prove``
-     - pass, unbounded
+     - pass, unbounded (k-induction)
    * - A head alone is popped in the first clock in which it has waited
        ``CAS_TIMEOUT.MERGE`` clocks, once the other FIFO was empty in the
        clock before and the output is free (``a_own_timeout``,
        ``a_up_timeout``)
      - ``prove``
-     - pass, unbounded
+     - pass, unbounded (k-induction)
    * - A merged pair carries the sums of Distributed adaptation arithmetic
        (``a_pair_sums_sva``)
      - simulation only
      - pass
 
-The ``prove`` task runs ABC's PDR, which closes every assertion without a
-bound, so the proof holds in every state the harness can reach, with both
-FIFOs full, any wait count up to its saturation and any mix of stale
-discards, time-outs and tracked records. Until this revision the same
-assertions ran as a bounded proof of 24 clocks with smtbmc and Bitwuzla,
-which took 649 s alone and was still at step 22 after an hour beside the CI
-builds. PDR took 642 s and 1,308 s of process time in two runs on the loaded
-machine (see the task table), and it needs no bound. To check that
-it still finds faults, we ran the task on a copy of the merge whose last key
-is never updated on a pop, a deliberate test bug made outside the
-repository. PDR gave a counterexample to ``a_out_order`` at step 10 after
-159 s of process time. The cover task
+The ``prove`` task is a k-induction proof with smtbmc and Yices at a depth
+of 12 clocks, so the properties hold in every state the harness can reach,
+with both FIFOs full, any wait count up to its saturation and any mix of
+stale discards, time-outs and tracked records. The properties alone are not
+inductive. A state that no run reaches, such as a FIFO holding its keys out
+of order or an output waiting behind the last key taken, breaks them at any
+depth. The harness therefore adds 21 invariants (``i_*``), which the same
+task proves:
+
+* each FIFO's write pointer is its read pointer plus its fill,
+* the keys in each FIFO lie in the window, in order, and not after the last
+  key pushed on that side,
+* the merge's last key lies in the window, and on a first chip it comes
+  before the head of the own FIFO and not after the last own push,
+* a waiting output is not after the merge's last key, equals it unless it is
+  a trip request popped alone, and comes after the last record taken,
+* the last record taken is not after the merge's last key,
+* each tracked record is still in the slot its count points at.
+
+Induction closes at 4 clocks. The base case goes to 12 so that a fault shows
+up as a trace from reset rather than as a failed induction step. Until this
+revision the properties alone ran as a bounded proof of 24 clocks with
+smtbmc and Bitwuzla, which took 649 s alone, was still at step 22 after an
+hour beside the CI builds, and reached step 16 after 1,058 s when we reran it
+on one core at a load of 16 to 20. ABC's PDR also closes the properties
+without the invariants, but it took 642 s and 1,308 s of process time in two
+runs on the loaded machine, because its time slices per property depend on
+the load. To check that the proof still finds faults, we ran the task on a
+copy of the merge whose last key is never updated on a pop, a deliberate
+test bug made outside the repository. The base case gave a trace from reset
+that breaks ``i_out_key`` and ``i_out_valid`` at step 4, in seconds. The
+simulation copy checks all the invariants in one assertion
+(``i_invariants_sva``), without the key window, because its stimulus draws
+keys anywhere. The cover task
 reaches a merged pair, a stale discard, a disagreement, a time-out, a refused
 push and a tracked record leaving as output. It also holds ``c_stale_trip``, a
 stale trip request leaving before the last key. The simulation copy (``make

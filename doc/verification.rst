@@ -3662,8 +3662,8 @@ copies build without coverage and with C++ optimization off, so they take no
 object from the test builds and have no reason to wait for lint, elaboration
 or the proofs. On two cores the chains only share the CPU, so the run takes
 close to the process time of all its steps divided by two. The proofs no
-longer set the length of the run since the record merge is proved by PDR
-(doc/formal.rst).
+longer set the length of the run since the record merge is proved by
+k-induction (doc/formal.rst).
 
 Gate-level checks
 -----------------

@@ -4,11 +4,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 12
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

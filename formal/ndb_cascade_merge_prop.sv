@@ -269,6 +269,103 @@ module ndb_cascade_merge_prop
     up_waited_q  <= live && up_alone_wait && !dut.up_pop;
   end
 
+  // Heads, tails and tracked slots of the FIFOs, read by the invariants below
+  localparam int unsigned PtrWidth = $clog2(Depth);
+
+  contrib_t own_first;
+  contrib_t own_second;
+  contrib_t own_tail;
+  contrib_t own_tracked;
+  contrib_t up_first;
+  contrib_t up_second;
+  contrib_t up_tail;
+  contrib_t up_tracked;
+
+  assign own_first   = contrib_t'(dut.u_own.data_q[dut.u_own.read_q]);
+  assign own_second  = contrib_t'(dut.u_own.data_q[PtrWidth'(dut.u_own.read_q + 1'b1)]);
+  assign own_tail    = contrib_t'(dut.u_own.data_q[PtrWidth'(dut.u_own.write_q - 1'b1)]);
+  assign own_tracked = contrib_t'(dut.u_own.data_q[PtrWidth'(dut.u_own.read_q + own_ahead)]);
+  assign up_first    = contrib_t'(dut.u_up.data_q[dut.u_up.read_q]);
+  assign up_second   = contrib_t'(dut.u_up.data_q[PtrWidth'(dut.u_up.read_q + 1'b1)]);
+  assign up_tail     = contrib_t'(dut.u_up.data_q[PtrWidth'(dut.u_up.write_q - 1'b1)]);
+  assign up_tracked  = contrib_t'(dut.u_up.data_q[PtrWidth'(dut.u_up.read_q + up_ahead)]);
+
+  // Keys inside the proof's window. The simulation draws keys anywhere, so
+  // there only the beam is checked.
+  function automatic logic in_window(input rec_index_t snap, input logic [1:0] beam);
+`ifdef FORMAL
+    return snap[RecPayloadWidth-1:KeyBits] == '0 && beam < 2'(NumBeam);
+`else
+    return beam < 2'(NumBeam);
+`endif
+  endfunction
+
+  // Invariants. The proof is by k-induction, and the properties alone are
+  // not inductive, because a state with FIFO entries out of order or a
+  // pending output behind the last key could violate them unreachably far
+  // from reset. These hold in every reachable state and are proved with them.
+  logic inv_own_pointers;
+  logic inv_up_pointers;
+  logic inv_own_seen;
+  logic inv_up_seen;
+  logic inv_own_last;
+  logic inv_up_last;
+  logic inv_own_first;
+  logic inv_up_first;
+  logic inv_own_order;
+  logic inv_up_order;
+  logic inv_own_tail;
+  logic inv_up_tail;
+  logic inv_key;
+  logic inv_alone_head;
+  logic inv_alone_last;
+  logic inv_out_valid;
+  logic inv_out_key;
+  logic inv_out_last;
+  logic inv_out_pending;
+  logic inv_own_tracked;
+  logic inv_up_tracked;
+
+  // FIFO pointers, keys in the window and in order
+  assign inv_own_pointers = dut.u_own.write_q == PtrWidth'(dut.u_own.read_q + dut.u_own.fill);
+  assign inv_up_pointers = dut.u_up.write_q == PtrWidth'(dut.u_up.read_q + dut.u_up.fill);
+  assign inv_own_seen = own_fill == '0 || own_seen;
+  assign inv_up_seen = up_fill == '0 || up_seen;
+  assign inv_own_last = !own_seen || in_window(own_last_snap, own_last_beam);
+  assign inv_up_last = !up_seen || in_window(up_last_snap, up_last_beam);
+  assign inv_own_first = own_fill == '0 || in_window(own_first.snap, own_first.beam);
+  assign inv_up_first = up_fill == '0 || in_window(up_first.snap, up_first.beam);
+  assign inv_own_order = own_fill < 2 || (in_window(own_second.snap, own_second.beam) &&
+      after(own_first.snap, own_first.beam, own_second.snap, own_second.beam));
+  assign inv_up_order = up_fill < 2 || (in_window(up_second.snap, up_second.beam) &&
+      after(up_first.snap, up_first.beam, up_second.snap, up_second.beam));
+  assign inv_own_tail = own_fill == '0 ||
+      !after(own_last_snap, own_last_beam, own_tail.snap, own_tail.beam);
+  assign inv_up_tail = up_fill == '0 ||
+      !after(up_last_snap, up_last_beam, up_tail.snap, up_tail.beam);
+
+  // Last key, and a first chip's head after it
+  assign inv_key = !dut.last_valid_q || in_window(dut.last_snap_q, dut.last_beam_q);
+  assign inv_alone_head = !alone || !dut.last_valid_q || own_fill == '0 ||
+      after(dut.last_snap_q, dut.last_beam_q, own_first.snap, own_first.beam);
+  assign inv_alone_last = !alone || !dut.last_valid_q || (own_seen &&
+      !after(own_last_snap, own_last_beam, dut.last_snap_q, dut.last_beam_q));
+
+  // Output against the last key and the last record taken
+  assign inv_out_valid = !out_valid || (dut.last_valid_q && in_window(out.snap, out.beam) &&
+      !after(dut.last_snap_q, dut.last_beam_q, out.snap, out.beam));
+  assign inv_out_key = !out_valid || out_lone_trip || (dut.last_valid_q &&
+      out.snap == dut.last_snap_q && out.beam == dut.last_beam_q);
+  assign inv_out_last = !have_out || (dut.last_valid_q &&
+      in_window(out_last_snap, out_last_beam) &&
+      !after(dut.last_snap_q, dut.last_beam_q, out_last_snap, out_last_beam));
+  assign inv_out_pending = !out_valid || out_lone_trip || !have_out ||
+      after(out_last_snap, out_last_beam, out.snap, out.beam);
+
+  // Tracked records still in their slots
+  assign inv_own_tracked = !own_tracking || own_tracked == own_token;
+  assign inv_up_tracked = !up_tracking || up_tracked == up_token;
+
 `ifdef FORMAL
   // Environment
   always_comb begin
@@ -324,6 +421,32 @@ module ndb_cascade_merge_prop
       a_up_timeout :
       assert (!(!alone && up_alone_wait && up_waited_q &&
           (!out_valid || out_ready) && dut.up_age >= timeout) || dut.up_pop);
+    end
+  end
+
+  always_comb begin
+    if (started) begin
+      i_own_pointers : assert (inv_own_pointers);
+      i_up_pointers : assert (inv_up_pointers);
+      i_own_seen : assert (inv_own_seen);
+      i_up_seen : assert (inv_up_seen);
+      i_own_last : assert (inv_own_last);
+      i_up_last : assert (inv_up_last);
+      i_own_first : assert (inv_own_first);
+      i_up_first : assert (inv_up_first);
+      i_own_order : assert (inv_own_order);
+      i_up_order : assert (inv_up_order);
+      i_own_tail : assert (inv_own_tail);
+      i_up_tail : assert (inv_up_tail);
+      i_key : assert (inv_key);
+      i_alone_head : assert (inv_alone_head);
+      i_alone_last : assert (inv_alone_last);
+      i_out_valid : assert (inv_out_valid);
+      i_out_key : assert (inv_out_key);
+      i_out_last : assert (inv_out_last);
+      i_out_pending : assert (inv_out_pending);
+      i_own_tracked : assert (inv_own_tracked);
+      i_up_tracked : assert (inv_up_tracked);
     end
   end
 
@@ -417,6 +540,40 @@ module ndb_cascade_merge_prop
   assert property (!alone && up_alone_wait && up_waited_q && (!out_valid || out_ready) &&
       dut.up_age >= timeout |-> dut.up_pop)
   else $error("ndb_cascade_merge_prop: upstream head waited %0d clocks", dut.up_age);
+
+  i_invariants_sva :
+  assert property (inv_own_pointers && inv_up_pointers && inv_own_seen && inv_up_seen &&
+      inv_own_last && inv_up_last && inv_own_first && inv_up_first && inv_own_order &&
+      inv_up_order && inv_own_tail && inv_up_tail && inv_key && inv_alone_head &&
+      inv_alone_last && inv_out_valid && inv_out_key && inv_out_last && inv_out_pending &&
+      inv_own_tracked && inv_up_tracked)
+  else
+    $error(
+        "ndb_cascade_merge_prop: invariant broken (%b)",
+        {
+          inv_own_pointers,
+          inv_up_pointers,
+          inv_own_seen,
+          inv_up_seen,
+          inv_own_last,
+          inv_up_last,
+          inv_own_first,
+          inv_up_first,
+          inv_own_order,
+          inv_up_order,
+          inv_own_tail,
+          inv_up_tail,
+          inv_key,
+          inv_alone_head,
+          inv_alone_last,
+          inv_out_valid,
+          inv_out_key,
+          inv_out_last,
+          inv_out_pending,
+          inv_own_tracked,
+          inv_up_tracked
+        }
+    );
 `endif
 
 endmodule

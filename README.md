@@ -176,7 +176,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Branch coverage of the shipped RTL | at least 90% | 98.5% (1,102 of 1,119) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows (4 of the cascade drawn later, of which M032 left with its line, then 4 of the record path and 4 of the engine's cascade mode): 39 killed, 2 waived (M026, M034), 0 survived, in 1,944 s with `JOBS=2` beside two layouts and other builds | `make mutants-ci` |
-| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, now unbounded by PDR, with its cover task; and the Verilator run of every SVA copy | `make formal` |
+| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, now unbounded by k-induction with 21 invariants of its harness, with its cover task; and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | not measured whole at this revision. A clean clone of `1643e0e` (the RTL and checkers of this revision) with an empty HOME, beside two layouts and other builds (load up to 23 on 8 cores), passed lint in 76 s, elab in 531 s, test and coverage in 1,505 s and X-initialization in 184 s; its formal step was still in the record merge's bounded proof after 53 minutes when this revision was committed, and its mutants had not started. The last whole run, of `cf77ccf`, took 3,023 s, over the aim | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
