@@ -357,28 +357,29 @@ weakness found, with its reason.
 - CI's length is not measured whole at this revision, and on two cores it
   stays over the half-hour aim. The record merge's proof no longer sets it.
   `make formal` pinned to two cores (`taskset -c 6,7 make -j2 formal`) took
-  1,871 s at a load of 17 to 27 on 8 cores, of which the merge's PDR proof
-  took 1,308 s of process time. Alone on one core at a load of 15 to 19 that
-  proof took 642 s. The 24-clock bounded run it replaces was still at step
-  22 after 61 minutes in the 8-core CI run of `1643e0e` (load up to 23), and
-  PDR's time slices make its own time depend on the load. Most of the
-  remaining work is in the tests. In that 8-core run the simulations whose
-  logs remain (chain, engine, record-path, multi-chip and X-initialization
-  runs) add up to about 4,400 s, and the builds of `make test` took 3 to 19
-  minutes each, so on two cores `make test coverage` alone is far over half
-  an hour. `make lint`, `make elab`, `make test`, `make coverage`, `make
-  xinit` and `make mutants-ci` were not timed on two cores at this revision.
-  The last whole runs took 3,781 s on two cores (`adef413`, before the merge
-  proof) and 3,023 s on 8 cores (`cf77ccf`).
+  307 s of wall time and 438 s of user CPU time at a load of 20 to 23 on 8
+  cores, with the merge proved by k-induction in 46 s of process time. The
+  24-clock bounded run it replaces was still at step 22 after 61 minutes in
+  the 8-core CI run of `1643e0e` (load up to 23), and reached step 16 in
+  1,058 s alone on one core at a load of 16 to 20. Most of the remaining
+  work is in the tests. In that 8-core run the simulations whose logs remain
+  (chain, engine, record-path, multi-chip and X-initialization runs) add up
+  to about 4,400 s, and the builds of `make test` took 3 to 19 minutes each,
+  so on two cores `make test coverage` alone is far over half an hour. `make
+  lint`, `make elab`, `make test`, `make coverage`, `make xinit` and `make
+  mutants-ci` were not timed on two cores at this revision. The last whole
+  runs took 3,781 s on two cores (`adef413`, before the merge proof) and
+  3,023 s on 8 cores (`cf77ccf`).
 - On a clean clone the mutant copies take almost nothing from ccache. In a
   run of one row on an empty cache (`python3 scripts/mutants.py run --id
   M031 --jobs 1`, one core, load about 25, 753 s, with a trial change that
   took the multi-chip testbench's sources from the repository and was not
-  kept), 4 of 241 compiles of the baseline and the row hit the cache. Every generated C++ file includes the
-  class header of the flattened design, which changes with any mutant, and
-  the precompiled header differs from build to build, so each row costs a
-  full build of its testbench. Only a row built before is served from the
-  cache, as in the 1,944 s run of `make mutants-ci` above.
+  kept), 4 of 241 compiles of the baseline and the row hit the cache. Every
+  generated C++ file includes the class header of the flattened design,
+  which changes with any mutant, and the precompiled header differs from
+  build to build, so each row costs a full build of its testbench. Only a
+  row built before is served from the cache, as in the 1,944 s run of `make
+  mutants-ci` above.
 - The equalizer and combiner `Taps` parameters serve layout only. No
   project simulation runs with fewer taps. The equalizer checker now takes
   the unit's tap count, and every layout configuration is linted and
