@@ -623,7 +623,9 @@ runs on the loaded machine, because its time slices per property depend on
 the load. To check that the proof still finds faults, we ran the task on a
 copy of the merge whose last key is never updated on a pop, a deliberate
 test bug made outside the repository. The base case gave a trace from reset
-that breaks ``i_out_key`` and ``i_out_valid`` at step 4, in seconds. The
+that breaks ``i_out_key`` and ``i_out_valid`` at step 4, in seconds. A second
+such copy, with the stale discard of upstream heads taken out, breaks
+``i_out_last`` at step 6. The
 simulation copy checks all the invariants in one assertion
 (``i_invariants_sva``), without the key window, because its stimulus draws
 keys anywhere. The cover task
