@@ -300,10 +300,10 @@ module ndb_cascade_merge_prop
 `endif
   endfunction
 
-  // Invariants. The proof is by k-induction, and the properties alone are
-  // not inductive, because a state with FIFO entries out of order or a
-  // pending output behind the last key could violate them unreachably far
-  // from reset. These hold in every reachable state and are proved with them.
+  // Invariants that make the properties inductive. Without them a state that
+  // no run reaches, such as FIFO entries out of order or an output waiting
+  // behind the last key, breaks the properties however deep the induction
+  // goes. The proof checks these like the properties.
   logic inv_own_pointers;
   logic inv_up_pointers;
   logic inv_own_seen;
