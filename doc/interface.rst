@@ -722,14 +722,17 @@ clock ``F + 2`` on instead. The passes end as follows.
      - ``t + NumElem/2 + 13`` (``t + 21`` at full size), where ``t`` is the
        clock in which the block's last snapshot is at the estimator input:
        ``c`` for the raw source and ``c + 6`` for the calibrated source, with
-       ``c`` the clock in which the sample is at the ingest output
+       ``c`` the clock in which the sample is at the ingest output. A pass
+       of the previous setup can delay it after a restart (see Restarts)
    * - Latch
      - ``W + NumElem/2 + 13``, where ``W`` is the clock in which the ``CMD``
        write completes (PREADY high). A snapshot pass under way delays it by
        at most ``NumElem/2 + 10`` clocks, and an earlier latch pass under way
-       until that one has ended. A latch request while the copy is held
-       starts no pass and has counted in ``COV_MISSED_CNT`` from clock
-       ``W + 2`` on
+       until that one has ended. After a restart, a block of the previous
+       setup that still waits for its pass or is under way delays it in the
+       same way until that block's pass has ended. A latch request while the
+       copy is held starts no pass and has counted in ``COV_MISSED_CNT`` from
+       clock ``W + 2`` on
 
 A soft reset aborts every covariance pass that has not ended by clock
 ``S − 1``, snapshot passes and result passes alike. A block or latch whose
@@ -743,6 +746,57 @@ source (``I − 56`` for the calibrated source) and lost when it is higher. A
 ``CMD.COV_LATCH`` written during a soft reset is ignored and not counted as
 missed. After the soft reset the estimate starts over as it does when
 ``ENABLE`` is set.
+
+Restarts
+~~~~~~~~
+
+Setting ``ENABLE``, or changing ``COV_CFG`` or ``COV_INTERVAL`` while enabled,
+restarts the estimate in clock ``R``, the clock in which the write completes.
+No snapshot is taken in clock ``R``, and the new setup takes its first snapshot
+in clock ``R + 1`` at the earliest. The block under way is discarded, but a
+complete block of the previous setup still gives its result, rounded with its
+own ``LOG2_BLOCK`` and with its own ``COV_INDEX``. Only a soft reset aborts it.
+
+A restart drops a latch request whose pass has not started by clock ``R``,
+including a request made in clock ``R``. The dropped request gives no result,
+changes nothing and is not counted in ``COV_MISSED_CNT``, as at a soft reset.
+A latch pass that has started by clock ``R`` completes with the estimate of
+the previous setup. Without a pass in the way a latch pass starts in clock
+``W + 1``, so a latch whose ``CMD`` write completes in clock ``R − 1`` or
+earlier is kept, and one in clock ``R`` is dropped. Firmware that needs the
+latched estimate of the old setup should wait for ``COV_READY`` before it
+writes ``COV_CFG``.
+
+The passes share the MAC lanes and the accumulators. A pass issues one row
+per clock for ``NumElem/2 + 1`` clocks, and each row takes another 11 clocks
+to write back its accumulator and the readout copy, so a second pass could
+only overlap the first with a second set of lanes and accumulators. In block
+mode within one setup the snapshots are far enough apart for every block's
+pass to start in clock ``t + 1``. After a restart, however, a pass of the
+previous setup can still be under way at the last snapshot ``t`` of a block of
+the new setup, for example because the calibrated stream offers a sample six
+clocks after the raw stream, or because a latch pass started shortly before
+``R``. The block's pass then waits for it, and its result ends later than the
+table above gives:
+
+* When the pass in the way is a result pass (a block of the previous setup or
+  a latch) that ends in clock ``F'``, the block's pass ends in clock
+  ``F = max(t, F') + NumElem/2 + 13``.
+* In every case ``F ≤ t + NumElem + 24`` (``t + 40`` at full size).
+
+For example, take a raw block whose last snapshot is at the estimator input in
+clock ``t0``, so that its result ends in ``t0 + 21``, and a ``COV_CFG`` write
+that switches to the calibrated source with ``LOG2_BLOCK = 0`` and completes
+in clock ``t0 + 1`` to ``t0 + 5``. The calibrated snapshot of the same sample
+is taken in clock ``t0 + 6`` and is a complete block of the new setup, and its
+result ends in clock ``t0 + 42`` instead of ``t0 + 27``.
+
+A block of the previous setup whose pass still waits in clock ``R`` holds off
+the new setup. A snapshot sample of the new setup in a clock up to and
+including the one in which that pass starts (``F_b − NumElem/2 − 12``, where
+``F_b`` is the end of the block's pass) is not taken. The block of the new
+setup that contains such a sample is therefore incomplete and discarded, and
+in exponential mode the estimate starts from the next snapshot.
 
 Capture and playback
 --------------------
@@ -910,6 +964,12 @@ where this page says so (see Pages and When requests meet).
        ``CAP_START``, ``ELEM_MASK`` and the load of ``SNAP_NEXT`` by a
        ``SNAP_NEXT_HI`` write
      - In clock ``W``
+   * - ``WIN_COV`` read
+     - In clock ``W − 3``. The read returns the readout copy of that clock,
+       and the first read holds the copy from that clock on, so a result
+       whose pass ends in that clock is missed. A result that ends in clock
+       ``F`` is therefore first read by an access that completes in clock
+       ``F + 4``
    * - ``CMD.REALIGN``
      - In clock ``W − 1``. A frame pulse in clock ``W − 1`` is then ignored,
        and an attempt whose ``R`` is ``W − 1`` or later is abandoned without
