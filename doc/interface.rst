@@ -770,14 +770,15 @@ writes ``COV_CFG``.
 The passes share the MAC lanes and the accumulators. A pass issues one row
 per clock for ``NumElem/2 + 1`` clocks, and each row takes another 11 clocks
 to write back its accumulator and the readout copy, so a second pass could
-only overlap the first with a second set of lanes and accumulators. In block
-mode within one setup the snapshots are far enough apart for every block's
-pass to start in clock ``t + 1``. After a restart, however, a pass of the
-previous setup can still be under way at the last snapshot ``t`` of a block of
-the new setup, for example because the calibrated stream offers a sample six
-clocks after the raw stream, or because a latch pass started shortly before
-``R``. The block's pass then waits for it, and its result ends later than the
-table above gives:
+only overlap the first with a second set of lanes and accumulators. Away from
+a restart the snapshots are far enough apart for every block's pass to start
+in clock ``t + 1``. After a restart, however, a pass begun earlier can still
+be under way at the last snapshot ``t`` of a block of the new setup. It can be
+a pass of the previous setup, because the calibrated stream offers a sample
+six clocks after the raw stream, a latch pass that started shortly before
+``R``, or a snapshot pass of the new setup that one of these has delayed. The
+block's pass then waits for it, and its result ends later than the table
+above gives:
 
 * When the pass in the way is a result pass (a block of the previous setup or
   a latch) that ends in clock ``F'``, the block's pass ends in clock
