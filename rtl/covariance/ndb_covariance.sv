@@ -7,7 +7,9 @@
 // the result into the back bank of the readout copy, and the banks swap at the
 // end of the pass unless a window read holds the front bank. A soft reset
 // aborts every pass in flight, so a result pass that has not swapped the banks
-// by then leaves no trace.
+// by then leaves no trace. A restart keeps the last snapshot of a complete
+// block that still waits for its pass, and the new setup takes no snapshot
+// until that pass starts.
 module ndb_covariance #(
     parameter int unsigned NumElem = 16
 ) (
@@ -130,6 +132,7 @@ module ndb_covariance #(
   logic                       take;
   logic                       broken;
   logic                       block_ok_q;
+  logic                       kept_q;
   logic                       fresh_q;
 
   assign in_valid = source_q ? cal.valid : raw.valid;
@@ -149,13 +152,14 @@ module ndb_covariance #(
   assign snap_slot = enable_q && !restart && ((in_index[15:0] & interval_mask_q) == '0);
   assign block_first = (in_index[31:0] & block_mask_q) == '0;
   assign block_last = (in_index[31:0] & block_mask_q) == block_mask_q;
-  assign take = snap_slot && in_valid && (mode_q || block_first || block_ok_q);
-  assign broken = snap_slot && !in_valid;
+  assign take = snap_slot && in_valid && !kept_q && (mode_q || block_first || block_ok_q);
+  assign broken = snap_slot && (!in_valid || kept_q);
 
   logic                       snap_pending_q;
   logic                       snap_exp_q;
   logic                       snap_first_q;
   logic                       snap_result_q;
+  logic   [        3:0]       snap_round_q;
   index_t                     snap_index_q;
   logic   [NumElem-1:0][31:0] snap_x_q;
   logic                       start_snap;
@@ -165,19 +169,32 @@ module ndb_covariance #(
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
-      block_ok_q     <= 1'b0;
+      block_ok_q <= 1'b0;
+    end else if (take) begin
+      block_ok_q <= 1'b1;
+    end else if (broken) begin
+      block_ok_q <= 1'b0;
+    end
+  end
+
+  // A restart drops a waiting snapshot unless it ends a complete block, which
+  // must still give its result. Such a kept snapshot holds off the takes of
+  // the new setup, because it still owns the snapshot register.
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
       snap_pending_q <= 1'b0;
+      kept_q         <= 1'b0;
     end else begin
       if (take) begin
-        block_ok_q <= 1'b1;
-      end else if (broken) begin
-        block_ok_q <= 1'b0;
+        snap_pending_q <= 1'b1;
+      end else if (start_snap || (restart && !snap_result_q)) begin
+        snap_pending_q <= 1'b0;
       end
 
-      if (take) begin
-        snap_pending_q <= 1'b1;
-      end else if (start_snap) begin
-        snap_pending_q <= 1'b0;
+      if (start_snap) begin
+        kept_q <= 1'b0;
+      end else if (restart && snap_pending_q && snap_result_q) begin
+        kept_q <= 1'b1;
       end
     end
   end
@@ -188,6 +205,7 @@ module ndb_covariance #(
       snap_exp_q    <= mode_q;
       snap_first_q  <= block_first;
       snap_result_q <= !mode_q && block_last;
+      snap_round_q  <= (log2_block_q > 4'(MaxBlock)) ? 4'(MaxBlock) : log2_block_q;
       snap_index_q  <= in_index;
     end
   end
@@ -235,7 +253,7 @@ module ndb_covariance #(
       issue.acc_write  = 1'b1;
       issue.copy_write = snap_result_q;
       issue.exp_shift  = snap_exp_q ? exp_shift_q : 4'd0;
-      issue.round      = 5'(log2_block_q > 4'(MaxBlock) ? 4'(MaxBlock) : log2_block_q);
+      issue.round      = 5'(snap_round_q);
     end else if (start_latch) begin
       issue.zero       = fresh_q;
       issue.exp        = 1'b0;
@@ -310,8 +328,9 @@ module ndb_covariance #(
   // Exponential state and latch requests
   logic latch_missed;
 
-  // A latch request during soft reset has no estimate to latch and is dropped
-  assign latch_missed = cfg.latch && mode_q && held_q && !soft_rst;
+  // A latch request during soft reset or in a restart clock has no estimate
+  // to latch and is dropped
+  assign latch_missed = cfg.latch && mode_q && held_q && !restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -324,7 +343,8 @@ module ndb_covariance #(
         fresh_q <= 1'b0;
       end
 
-      if (soft_rst) begin
+      // A restart also drops a latch request whose pass has not started
+      if (restart) begin
         latch_pending_q <= 1'b0;
       end else if (cfg.latch && mode_q && !held_q) begin
         latch_pending_q <= 1'b1;
