@@ -6,8 +6,11 @@ module ndb_covariance_chk #(
     input logic                     clk,
     input logic                     rst_n,
     input logic                     soft_rst,
+    input logic                     restart,
     input logic                     take,
     input logic                     snap_pending,
+    input logic                     snap_result,
+    input logic                     kept,
     input logic                     pass_start,
     input logic                     issuing,       // rows of a snapshot pass
     input logic                     operand_next,  // a snapshot pass row with more to come
@@ -38,6 +41,58 @@ module ndb_covariance_chk #(
   a_snapshot_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) take && snap_pending |-> pass_start)
   else $error("ndb_covariance_chk: snapshot taken before the previous pass started");
+
+  // A snapshot kept over a restart ends a complete block, and it owns the
+  // snapshot register until its pass starts
+  a_kept_result :
+  assert property (@(posedge clk) disable iff (!rst_n) kept |-> snap_pending && snap_result)
+  else $error("ndb_covariance_chk: kept snapshot that ends no block");
+
+  a_kept_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) kept |-> !take)
+  else $error("ndb_covariance_chk: snapshot taken while a kept block waits");
+
+  // A block's result pass waits only for a pass begun before its last
+  // snapshot, so it starts by t + Rows + 11 and ends by t + 2 * Rows + 22.
+  // Such a wait ends within 3 * Rows + 27 clocks of a restart: a kept block
+  // starts by R + Rows + 10, the first snapshot after it by R + 2 * Rows + 19,
+  // and the next one waits for that pass's write-back at most.
+  localparam int unsigned ResultWaitMax = Rows + 10;
+  localparam int unsigned RestartReach = 3 * Rows + 28;
+  localparam int unsigned ResultPassEnd = Rows + 11;
+
+  int unsigned result_wait;
+  int unsigned since_restart;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !snap_pending || !snap_result || pass_start) begin
+      result_wait <= 0;
+    end else begin
+      result_wait <= result_wait + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_restart <= RestartReach;
+    end else if (restart) begin
+      since_restart <= 0;
+    end else if (since_restart < RestartReach) begin
+      since_restart <= since_restart + 1;
+    end
+  end
+
+  a_result_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_pending && snap_result |-> result_wait <= ResultWaitMax)
+  else $error("ndb_covariance_chk: block result waited %0d clocks for its pass", result_wait);
+
+  a_result_wait_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_pending && snap_result && !pass_start |-> since_restart < RestartReach)
+  else $error("ndb_covariance_chk: block result waits for its pass with no restart before");
+
+  a_result_end :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start && snap_result ##1 !soft_rst [* ResultPassEnd] |-> flip)
+  else $error("ndb_covariance_chk: block result pass did not end Rows + 11 clocks after its start");
 
   // Every row of a snapshot pass multiplies the same fixed operand
   a_operand_stable :
@@ -129,6 +184,12 @@ module ndb_covariance_chk #(
 
   c_soft_reset_in_pass :
   cover property (@(posedge clk) disable iff (!rst_n) soft_rst && issuing);
+
+  c_result_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) snap_pending && snap_result && !pass_start);
+
+  c_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) kept);
 
   c_take_in_pass :
   cover property (@(posedge clk) disable iff (!rst_n) take && issuing);
