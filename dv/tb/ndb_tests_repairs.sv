@@ -7,10 +7,9 @@ class ndb_tests_cov_switch extends ndb_tests_cal;
   localparam int CalCfg = 1 | (SourceCal << CovCfgSourceLsb);
   // Block result pass of the raw source at full size, from the snapshot's ingest clock
   localparam int ResultClocks = 21;
-  // The copy is read three clocks after F + 1, still ahead of the earliest
-  // calibrated result of the same snapshot (c + 27), because a read that
-  // completes in F + 1 on this testbench's clock count sees the block before
-  localparam int ReadSlack = 3;
+  // A WIN_COV read acts in clock W - 3, so the read that completes in F + 4
+  // is the first to return the block
+  localparam int ReadLag = 3;
   localparam int Attempts = 4;
   localparam int NumDelays = 10;
   localparam int Delays[NumDelays] = '{1, 2, 3, 4, 5, 6, 7, 8, 12, 16};
@@ -24,8 +23,8 @@ class ndb_tests_cov_switch extends ndb_tests_cal;
 
   // A COV_CFG write that only flips SOURCE to calibrated, completing k clocks
   // after the last raw snapshot of a block is at the ingest output. The raw
-  // block must still give its exact result at F + 1, whatever the new
-  // estimate does afterwards.
+  // block must still give its exact result to a read acting in F + 1, whatever
+  // the new estimate does afterwards.
 
   task automatic cov_source_switch();
     logic [31:0] value;
@@ -74,7 +73,7 @@ class ndb_tests_cov_switch extends ndb_tests_cal;
     snap = (now / Step + 3) * Step;
     snap_clock = env.sb.clock_of(snap);
     write_plan = snap_clock + delay;
-    read_plan = snap_clock + ResultClocks + 1 + ReadSlack;
+    read_plan = snap_clock + ResultClocks + 1 + ReadLag;
     ndb_log::info($sformatf("%s: raw snapshot %0d at the ingest output in clock %0d", what, snap,
                             snap_clock));
 
