@@ -211,7 +211,8 @@ Features
        averaging
      - yes
      - ``cov_block``, ``cov_exp``, ``cov_block_broken``,
-       ``cov_source_switch``, ``uc4_cov_calibration``
+       ``cov_source_switch``, ``cov_restart_block``, ``cov_restart_latch``,
+       ``uc4_cov_calibration``
      - ``make test``
    * - Capture: 1 Mbit of SRAM, element, beam or weight-trajectory capture,
        drained over AXI4

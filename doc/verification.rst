@@ -1758,10 +1758,10 @@ reports it, and check that clock.
 at sample ``n``, at the ingest output in clock ``c``, a ``COV_CFG`` write that
 sets ``SOURCE`` to calibrated and keeps the other fields completes in clock
 ``c + k``. Only a soft reset aborts a result pass, so the raw block must still
-give its exact result. The first ``WIN_COV`` read completes in clock ``c + 25``
-and holds the copy. That is after ``F + 1`` (``F = c + 21``) and before
-``c + 27``, the earliest clock at which a calibrated result of the same
-snapshot could latch. The
+give its exact result. The first ``WIN_COV`` read completes in clock ``c + 25``,
+so it acts in ``F + 1`` (``F = c + 21``, and a ``WIN_COV`` read acts in clock
+``W − 3``) and holds the copy. That is before ``c + 27``, the earliest clock
+at which a calibrated result of the same snapshot could latch. The
 test then expects ``HELD`` and ``VALID``, ``COV_INDEX = n`` and all 272 words
 equal to ``ndb_cal_cov_block`` on the raw samples of snapshot ``n``. A case
 whose write or read completes in another clock is tried again on a later
@@ -1874,10 +1874,60 @@ Open points of these tests
   ports, because only a thaw lets the beam pass again and that thaw sets the
   mark itself. The rounds that end running (thaw then keep) check the mark
   through the next commits.
-* ``cov_source_switch`` reads the copy at ``c + 25``. On this testbench's
-  clock count a read that completes in ``c + 22`` (``F + 1``) still showed the
-  previous block with the checker disabled in a copy, for every ``k``, so the
-  clock from which the result shows is not checked.
+* ``cov_source_switch`` reads the copy with an access that completes in
+  ``c + 25``. The specification now gives the clock of a ``WIN_COV`` read as
+  ``W − 3``, so that read acts in ``F + 1``, the first clock that shows the
+  block. A read that completed in ``c + 22`` acted in ``F − 2``, which is why
+  it still showed the previous block. ``cov_restart_block`` checks both sides
+  of ``F``.
+
+Covariance restarts
+~~~~~~~~~~~~~~~~~~~
+
+Two tests in ``dv/tb/ndb_tests_restart.sv`` cover the Restarts rules of the
+Covariance section. They were written with the RTL at hand, and their
+expected matrices come from ``ndb_cal_cov_block`` and ``ndb_cal_cov_exp`` of
+the model. Each places its APB writes by their completion clock, as
+``cov_source_switch`` does, and tries a case again on a later snapshot when
+an access misses its clock.
+
+``cov_restart_block`` runs block mode with ``COV_INTERVAL`` 5. A raw block of
+one snapshot ends at ``t0``, and a ``COV_CFG`` write switches to the
+calibrated source (still one snapshot a block) in ``t0 + 1`` to ``t0 + 5``.
+The calibrated snapshot of the same sample is taken in ``t0 + 6`` and waits
+for the raw block's pass, so the specification gives ``F = t0 + 42``. In four
+cases a second write in ``t0 + 9`` to ``t0 + 20`` restarts again while that
+snapshot still waits, three of them to eight-snapshot blocks so that the kept
+block must still round with its own ``LOG2_BLOCK = 0``. The first ``WIN_COV``
+read acts in ``F + 1`` in five cases and must hold the exact calibrated block
+with ``COV_MISSED_CNT`` at zero. In two cases it acts in ``F`` and must hold
+the raw block and count the calibrated one as missed.
+
+``cov_restart_latch`` runs exponential mode with ``EXP_SHIFT`` 3 from a fresh
+estimate. A ``CMD.COV_LATCH`` in ``t0 + 2``, where ``t0`` is a raw snapshot,
+waits for that snapshot's pass and starts in ``t0 + 19``. A ``COV_CFG`` write
+that changes ``EXP_SHIFT`` then completes in ``t0 + 8`` or ``t0 + 18`` (the
+latch must be dropped, with no ``COV_READY``, no change of ``COV_INDEX`` and
+no missed count) or in ``t0 + 19`` (kept). A fourth case latches in
+``t0 + 26`` with no pass in the way and restarts three clocks later. A kept
+latch must give ``COV_INDEX = n`` of ``t0`` and the exact estimate from the
+first snapshot after the enabling write to ``t0``.
+
+Both tests pass at full size with the seeds of ``dv/tb/tests.txt``. A copy of
+the repository with the covariance RTL from before the restart rules, under
+``build/``, ran the same tests. There ``cov_restart_block`` failed in the three
+cases with a second write and a read acting in ``F + 1`` (256 of 272 words
+differ, because the copy still holds the raw block) and in the case with a
+second write and a read acting in ``F`` (``COV_MISSED_CNT`` zero).
+``cov_restart_latch`` failed in both cases whose latch must be dropped, since
+the latch still gave a result after the restart.
+
+The top level reaches a wait of 15 clocks for a block's pass. The bound of
+``NumElem/2 + 11`` clocks (19 at full size) and the hold-off of new snapshots
+by a kept block were reached only in a unit-level probe, which is not part of
+the repository. It drove ``ndb_covariance`` with its checker for four runs of
+200,000 clocks, with a ``COV_CFG`` change, latch or release every 2 to 60
+clocks, window reads and soft resets, and no assertion failed.
 
 Multi-chip cascade tests
 ------------------------

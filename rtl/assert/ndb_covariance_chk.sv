@@ -56,7 +56,8 @@ module ndb_covariance_chk #(
   // snapshot, so it starts by t + Rows + 11 and ends by t + 2 * Rows + 22.
   // Such a wait ends within 3 * Rows + 27 clocks of a restart: a kept block
   // starts by R + Rows + 10, the first snapshot after it by R + 2 * Rows + 19,
-  // and the next one waits for that pass's write-back at most.
+  // and the next one waits for that pass's write-back at most. A soft reset
+  // also keeps the pass from starting, in the clock in which it drops it.
   localparam int unsigned ResultWaitMax = Rows + 10;
   localparam int unsigned RestartReach = 3 * Rows + 28;
   localparam int unsigned ResultPassEnd = Rows + 11;
@@ -87,7 +88,7 @@ module ndb_covariance_chk #(
   else $error("ndb_covariance_chk: block result waited %0d clocks for its pass", result_wait);
 
   a_result_wait_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_pending && snap_result && !pass_start |-> since_restart < RestartReach)
+  assert property (@(posedge clk) disable iff (!rst_n) snap_pending && snap_result && !pass_start && !soft_rst |-> since_restart < RestartReach)
   else $error("ndb_covariance_chk: block result waits for its pass with no restart before");
 
   a_result_end :

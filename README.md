@@ -185,6 +185,8 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Worst setup slack at the slow corner, the engine with its cascade mode alone at full size, revision `ec74e82`, whose engine RTL is that of this revision, before placement | no negative slack | +491.5 ps (merged record into the step stage), hold +55.1 ps, 1,281,199 cells, 46 minutes; the top level was not timed again with it | `make synth` (`SYNTH_ONLY_UNITS=engine`; results not in syn/results.rst) |
 | Worst setup slack at the slow corner, the cascade unit with its record path alone at full size, revision `fc42f67`, whose RTL is that of this revision, before placement | no negative slack | +664.8 ps (CAS_CTRL role into the record path's drop count), hold +48 ps, 85,262 cells | `make synth` (`SYNTH_ONLY_UNITS=cascade`; results not in syn/results.rst) |
 | Covariance result of a raw block when `COV_CFG` switches to the calibrated source 1 to 16 clocks after its last snapshot | the exact raw block (specification) | all 272 words exact for every case | `make test` (`cov_source_switch`) |
+| Complete calibrated block kept over a second restart while it waits for its pass, second write 9 to 20 clocks after the raw block's last snapshot `t0`, and its end `F = t0 + 42` after a switch 1 to 5 clocks after `t0` | the exact block, from `F + 1` on (specification) | 7 of 7 cases: a read acting in `F + 1` holds the exact calibrated block, one acting in `F` holds the raw block and misses it | `make test` (`cov_restart_block`) |
+| Exponential latch request at a restart | dropped unless its pass has started by the restart clock, kept ones exact (specification) | 4 of 4 cases, restarts 1 clock before and in the latch pass's start clock among them | `make test` (`cov_restart_latch`) |
 | Stale trip whose `A` falls from 4 clocks before to 70 after a snapshot of a beam at L = 63 | a frozen record and no commit but the guard commit (specification) | 75 of 75 trials as the chained model gives | `make test` (`dv/engine_tb` `cascade_trip_pass_start`) |
 | Held commit at `A` beside a guard commit, `A2 − A1` from 2 to 40 clocks, beam 0 running or frozen | every commit written in the clock of its `A` (specification) | every commit in its clock | `make test` (`dv/engine_tb` `cascade_commit_at_apply`) |
 | Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
@@ -461,16 +463,15 @@ weakness found, with its reason.
   `cas_ret_forward_align` does not check a word that arrives in the clock of
   the lost marker, and `cas_snap_drop_first` runs at one beam only. Each new
   multi-chip test runs with one seed.
-- Covariance, weaknesses found by reasoning and a unit-level probe (not
-  tested at the top): after a switch of `COV_CFG` in the clocks after a
-  block's last snapshot, the first block of the new estimate waits for the
-  old block's pass and ends up to 15 clocks later than `F = t + 21`, which
-  the specification does not yet except. A second `COV_CFG` write while a
-  block's snapshot waits for its pass drops that complete block, and in
-  exponential mode a `CMD.COV_LATCH` made before a restart survives it.
-  `cov_source_switch` reads the held copy at `c + 25`, not from `F + 1`,
-  because a read that completed at `c + 22` still showed the previous block
-  in this testbench's count of clocks, which is not settled.
+- Covariance at a restart: a block's result pass can end up to
+  `NumElem/2 + 11` clocks later than `t + NumElem/2 + 13` after a restart,
+  as the specification now allows. The top-level tests reach 15 clocks of
+  that (the switch to the calibrated source in `cov_restart_block`). The
+  bound itself (19 clocks at full size) and the hold-off of new snapshots by
+  a kept block were reached only in a unit-level probe of random restarts,
+  latches and reads run outside the suite, where the checker's bounds held.
+  A latch request in the clock of the restart itself cannot be placed from
+  one APB master and is not tested.
 - The default arm of `compose` in the engine sequencer (a thaw and freeze
   pair that the snapshot former composed, meeting a lone event of a dropped
   snapshot) is reachable but not reached by any test, and stays excluded
