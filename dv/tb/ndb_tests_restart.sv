@@ -14,7 +14,7 @@ class ndb_tests_cov_restart extends ndb_tests_cov_switch;
   localparam int LatchClocks = 21;
   localparam int QuietClocks = 200;
   localparam int NumBlockCases = 7;
-  localparam int NumLatchCases = 4;
+  localparam int NumLatchCases = 6;
 
   typedef struct {
     int switch_at;
@@ -25,6 +25,7 @@ class ndb_tests_cov_restart extends ndb_tests_cov_switch;
 
   typedef struct {
     int latch_at;
+    int second_at;
     int restart_at;
     bit kept;
   } latch_case_t;
@@ -53,9 +54,10 @@ class ndb_tests_cov_restart extends ndb_tests_cov_switch;
     return c;
   endfunction
 
-  function latch_case_t latch_case(int latch_at, int restart_at, bit kept);
+  function latch_case_t latch_case(int latch_at, int second_at, int restart_at, bit kept);
     latch_case_t c;
     c.latch_at = latch_at;
+    c.second_at = second_at;
     c.restart_at = restart_at;
     c.kept = kept;
     return c;
@@ -124,6 +126,7 @@ class ndb_tests_cov_restart extends ndb_tests_cov_switch;
     longint read_plan;
     longint last;
     bit expect_cal;
+    string source_name;
     string what;
     placed = 0;
     what = $sformatf("switch at t0 + %0d", c.switch_at);
@@ -163,6 +166,7 @@ class ndb_tests_cov_restart extends ndb_tests_cov_switch;
 
     // the result of F is missed only by a read that acts in F
     expect_cal = c.read_lag > ReadLag;
+    source_name = expect_cal ? "calibrated" : "raw";
     env.apb.rd(AddrCovMissedCnt, missed);
     if (missed != (expect_cal ? 0 : 1))
       ndb_log::error($sformatf("%s: COV_MISSED_CNT %0d after the first WIN_COV read, expected %0d",
@@ -178,7 +182,7 @@ class ndb_tests_cov_restart extends ndb_tests_cov_switch;
       ndb_log::error($sformatf("%s: the model has no record of snapshot %0d", what, snap));
     else if (compare_cov(words, what) == 0)
       ndb_log::info($sformatf("%s: %s block at %0d exact in all %0d words", what,
-                              expect_cal ? "calibrated" : "raw", snap, CovWords));
+                              source_name, snap, CovWords));
     release_cov();
   endtask
 
@@ -186,11 +190,20 @@ class ndb_tests_cov_restart extends ndb_tests_cov_switch;
   // clock R is dropped, one that started by then latches the old estimate.
   // The latch written in t0 + 2 waits for the pass of snapshot t0 and starts
   // in t0 + 19, so a restart in t0 + 18 drops it and one in t0 + 19 keeps it.
+  // A second latch behind one in t0 + 26 waits for that pass to end in
+  // t0 + 47, so a restart before then drops the second and keeps the first.
 
   task automatic cov_restart_latch();
     latch_case_t cases[NumLatchCases];
     bit placed;
-    cases = '{latch_case(2, 8, 0), latch_case(2, 18, 0), latch_case(2, 19, 1), latch_case(26, 29, 1)};
+    cases = '{
+        latch_case(2, 0, 8, 0),
+        latch_case(2, 0, 18, 0),
+        latch_case(2, 0, 19, 1),
+        latch_case(26, 0, 29, 1),
+        latch_case(26, 29, 32, 1),
+        latch_case(26, 29, 46, 1)
+    };
     start_stream(60000);
     env.apb.wr(AddrCovInterval, Interval);
     env.apb.wr(AddrCovCfg, ExpOtherCfg);
@@ -219,7 +232,9 @@ class ndb_tests_cov_restart extends ndb_tests_cov_switch;
     int latch_waits;
     string what;
     placed = 0;
-    what = $sformatf("latch at t0 + %0d, restart at t0 + %0d", c.latch_at, c.restart_at);
+    what = $sformatf("latch at t0 + %0d", c.latch_at);
+    if (c.second_at > 0) what = {what, $sformatf(", second latch at t0 + %0d", c.second_at)};
+    what = {what, $sformatf(", restart at t0 + %0d", c.restart_at)};
 
     // a fresh estimate, four snapshots before the one of the case
     env.apb.wr(AddrCovCfg, ExpCfg);
@@ -234,6 +249,7 @@ class ndb_tests_cov_restart extends ndb_tests_cov_switch;
 
     latch_waits = cfg_waits;
     write_at(AddrCmd, 32'h4, t0 + c.latch_at, latch_waits, placed);
+    if (placed && c.second_at > 0) write_at(AddrCmd, 32'h4, t0 + c.second_at, latch_waits, placed);
     if (placed) write_at(AddrCovCfg, ExpOtherCfg, t0 + c.restart_at, cfg_waits, placed);
     if (!placed) begin
       ndb_log::info($sformatf("%s: a write missed its clock, tried again", what));
