@@ -1909,9 +1909,12 @@ waits for that snapshot's pass and starts in ``t0 + 19``. A ``COV_CFG`` write
 that changes ``EXP_SHIFT`` then completes in ``t0 + 8`` or ``t0 + 18`` (the
 latch must be dropped, with no ``COV_READY``, no change of ``COV_INDEX`` and
 no missed count) or in ``t0 + 19`` (kept). A fourth case latches in
-``t0 + 26`` with no pass in the way and restarts three clocks later. A kept
-latch must give ``COV_INDEX = n`` of ``t0`` and the exact estimate from the
-first snapshot after the enabling write to ``t0``.
+``t0 + 26`` with no pass in the way and restarts three clocks later. Two more
+add a second latch in ``t0 + 29``, which waits for the first latch pass to end
+in ``t0 + 47``, and restart in ``t0 + 32`` or ``t0 + 46``, so the second
+request must be dropped. A kept latch must give ``COV_INDEX = n`` of ``t0``
+and the exact estimate from the first snapshot after the enabling write to
+``t0``, with no missed count.
 
 Both tests pass at full size with the seeds of ``dv/tb/tests.txt``. A copy of
 the repository with the covariance RTL from before the restart rules, under
@@ -1919,8 +1922,10 @@ the repository with the covariance RTL from before the restart rules, under
 cases with a second write and a read acting in ``F + 1`` (256 of 272 words
 differ, because the copy still holds the raw block) and in the case with a
 second write and a read acting in ``F`` (``COV_MISSED_CNT`` zero).
-``cov_restart_latch`` failed in both cases whose latch must be dropped, since
-the latch still gave a result after the restart.
+``cov_restart_latch`` failed in all four cases with a latch that must be
+dropped. The lone latches still raised ``COV_READY`` after the restart, and
+the second latches overwrote the first result with zeros or with a later
+``COV_INDEX``.
 
 The top level reaches a wait of 15 clocks for a block's pass. The bound of
 ``NumElem/2 + 11`` clocks (19 at full size) and the hold-off of new snapshots

@@ -186,7 +186,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Worst setup slack at the slow corner, the cascade unit with its record path alone at full size, revision `fc42f67`, whose RTL is that of this revision, before placement | no negative slack | +664.8 ps (CAS_CTRL role into the record path's drop count), hold +48 ps, 85,262 cells | `make synth` (`SYNTH_ONLY_UNITS=cascade`; results not in syn/results.rst) |
 | Covariance result of a raw block when `COV_CFG` switches to the calibrated source 1 to 16 clocks after its last snapshot | the exact raw block (specification) | all 272 words exact for every case | `make test` (`cov_source_switch`) |
 | Complete calibrated block kept over a second restart while it waits for its pass, second write 9 to 20 clocks after the raw block's last snapshot `t0`, and its end `F = t0 + 42` after a switch 1 to 5 clocks after `t0` | the exact block, from `F + 1` on (specification) | 7 of 7 cases: a read acting in `F + 1` holds the exact calibrated block, one acting in `F` holds the raw block and misses it | `make test` (`cov_restart_block`) |
-| Exponential latch request at a restart | dropped unless its pass has started by the restart clock, kept ones exact (specification) | 4 of 4 cases, restarts 1 clock before and in the latch pass's start clock among them | `make test` (`cov_restart_latch`) |
+| Exponential latch request at a restart | dropped unless its pass has started by the restart clock, kept ones exact (specification) | 6 of 6 cases, among them restarts 1 clock before and in the latch pass's start clock, and a second latch behind a running one | `make test` (`cov_restart_latch`) |
 | Stale trip whose `A` falls from 4 clocks before to 70 after a snapshot of a beam at L = 63 | a frozen record and no commit but the guard commit (specification) | 75 of 75 trials as the chained model gives | `make test` (`dv/engine_tb` `cascade_trip_pass_start`) |
 | Held commit at `A` beside a guard commit, `A2 − A1` from 2 to 40 clocks, beam 0 running or frozen | every commit written in the clock of its `A` (specification) | every commit in its clock | `make test` (`dv/engine_tb` `cascade_commit_at_apply`) |
 | Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
