@@ -1785,10 +1785,10 @@ reports it, and check that clock.
 at sample ``n``, at the ingest output in clock ``c``, a ``COV_CFG`` write that
 sets ``SOURCE`` to calibrated and keeps the other fields completes in clock
 ``c + k``. Only a soft reset aborts a result pass, so the raw block must still
-give its exact result. The first ``WIN_COV`` read completes in clock ``c + 25``
-and holds the copy. That is after ``F + 1`` (``F = c + 21``) and before
-``c + 27``, the earliest clock at which a calibrated result of the same
-snapshot could latch. The
+give its exact result. The first ``WIN_COV`` read completes in clock ``c + 25``,
+so it acts in ``F + 1`` (``F = c + 21``, and a ``WIN_COV`` read acts in clock
+``W − 3``) and holds the copy. That is before ``c + 27``, the earliest clock
+at which a calibrated result of the same snapshot could latch. The
 test then expects ``HELD`` and ``VALID``, ``COV_INDEX = n`` and all 272 words
 equal to ``ndb_cal_cov_block`` on the raw samples of snapshot ``n``. A case
 whose write or read completes in another clock is tried again on a later
@@ -1901,10 +1901,65 @@ Open points of these tests
   ports, because only a thaw lets the beam pass again and that thaw sets the
   mark itself. The rounds that end running (thaw then keep) check the mark
   through the next commits.
-* ``cov_source_switch`` reads the copy at ``c + 25``. On this testbench's
-  clock count a read that completes in ``c + 22`` (``F + 1``) still showed the
-  previous block with the checker disabled in a copy, for every ``k``, so the
-  clock from which the result shows is not checked.
+* ``cov_source_switch`` reads the copy with an access that completes in
+  ``c + 25``. The specification now gives the clock of a ``WIN_COV`` read as
+  ``W − 3``, so that read acts in ``F + 1``, the first clock that shows the
+  block. A read that completed in ``c + 22`` acted in ``F − 2``, which is why
+  it still showed the previous block. ``cov_restart_block`` checks both sides
+  of ``F``.
+
+Covariance restarts
+~~~~~~~~~~~~~~~~~~~
+
+Two tests in ``dv/tb/ndb_tests_restart.sv`` cover the Restarts rules of the
+Covariance section. They were written with the RTL at hand, and their
+expected matrices come from ``ndb_cal_cov_block`` and ``ndb_cal_cov_exp`` of
+the model. Each places its APB writes by their completion clock, as
+``cov_source_switch`` does, and tries a case again on a later snapshot when
+an access misses its clock.
+
+``cov_restart_block`` runs block mode with ``COV_INTERVAL`` 5. A raw block of
+one snapshot ends at ``t0``, and a ``COV_CFG`` write switches to the
+calibrated source (still one snapshot a block) in ``t0 + 1`` to ``t0 + 5``.
+The calibrated snapshot of the same sample is taken in ``t0 + 6`` and waits
+for the raw block's pass, so the specification gives ``F = t0 + 42``. In four
+cases a second write in ``t0 + 9`` to ``t0 + 20`` restarts again while that
+snapshot still waits, three of them to eight-snapshot blocks so that the kept
+block must still round with its own ``LOG2_BLOCK = 0``. The first ``WIN_COV``
+read acts in ``F + 1`` in five cases and must hold the exact calibrated block
+with ``COV_MISSED_CNT`` at zero. In two cases it acts in ``F`` and must hold
+the raw block and count the calibrated one as missed.
+
+``cov_restart_latch`` runs exponential mode with ``EXP_SHIFT`` 3 from a fresh
+estimate. A ``CMD.COV_LATCH`` in ``t0 + 2``, where ``t0`` is a raw snapshot,
+waits for that snapshot's pass and starts in ``t0 + 19``. A ``COV_CFG`` write
+that changes ``EXP_SHIFT`` then completes in ``t0 + 8`` or ``t0 + 18`` (the
+latch must be dropped, with no ``COV_READY``, no change of ``COV_INDEX`` and
+no missed count) or in ``t0 + 19`` (kept). A fourth case latches in
+``t0 + 26`` with no pass in the way and restarts three clocks later. Two more
+add a second latch in ``t0 + 29``, which waits for the first latch pass to end
+in ``t0 + 47``, and restart in ``t0 + 32`` or ``t0 + 46``, so the second
+request must be dropped. A kept latch must give ``COV_INDEX = n`` of ``t0``
+and the exact estimate from the first snapshot after the enabling write to
+``t0``, with no missed count.
+
+Both tests pass at full size with the seeds of ``dv/tb/tests.txt``. A copy of
+the repository with the covariance RTL from before the restart rules, under
+``build/``, ran the same tests. There ``cov_restart_block`` failed in the three
+cases with a second write and a read acting in ``F + 1`` (256 of 272 words
+differ, because the copy still holds the raw block) and in the case with a
+second write and a read acting in ``F`` (``COV_MISSED_CNT`` zero).
+``cov_restart_latch`` failed in all four cases with a latch that must be
+dropped. The lone latches still raised ``COV_READY`` after the restart, and
+the second latches overwrote the first result with zeros or with a later
+``COV_INDEX``.
+
+The top level reaches a wait of 15 clocks for a block's pass. The bound of
+``NumElem/2 + 11`` clocks (19 at full size) and the hold-off of new snapshots
+by a kept block were reached only in a unit-level probe, which is not part of
+the repository. It drove ``ndb_covariance`` with its checker for four runs of
+200,000 clocks, with a ``COV_CFG`` change, latch or release every 2 to 60
+clocks, window reads and soft resets, and no assertion failed.
 
 Multi-chip cascade tests
 ------------------------
@@ -2837,7 +2892,11 @@ units are bound as at the top level.
    * - Part
      - What it does
    * - Chips
-     - Roles first, middle and last (last alone for one chip). Each chip
+     - Roles first, middle and last. A chain of one is a chip in the last
+       role whose engine takes its own contribution records back as its
+       merged records after 1 to 40 clocks, and its decisions back in the
+       next clock with ``A = I + 2·CAS_APPLY_LEAD``, the record unit being
+       given neither. Each chip
        counts its own index from its own base, 2 per clock. The bases are
        far apart, one chip's low 28 bits wrap during a test and one base is
        negative. ``CAS_OFFSET`` of a chip is the upstream base minus its own,
@@ -2898,9 +2957,10 @@ higher of the whole-array LCMV and the block-diagonal GSC optimum.
    * - Test
      - What it checks
    * - ``chain1_bitexact``
-     - One chip in the last role, random pages, settings (guard trips
-       included), snapshots and engine-control events, against the model's
-       chain of one
+     - The chain of one (Distributed adaptation arithmetic): random pages,
+       settings (guard trips included), loop delays, snapshots (some close
+       enough behind to be dropped) and engine-control events, against the
+       model's chain of one. A guard trip and a dropped snapshot must occur
    * - ``chain2_uc1``, ``chain4_uc1``
      - Use case 1 on two and four chips at 16-clock hops: every beam within
        3 dB of the optimum within 4,096 updates, every beam updated at least
@@ -2990,8 +3050,10 @@ Figures of ``make -C dv/chain_tb test``, measured on the engine RTL at
 Results on the same RTL: ``chain2_uc1``, ``chain4_snap64`` (657 of 800
 snapshots dropped, on every chip alike), ``chain4_freeze_handover``,
 ``chain4_sched_swap``, ``chain4_leak_switch``, ``chain4_guard_trip``,
-``chain4_soft_reset`` and ``chain4_chip_rst_n`` pass. The other three fail
-and are listed in ``dv/chain_tb/known_fail.txt``:
+``chain4_soft_reset`` and ``chain4_chip_rst_n`` pass. ``chain1_bitexact``
+was rebuilt later as the chain of one and passes at seed 1 (981 updates and
+584 commits against the model, 25 of 360 snapshots dropped, one guard trip).
+The other two fail and are listed in ``dv/chain_tb/known_fail.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -2999,16 +3061,6 @@ and are listed in ``dv/chain_tb/known_fail.txt``:
 
    * - Test
      - What is seen
-   * - ``chain1_bitexact``
-     - A lone last chip has no upstream records, so its merge pops every own
-       record alone after ``CAS_TIMEOUT.MERGE`` as a time-out void. No
-       update is applied (1,440 merge time-outs for 360 snapshots of four
-       beams). This follows the merge rules. The specification has since
-       settled that a real chain has at least two chips and that its chain
-       of one is the engine looped on its own records, which
-       ``cascade_loop`` in the engine testbench checks, so this test's
-       set-up has to be rebuilt as that loopback. It stays listed until
-       then
    * - ``chain4_uc1``
      - Every chip is bit-exact with the model and the update gap is within
        its limit, but from this random start the beams end 3.8 to 4.0 dB
@@ -3699,6 +3751,40 @@ place. ``scripts/xinit.py`` with only that test in the list, on the reduced
 and on the full-size build, gave the same digests for its three X seeds and a different output digest with the next
 stimulus seed. It then ended with an error because the runs of that list
 digested no beam beats, which the whole list does.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` is the CI entry point. It installs the system packages it
+uses when they are missing, stops when an EDA tool of the machine image is
+not on the path, and then runs the make targets in three chains that start
+together. Each step is one ``make -k`` call with its log in ``build/ci``. The
+run fails when any step fails or leaves no result line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain
+     - Steps, in order
+     - Make jobs
+   * - tests
+     - ``make test coverage``, then ``make xinit`` on the full-size build of
+       ``make test``, then ``make mutants-ci``
+     - one per core
+   * - lint
+     - ``make lint``, then ``make elab``
+     - two, or one on a machine with two cores
+   * - formal
+     - ``make formal``
+     - two, or one on a machine with two cores
+
+The mutants follow the X-initialization check rather than every chain. Their
+copies build without coverage and with C++ optimization off, so they take no
+object from the test builds and have no reason to wait for lint, elaboration
+or the proofs. On two cores the chains only share the CPU, so the run takes
+close to the process time of all its steps divided by two. The proofs no
+longer set the length of the run since the record merge is proved by
+k-induction (doc/formal.rst).
 
 Gate-level checks
 -----------------

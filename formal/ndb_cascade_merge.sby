@@ -1,15 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 24
+prove: mode prove
+prove: depth 12
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: smtbmc bitwuzla
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

@@ -98,8 +98,8 @@ that measured it.
   seven record counters. Record protocol model-checked in Murphi
   (`make model`), arithmetic in the chained C model (`make -C dv/model
   test`), the record path in its own testbench (`dv/records_tb`, 31 tests),
-  two and four engines with their record paths on link models in
-  `dv/chain_tb`, and two full-size and four reduced chips at the top
+  the chain of one and two and four engines with their record paths on link
+  models in `dv/chain_tb`, and two full-size and four reduced chips at the top
   (`cas_adapt`, `cas_adapt_reset`, `cas_adapt_regs`, `cas_records`), all in
   `make test`, with the merge's order, loss and time-out rules proved in
   `make formal`.
@@ -176,7 +176,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Branch coverage of the shipped RTL | at least 90% | 98.5% (1,102 of 1,119) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows (4 of the cascade drawn later, of which M032 left with its line, then 4 of the record path and 4 of the engine's cascade mode): 39 killed, 2 waived (M026, M034), 0 survived, in 1,944 s with `JOBS=2` beside two layouts and other builds | `make mutants-ci` |
-| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, bounded at 24 clocks, with its cover task; and the Verilator run of every SVA copy | `make formal` |
+| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, now unbounded by k-induction with 21 invariants of its harness, with its cover task; and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | not measured whole at this revision. A clean clone of `1643e0e` (the RTL and checkers of this revision) with an empty HOME, beside two layouts and other builds (load up to 23 on 8 cores), passed lint in 76 s, elab in 531 s, test and coverage in 1,505 s and X-initialization in 184 s; its formal step was still in the record merge's bounded proof after 53 minutes when this revision was committed, and its mutants had not started. The last whole run, of `cf77ccf`, took 3,023 s, over the aim | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
@@ -185,6 +185,8 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Worst setup slack at the slow corner, the engine with its cascade mode alone at full size, revision `ec74e82`, whose engine RTL is that of this revision, before placement | no negative slack | +491.5 ps (merged record into the step stage), hold +55.1 ps, 1,281,199 cells, 46 minutes; the top level was not timed again with it | `make synth` (`SYNTH_ONLY_UNITS=engine`; results not in syn/results.rst) |
 | Worst setup slack at the slow corner, the cascade unit with its record path alone at full size, revision `fc42f67`, whose RTL is that of this revision, before placement | no negative slack | +664.8 ps (CAS_CTRL role into the record path's drop count), hold +48 ps, 85,262 cells | `make synth` (`SYNTH_ONLY_UNITS=cascade`; results not in syn/results.rst) |
 | Covariance result of a raw block when `COV_CFG` switches to the calibrated source 1 to 16 clocks after its last snapshot | the exact raw block (specification) | all 272 words exact for every case | `make test` (`cov_source_switch`) |
+| Complete calibrated block kept over a second restart while it waits for its pass, second write 9 to 20 clocks after the raw block's last snapshot `t0`, and its end `F = t0 + 42` after a switch 1 to 5 clocks after `t0` | the exact block, from `F + 1` on (specification) | 7 of 7 cases: a read acting in `F + 1` holds the exact calibrated block, one acting in `F` holds the raw block and misses it | `make test` (`cov_restart_block`) |
+| Exponential latch request at a restart | dropped unless its pass has started by the restart clock, kept ones exact (specification) | 6 of 6 cases, among them restarts 1 clock before and in the latch pass's start clock, and a second latch behind a running one | `make test` (`cov_restart_latch`) |
 | Stale trip whose `A` falls from 4 clocks before to 70 after a snapshot of a beam at L = 63 | a frozen record and no commit but the guard commit (specification) | 75 of 75 trials as the chained model gives | `make test` (`dv/engine_tb` `cascade_trip_pass_start`) |
 | Held commit at `A` beside a guard commit, `A2 − A1` from 2 to 40 clocks, beam 0 running or frozen | every commit written in the clock of its `A` (specification) | every commit in its clock | `make test` (`dv/engine_tb` `cascade_commit_at_apply`) |
 | Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` and `L − 4` to `L + 1` around the lost marker | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
@@ -279,19 +281,22 @@ weakness found, with its reason.
   its random start the beams end 3.8 to 4.0 dB below the whole-array optimum
   after 4,096 updates, against 3 dB, as the model's own four-chip runs end
   2.6 to 3.1 dB below at the tracking step k = 7 (see the next item).
-  `chain1_bitexact` runs a lone last chip with its record unit, whose merge
-  can only time out, while the specification's chain of one is the engine
-  looped on its own records (`cascade_loop` in the engine testbench passes),
-  so the test has to be rebuilt. `chain4_lost_update` (review finding
-  CR-4): a lost update record trips the beam on every chip and the chain
-  recovers after a common thaw, and after a lost trip record the beam now
-  trips on the chip that missed it (a stale trip request at a merge is popped
-  as a trip request), but that chip's running pass delays its record of the
-  next beam by about 57 clocks, the last chip's own record times out at
+  `chain4_lost_update` (review finding CR-4): a lost update record trips
+  the beam on every chip and the chain recovers after a common thaw, and
+  after a lost trip record the beam now trips on the chip that missed it (a
+  stale trip request at a merge is popped as a trip request), but that
+  chip's running pass delays its record of the next beam by about 57
+  clocks, the last chip's own record times out at
   `CAS_TIMEOUT.MERGE` = 112, and that beam takes a void where the untimed
   model expects an update. The time-out is only required to cover
   fault-free operation, so what a fault may cost here is for the test and
   its model to settle. It passes with `MERGE` 400 and `HOLD` 600.
+- `chain1_bitexact` is now the specification's chain of one (the engine's
+  record ports looped in the testbench, the record unit idle) and passes
+  against the chained model, but its seed-1 run gives only one guard trip
+  (beam 3, in the last phase) beside 981 updates and 25 dropped snapshots,
+  so in this testbench the guard of a chain of one is checked on that one
+  trip.
 - Distributed adaptation, weaknesses found: the C model is not timed, so
   where one chip alone drops or freezes a snapshot the engine can send its
   next record before the trip comes back, and the engine tests
@@ -351,15 +356,32 @@ weakness found, with its reason.
   RTL of the readers, not proved. The k-induction proof that once backed M026
   was of the earlier row packer and was not rerun. The beam output unit has
   no row.
-- CI's time pinned to two cores, 3,781 s, was measured with two layouts and
-  two other builds running on the machine beside it. The 8-core figure,
-  2,544 s, is of an earlier revision and over the half-hour aim, and was
-  measured with two layouts and a full-size synthesis beside it, so the time
-  on an idle machine is not known. The record merge's bounded proof (24 clocks) took over 30
-  minutes under load after the stale-trip rule was added, where the proof
-  before that rule took 11, so `make formal` now sets CI's length (3,023 s
-  in all at this revision under load, over the half-hour aim). The time on
-  two cores is not measured at this revision.
+- CI's length is not measured whole at this revision, and on two cores it
+  stays over the half-hour aim. The record merge's proof no longer sets it.
+  `make formal` pinned to two cores (`taskset -c 6,7 make -j2 formal`) took
+  307 s of wall time and 438 s of user CPU time at a load of 20 to 23 on 8
+  cores, with the merge proved by k-induction in 46 s of process time. The
+  24-clock bounded run it replaces was still at step 22 after 61 minutes in
+  the 8-core CI run of `1643e0e` (load up to 23), and reached step 16 in
+  1,058 s alone on one core at a load of 16 to 20. Most of the remaining
+  work is in the tests. In that 8-core run the simulations whose logs remain
+  (chain, engine, record-path, multi-chip and X-initialization runs) add up
+  to about 4,400 s, and the builds of `make test` took 3 to 19 minutes each,
+  so on two cores `make test coverage` alone is far over half an hour. `make
+  lint`, `make elab`, `make test`, `make coverage`, `make xinit` and `make
+  mutants-ci` were not timed on two cores at this revision. The last whole
+  runs took 3,781 s on two cores (`adef413`, before the merge proof) and
+  3,023 s on 8 cores (`cf77ccf`).
+- On a clean clone the mutant copies take almost nothing from ccache. In a
+  run of one row on an empty cache (`python3 scripts/mutants.py run --id
+  M031 --jobs 1`, one core, load about 25, 753 s, with a trial change that
+  took the multi-chip testbench's sources from the repository and was not
+  kept), 4 of 241 compiles of the baseline and the row hit the cache. Every
+  generated C++ file includes the class header of the flattened design,
+  which changes with any mutant, and the precompiled header differs from
+  build to build, so each row costs a full build of its testbench. Only a
+  row built before is served from the cache, as in the 1,944 s run of `make
+  mutants-ci` above.
 - The equalizer and combiner `Taps` parameters serve layout only. No
   project simulation runs with fewer taps. The equalizer checker now takes
   the unit's tap count, and every layout configuration is linted and
@@ -480,16 +502,15 @@ weakness found, with its reason.
   snapshots a chip drops for want of a buffer, so a testbench that plays
   the chips around it cannot send that partner. No test runs two chips
   that drop. Each new multi-chip test runs with one seed.
-- Covariance, weaknesses found by reasoning and a unit-level probe (not
-  tested at the top): after a switch of `COV_CFG` in the clocks after a
-  block's last snapshot, the first block of the new estimate waits for the
-  old block's pass and ends up to 15 clocks later than `F = t + 21`, which
-  the specification does not yet except. A second `COV_CFG` write while a
-  block's snapshot waits for its pass drops that complete block, and in
-  exponential mode a `CMD.COV_LATCH` made before a restart survives it.
-  `cov_source_switch` reads the held copy at `c + 25`, not from `F + 1`,
-  because a read that completed at `c + 22` still showed the previous block
-  in this testbench's count of clocks, which is not settled.
+- Covariance at a restart: a block's result pass can end up to
+  `NumElem/2 + 11` clocks later than `t + NumElem/2 + 13` after a restart,
+  as the specification now allows. The top-level tests reach 15 clocks of
+  that (the switch to the calibrated source in `cov_restart_block`). The
+  bound itself (19 clocks at full size) and the hold-off of new snapshots by
+  a kept block were reached only in a unit-level probe of random restarts,
+  latches and reads run outside the suite, where the checker's bounds held.
+  A latch request in the clock of the restart itself cannot be placed from
+  one APB master and is not tested.
 - The default arm of `compose` in the engine sequencer (a thaw and freeze
   pair that the snapshot former composed, meeting a lone event of a dropped
   snapshot) is reachable but not reached by any test, and stays excluded
