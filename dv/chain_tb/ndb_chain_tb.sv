@@ -117,6 +117,7 @@ module ndb_chain_tb;
         .ret_out_rec(tb.ret_out_rec[c]),
         .contrib_valid(tb.contrib_valid[c] && !tb.loop[c]),
         .contrib(tb.contrib[c]),
+        .snap_lost(1'b0),
         .merged_valid(unit_merged_valid),
         .merged_ready(tb.merged_ready[c]),
         .merged(unit_merged),
