@@ -223,11 +223,10 @@ pinned to two cores (``taskset -c 6,7``) beside two layouts and other builds,
 at a load average of 20 to 23 on 8 cores, and are not part of the total
 above. That whole run took 307 s of wall time and 438 s of user CPU time.
 The invariants of the merge's harness are in its cover task's model too,
-and that task went from 2 s to 50 s of process time.
-The ``ndb_snapshot`` ``prove`` row comes from ``make -C formal
-ndb_snapshot`` after the harness took the cascade role and the drop queue
-(load average about 21), and is not part of the total either. With the
-standalone role only it took 34 s.
+and that task went from 2 s to 50 s of process time. The ``ndb_snapshot`` ``prove`` row
+comes from ``make -C formal ndb_snapshot`` after the harness took the cascade
+role and the drop queue (load average about 21), and is not part of the
+total either. With the standalone role only it took 34 s.
 
 Properties
 ----------
