@@ -56,11 +56,12 @@ Builds and environment
        the one before fires when, one clock earlier, its index fell in the
        beat 4 samples ahead of the output, and never in soft reset.
    * - ``ndb_snapshot``
-     - 1 element, 2 beams
+     - 1 element, 2 beams, a drop queue of 3
      - The index starts at zero after ``rst_n`` and steps by 2 each clock.
        At most one engine event per beam and beat. The engine releases only
        a buffer whose descriptor it has taken, and a soft reset frees both
-       buffers on the engine side too.
+       buffers on the engine side too. The role (standalone or cascade) is
+       free and changes only in ``rst_n``.
    * - ``ndb_engine``
      - 1 element, 2 beams, NLMS tail cut out
      - Reset in the first clock. A descriptor stays valid and unchanged until
@@ -184,8 +185,8 @@ reset, counting the reset clock.
      - bmc
      - smtbmc bitwuzla
      - 20
-     - 34 s
-     - 33 s
+     - 495 s
+     - 449 s
    * - ``ndb_snapshot`` ``cover``
      - cover
      - smtbmc bitwuzla
@@ -204,22 +205,28 @@ reset, counting the reset clock.
      - 22
      - 82 s
      - 69 s
-   * - ``ndb_cascade_merge`` ``bmc``
-     - bmc
-     - smtbmc bitwuzla
-     - 24
-     - 649 s
-     - 648 s
+   * - ``ndb_cascade_merge`` ``prove``
+     - prove
+     - smtbmc yices
+     - unbounded (induction, k = 12)
+     - 59 s
+     - 46 s
    * - ``ndb_cascade_merge`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 16
-     - 2 s
-     - 2 s
+     - 62 s
+     - 50 s
 
-The two ``ndb_cascade_merge`` rows come from ``make -C formal
-ndb_cascade_merge`` on its own, run on the shared machine after the other
-rows, and are not part of the total above.
+The two ``ndb_cascade_merge`` rows come from a later ``make -j2 formal``
+pinned to two cores (``taskset -c 6,7``) beside two layouts and other builds,
+at a load average of 20 to 23 on 8 cores, and are not part of the total
+above. That whole run took 307 s of wall time and 438 s of user CPU time.
+The invariants of the merge's harness are in its cover task's model too,
+and that task went from 2 s to 50 s of process time. The ``ndb_snapshot`` ``prove`` row
+comes from ``make -C formal ndb_snapshot`` after the harness took the cascade
+role and the drop queue (load average about 21), and is not part of the
+total either. With the standalone role only it took 34 s.
 
 Properties
 ----------
@@ -300,12 +307,20 @@ Properties
        (``a_sample_order``)
      - snapshot ``prove``
      - pass, bounded
+   * - A dropped snapshot goes to the engine only in a cascade role, only
+       for a drop that happened, and every drop is taken by the engine or
+       counted as lost within the queue depth plus two
+       (``a_dropped_cascade``, ``a_drop_owed``, ``a_drop_bound``)
+     - snapshot ``prove``
+     - pass, bounded
    * - The tracked event is delivered at most once, with its own operand,
-       with no later snapshot ahead of it, only with a snapshot at or after
-       its sample, is reported pending until then, and goes alone within 4
-       ready clocks when snapshots are off (``a_event_once``, ``a_event_op``,
-       ``a_no_snapshot_overtakes``, ``a_event_with_later_snapshot``,
-       ``a_event_pending``, ``a_lone_event_sent``)
+       with no later snapshot (taken or dropped) ahead of it, only with a
+       snapshot at or after its sample, is reported pending until then, and
+       goes alone within 4 ready clocks when snapshots are off, 8 in a
+       cascade role, where it waits behind the queued drops
+       (``a_event_once``, ``a_event_op``, ``a_no_snapshot_overtakes``,
+       ``a_event_with_later_snapshot``, ``a_event_pending``,
+       ``a_lone_event_sent``)
      - snapshot ``prove``
      - pass, bounded
    * - No commit write of a pass that started before an engine-control event
@@ -338,8 +353,9 @@ vacuous environment shows up as an unreached cover. All of them are reached:
 a swap together with a commit, with a window write and with a commit that
 asks for its own swap, a tracked command armed, fired and discarded as late,
 two queued commands, a head waiting on an armed slot of its target while the
-tracked command holds it, a tracked event sent alone and attached to a
-snapshot, both snapshot buffers owned, an applied event with a snapshot, a
+tracked command holds it, a tracked event sent alone, attached to a
+snapshot and carried by a dropped snapshot, both snapshot buffers owned, a
+drop lost to a full queue, an applied event with a snapshot, a
 commit write of a new pass after the tracked event, a guard commit, and an
 event applied after a guard pass of an old trip.
 
@@ -350,7 +366,9 @@ The simulations run at the proof builds, with the same harness and the same
 environment rules kept by the stimulus. The engine simulation has the whole
 datapath, loads pages through the staging window and ``PAGE_CMD``, and sets
 small guard values so that beams trip. Figures are those of the ``make
-formal`` run above, each the number of times an antecedent was reached.
+formal`` run above, each the number of times an antecedent was reached,
+except the snapshot row, which is from ``make -C formal sim`` after the drop
+queue was added.
 
 .. list-table::
    :header-rows: 1
@@ -370,8 +388,10 @@ formal`` run above, each the number of times an antecedent was reached.
        clocks
    * - ``ndb_snapshot_sim``
      - 2,000,000
-     - tracked event with a snapshot 461, alone 184, descriptor held 63,395,
-       both buffers owned 107,686
+     - tracked event with a snapshot 394, alone 203, with a dropped
+       snapshot 47, descriptor held 298,152, both buffers owned 88,263,
+       drops lost to a full queue 2,547 (both roles, the engine stalling
+       now and then)
    * - ``ndb_engine_sim``
      - 1,000,000
      - tracked events applied 469, later commit writes 9,547, guard writes
@@ -482,7 +502,11 @@ proofs do not replace them, and the checkers do not replace the proofs.
      - ``ndb_snapshot_chk.a_buffer_stable``, which takes ownership from the
        former's own busy flags rather than from the engine side
    * - ``a_sample_order`` and the event token checks
-     - none
+     - ``ndb_snapshot_chk.a_snapshot_order`` for taken and dropped
+       snapshots, the event token checks none
+   * - ``a_dropped_cascade``, ``a_drop_owed``, ``a_drop_bound``
+     - ``ndb_snapshot_chk.a_dropped_cascade``, ``a_drop_queued``,
+       ``a_drop_lost_counted`` and the index shadow of ``a_dropped_in_order``
    * - ``a_event_after_commits``, ``a_snapshots_in_order``,
        ``a_passes_after_events``
      - none
@@ -559,52 +583,84 @@ them.
      - Result
    * - Neither FIFO holds more than its depth (``a_own_fill``,
        ``a_up_fill``)
-     - ``bmc``
-     - pass, bounded
+     - ``prove``
+     - pass, unbounded (k-induction)
    * - Every record that leaves comes after the one before in key order, so
        none leaves twice, except a trip request popped alone, which does not
        move the key the next record is compared with (``a_out_order``)
-     - ``bmc``
-     - pass, bounded
+     - ``prove``
+     - pass, unbounded (k-induction)
    * - A tracked trip request is never discarded as stale, and it leaves as a
        trip request (``a_own_trip_kept``, ``a_up_trip_kept``,
        ``a_own_trip_out``, ``a_up_trip_out``)
-     - ``bmc``
-     - pass, bounded
+     - ``prove``
+     - pass, unbounded (k-induction)
    * - A tracked record stays in its FIFO until it is the head that is
        popped, that head is exactly the record pushed, and it then leaves as
        the output record with its key or as a counted stale discard
        (``a_own_token_inside``, ``a_up_token_inside``, ``a_own_token_head``,
        ``a_up_token_head``, ``a_own_token_out``, ``a_up_token_out``,
        ``a_own_token_stale``, ``a_up_token_stale``)
-     - ``bmc``
-     - pass, bounded
+     - ``prove``
+     - pass, unbounded (k-induction)
    * - A head alone is popped in the first clock in which it has waited
        ``CAS_TIMEOUT.MERGE`` clocks, once the other FIFO was empty in the
        clock before and the output is free (``a_own_timeout``,
        ``a_up_timeout``)
-     - ``bmc``
-     - pass, bounded
+     - ``prove``
+     - pass, unbounded (k-induction)
    * - A merged pair carries the sums of Distributed adaptation arithmetic
        (``a_pair_sums_sva``)
      - simulation only
      - pass
 
-The bound of 24 clocks covers both FIFOs filling, time-outs of a head alone,
-stale discards and the tracked records leaving in every way. The cover task
+The ``prove`` task is a k-induction proof with smtbmc and Yices at a depth
+of 12 clocks, so the properties hold in every state the harness can reach,
+with both FIFOs full, any wait count up to its saturation and any mix of
+stale discards, time-outs and tracked records. The properties alone are not
+inductive. A state that no run reaches, such as a FIFO holding its keys out
+of order or an output waiting behind the last key taken, breaks them at any
+depth. The harness therefore adds 21 invariants (``i_*``), which the same
+task proves:
+
+* each FIFO's write pointer is its read pointer plus its fill,
+* the keys in each FIFO lie in the window, in order, and not after the last
+  key pushed on that side,
+* the merge's last key lies in the window, and on a first chip it comes
+  before the head of the own FIFO and not after the last own push,
+* a waiting output is not after the merge's last key, equals it unless it is
+  a trip request popped alone, and comes after the last record taken,
+* the last record taken is not after the merge's last key,
+* each tracked record is still in the slot its count points at.
+
+Induction closes at 4 clocks. The base case goes to 12 so that a fault shows
+up as a trace from reset rather than as a failed induction step. Until this
+revision the properties alone ran as a bounded proof of 24 clocks with
+smtbmc and Bitwuzla, which took 649 s alone, was still at step 22 after an
+hour beside the CI builds, and reached step 16 after 1,058 s when we reran it
+on one core at a load of 16 to 20. ABC's PDR also closes the properties
+without the invariants, but it took 642 s and 1,308 s of process time in two
+runs on the loaded machine, because its time slices per property depend on
+the load. To check that the proof still finds faults, we ran the task on a
+copy of the merge whose last key is never updated on a pop, a deliberate
+test bug made outside the repository. The base case gave a trace from reset
+that breaks ``i_out_key`` and ``i_out_valid`` at step 4, in seconds. A second
+such copy, with the stale discard of upstream heads taken out, breaks
+``i_out_last`` at step 6. The
+simulation copy checks all the invariants in one assertion
+(``i_invariants_sva``), without the key window, because its stimulus draws
+keys anywhere. The cover task
 reaches a merged pair, a stale discard, a disagreement, a time-out, a refused
 push and a tracked record leaving as output. It also holds ``c_stale_trip``, a
 stale trip request leaving before the last key. The simulation copy (``make
 -C formal sim``) counts such records and fails without them, and it saw 10,600
-in its 1,000,000 clocks. The bounded proof of the present merge, with stale
-trip requests kept, passed in a ``bash .ci/run`` of ``cf77ccf`` in 41 minutes
-beside other builds, where the merge before that rule took 11. A copy of the merge with the
-stale discard of upstream heads taken out fails ``a_out_order_sva`` in the
-simulation copy in its first 20 clocks. That copy is a deliberate test bug, made
-outside the repository.
+in its 1,000,000 clocks. A copy of the merge with the stale discard of
+upstream heads taken out fails ``a_out_order_sva`` in the simulation copy in
+its first 20 clocks. That copy is a deliberate test bug, made outside the
+repository.
 
-The gaps are these. The proof is bounded and runs at a FIFO depth of 2, not
-16. It does not reach the saturation of the 16-bit wait counts. The rules of
+The gaps are these. The proof runs at a FIFO depth of 2, not 16, with keys
+in a window of 16 snapshot indices and one bit of ``APPLIED``. The rules of
 the record words on the links, the rejoin after a reset and the return path
 are checked by ``ndb_cascade_records_chk`` in simulation only.
 

@@ -180,7 +180,9 @@ Features
    * - Snapshot former: drop accounting
      - yes
      - ``snap_drop`` (drops while the engine is busy counted exactly, drops
-       on invalid beats after a realignment, ``IRQ_STATUS.SNAP_DROP``)
+       on invalid beats after a realignment, ``IRQ_STATUS.SNAP_DROP``),
+       ``snap_drop_event`` (engine-control events on snapshots dropped on
+       invalid beats go to the engine alone)
      - ``make test``
    * - Engine: 64-lane MAC array, blocking-matrix SRAM, 1 to 8 constraints
        and up to 63 adaptive weights per beam, four beams time-multiplexed
@@ -211,7 +213,8 @@ Features
        averaging
      - yes
      - ``cov_block``, ``cov_exp``, ``cov_block_broken``,
-       ``cov_source_switch``, ``uc4_cov_calibration``
+       ``cov_source_switch``, ``cov_restart_block``, ``cov_restart_latch``,
+       ``uc4_cov_calibration``
      - ``make test``
    * - Capture: 1 Mbit of SRAM, element, beam or weight-trajectory capture,
        drained over AXI4
@@ -336,8 +339,8 @@ Features
        ``cascade_commit_at_apply``, ``cascade_guard_meets_commit``. Top
        level (``dv/tb_cascade``): ``cas_adapt``, ``cas_adapt_regs``,
        ``cas_records``, ``cas_soft_reset_inputs``,
-       ``cas_ret_forward_align``, and the listed ``cas_adapt_reset`` and
-       ``cas_snap_drop_first``. Merge proof ``ndb_cascade_merge`` in
+       ``cas_ret_forward_align``, ``cas_snap_drop_first``, and the listed
+       ``cas_adapt_reset``. Merge proof ``ndb_cascade_merge`` in
        ``make formal``.
        Record protocol model-checked in Murphi (``two_chips``,
        ``three_chips``, ``two_chips_word_drop``, ``three_chips_word_drop``,
@@ -536,8 +539,9 @@ measurement, or only part of one at this revision.
 * Layout does not yet close for every unit (README, known issues).
 * ``snap_drop`` takes which snapshots were used from the block's own
   trajectory records, because the specification does not fix when the engine
-  frees a snapshot buffer. A dropped snapshot carrying an engine-control
-  event is not tested.
+  frees a snapshot buffer. Engine-control events on dropped snapshots are
+  tested by ``event_compose_dropped`` (one event, a busy drop) and
+  ``snap_drop_event`` (one event per beam, drops on invalid beats).
 * The requirements ask each beam to hold a user against up to three moving
   interferers. The tests use at most two interferers, of which one moves in
   ``mu_sweep``. ``uc1_multiuser``, where each beam also sees the other three

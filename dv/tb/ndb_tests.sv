@@ -40,7 +40,7 @@ class ndb_tests;
         capture_tests = new(env);
         capture_tests.run_capture(name);
       end
-      "snap_drop", "capture_full_buffer": begin : limits
+      "snap_drop", "snap_drop_event", "capture_full_buffer": begin : limits
         ndb_tests_limits limit_tests;
         limit_tests = new(env);
         limit_tests.run_limits(name);
@@ -63,6 +63,7 @@ class ndb_tests;
         if (!found) ndb_tests_small::dispatch(env, name, found);
         if (!found) ndb_tests_repairs::dispatch(env, name, found);
         if (!found) ndb_tests_cov_restart::dispatch(env, name, found);
+        if (!found) ndb_tests_restart_rules::dispatch(env, name, found);
         if (!found) ndb_log::error($sformatf("unknown test %s", name));
       end
     endcase

@@ -330,8 +330,9 @@ bind ndb_top ndb_cascade_reset_chk #(
 );
 
 bind ndb_snapshot ndb_snapshot_chk #(
-    .NumElem(NumElem),
-    .NumBeam(NumBeam)
+    .NumElem  (NumElem),
+    .NumBeam  (NumBeam),
+    .DropDepth(DropDepth)
 ) u_snapshot_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -349,6 +350,12 @@ bind ndb_snapshot ndb_snapshot_chk #(
     .busy          (busy),
     .capture       (capture),
     .capture_buffer(capture_buffer),
+    .capture_drop  (capture_drop),
+    .drop_index    (hit_index_q),
+    .drop_push     (drop_push),
+    .drop_full     (drop_full),
+    .drop_count    (drop_count),
+    .drop_lost     (drop_lost),
     .x             (snap.x)
 );
 
@@ -429,8 +436,11 @@ bind ndb_covariance ndb_covariance_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .soft_rst    (soft_rst),
+    .restart     (restart),
     .take        (take),
     .snap_pending(snap_pending_q),
+    .snap_result (snap_result_q),
+    .kept        (kept_q),
     .pass_start  (start_snap),
     .issuing     (issuing_q && !pass_q.hold),
     .operand_next(ctl_q[0].valid && !ctl_q[0].hold && !ctl_q[0].last),

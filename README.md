@@ -56,7 +56,7 @@ that measured it.
   auto-swap or scheduled-swap mode, and `AD_SWAP_INDEX`, the sample from which
   an engine commit is live (`bitexact_wa`, `uc1_converge`, `update_rate`,
   `guard_trip`, `guard_soft_reset`, `thaw_resume`, `adapt_autoswap`,
-  `distortionless`, `snap_drop`, and `make formal`).
+  `distortionless`, `snap_drop`, `snap_drop_event`, and `make formal`).
 - Covariance estimator (16 × 16 Hermitian, block or exponential averaging)
   and a 1 Mbit capture buffer (elements, beams or weight trajectories) with
   drain and fill over AXI4 and playback into the ingest (`cov_block`,
@@ -176,7 +176,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Branch coverage of the shipped RTL | at least 90% | 98.5% (1,102 of 1,119) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows (4 of the cascade drawn later, of which M032 left with its line, then 4 of the record path and 4 of the engine's cascade mode): 39 killed, 2 waived (M026, M034), 0 survived, in 1,944 s with `JOBS=2` beside two layouts and other builds | `make mutants-ci` |
-| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, bounded at 24 clocks, with its cover task; and the Verilator run of every SVA copy | `make formal` |
+| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, now unbounded by k-induction with 21 invariants of its harness, with its cover task; and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | not measured whole at this revision. A clean clone of `1643e0e` (the RTL and checkers of this revision) with an empty HOME, beside two layouts and other builds (load up to 23 on 8 cores), passed lint in 76 s, elab in 531 s, test and coverage in 1,505 s and X-initialization in 184 s; its formal step was still in the record merge's bounded proof after 53 minutes when this revision was committed, and its mutants had not started. The last whole run, of `cf77ccf`, took 3,023 s, over the aim | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
@@ -185,16 +185,18 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Worst setup slack at the slow corner, the engine with its cascade mode alone at full size, revision `ec74e82`, whose engine RTL is that of this revision, before placement | no negative slack | +491.5 ps (merged record into the step stage), hold +55.1 ps, 1,281,199 cells, 46 minutes; the top level was not timed again with it | `make synth` (`SYNTH_ONLY_UNITS=engine`; results not in syn/results.rst) |
 | Worst setup slack at the slow corner, the cascade unit with its record path alone at full size, revision `fc42f67`, whose RTL is that of this revision, before placement | no negative slack | +664.8 ps (CAS_CTRL role into the record path's drop count), hold +48 ps, 85,262 cells | `make synth` (`SYNTH_ONLY_UNITS=cascade`; results not in syn/results.rst) |
 | Covariance result of a raw block when `COV_CFG` switches to the calibrated source 1 to 16 clocks after its last snapshot | the exact raw block (specification) | all 272 words exact for every case | `make test` (`cov_source_switch`) |
+| Complete calibrated block kept over a second restart while it waits for its pass, second write 9 to 20 clocks after the raw block's last snapshot `t0`, and its end `F = t0 + 42` after a switch 1 to 5 clocks after `t0` | the exact block, from `F + 1` on (specification) | 7 of 7 cases: a read acting in `F + 1` holds the exact calibrated block, one acting in `F` holds the raw block and misses it | `make test` (`cov_restart_block`) |
+| Exponential latch request at a restart | dropped unless its pass has started by the restart clock, kept ones exact (specification) | 6 of 6 cases, among them restarts 1 clock before and in the latch pass's start clock, and a second latch behind a running one | `make test` (`cov_restart_latch`) |
 | First covariance block after `COV_CFG` switches the source 1 to 16 clocks after a snapshot, raw to calibrated and back | ends in `max(t, F') + 21`, first read in `F + 4`, old copy in `F + 3` (specification) | as specified in all 64 cases, every word exact | `make test` (`cov_restart_timing`) |
-| Complete block when two `COV_CFG` writes follow its last snapshot by 1 to 20 clocks, block mode, raw and calibrated, `LOG2_BLOCK` 0 and 2 | the exact block at `t + 21`, a block between the writes at `t + 42`, the new estimate from the second write (specification) | as specified in all 918 cases of `LOG2_BLOCK` 2 and of the calibrated source; with the raw source and `LOG2_BLOCK` 0 the old block is exact but the block between the writes is dropped (known issue) | `make test` (`cov_restart_pending_*`) |
+| Complete block when two `COV_CFG` writes follow its last snapshot by 1 to 20 clocks, block mode, raw and calibrated, `LOG2_BLOCK` 0 and 2 | the exact block at `t + 21`, a block between the writes at `t + 42`, the new estimate from the second write (specification) | as specified in all 1,224 cases, among them 69 with a calibrated block between the writes | `make test` (`cov_restart_pending_*`) |
 | Stale trip whose `A` falls from 4 clocks before to 70 after a snapshot of a beam at L = 63 | a frozen record and no commit but the guard commit (specification) | 75 of 75 trials as the chained model gives | `make test` (`dv/engine_tb` `cascade_trip_pass_start`) |
 | Held commit at `A` beside a guard commit, `A2 − A1` from 2 to 40 clocks, beam 0 running or frozen | every commit written in the clock of its `A` (specification) | every commit in its clock | `make test` (`dv/engine_tb` `cascade_commit_at_apply`) |
-| Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
-| Link outputs at `rst_n` asserted at 1/4, 1/2 and 3/4 of a period | change only on clock edges, zero from the third edge (specification) | as specified at all three points | `make test` (`dv/tb_cascade` `cas_link_rst_async`) |
+| Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` and `L − 4` to `L + 1` around the lost marker | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
+| Link outputs at `rst_n` asserted at 1/4, 1/2 and 3/4 of a period, on a beat without and with the frame marker | change only on clock edges, zero from the third edge (specification) | as specified in all six cases, and the chip before took two words of the cut update record from the edge before the assertion on and none from the third edge | `make test` (`dv/tb_cascade` `cas_link_rst_async`) |
 | Layout of beam_out (4 beams, 1,740 cells) under this revision's constraints (2,712 ps, 100 ps setup and 20 ps hold uncertainty) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +828 ps, hold +36 ps, BC setup +911 ps, hold +25 ps, 20 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,943 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +551 ps, hold +61 ps, BC setup +1,359 ps, hold +20 ps, 109 minutes, 8.3 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_recip (side width 55 bits, 23,288 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +53 ps, BC setup +1,611 ps, hold +19 ps, 58 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, whose snapshot RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
+| Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, before the drop queue of the cascade role was added | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB; run directory not kept | `make pnr` |
 | Layout of combiner (1 element, 1 beam, 1 tap, 20,210 cells), revision `1e5dbe2`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 129 minutes; run directory not kept | `make pnr` |
 | Layout of combiner again (1 element, 1 beam, 1 tap, 20,347 cells), revision `9d61583`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +968 ps, hold +49 ps, BC setup +1,654 ps, hold +20 ps, 33 minutes, 6.5 GB; run directory kept on the machine that ran it, not in `syn/pnr_results.rst` | `make pnr` (`UNITS=combiner`) |
@@ -301,10 +303,7 @@ weakness found, with its reason.
   where one chip alone drops or freezes a snapshot the engine can send its
   next record before the trip comes back, and the engine tests
   `cascade_first` and `cascade_middle` wait for outstanding update records in
-  those cases, which are therefore not compared with the model. The snapshot
-  former replaces a waiting dropped snapshot with a second one, which then
-  gets no record at all; lockstep chips do the same, but the protocol's one
-  record per snapshot and beam does not hold there. A beam frozen by firmware
+  those cases, which are therefore not compared with the model. A beam frozen by firmware
   on one chip only takes voids on every chip, counted as merge time-outs and
   stale records with their interrupt, rather than tripping. Late update
   records, rst_n or a soft reset with passes in flight on a chip in a
@@ -359,15 +358,32 @@ weakness found, with its reason.
   RTL of the readers, not proved. The k-induction proof that once backed M026
   was of the earlier row packer and was not rerun. The beam output unit has
   no row.
-- CI's time pinned to two cores, 3,781 s, was measured with two layouts and
-  two other builds running on the machine beside it. The 8-core figure,
-  2,544 s, is of an earlier revision and over the half-hour aim, and was
-  measured with two layouts and a full-size synthesis beside it, so the time
-  on an idle machine is not known. The record merge's bounded proof (24 clocks) took over 30
-  minutes under load after the stale-trip rule was added, where the proof
-  before that rule took 11, so `make formal` now sets CI's length (3,023 s
-  in all at this revision under load, over the half-hour aim). The time on
-  two cores is not measured at this revision.
+- CI's length is not measured whole at this revision, and on two cores it
+  stays over the half-hour aim. The record merge's proof no longer sets it.
+  `make formal` pinned to two cores (`taskset -c 6,7 make -j2 formal`) took
+  307 s of wall time and 438 s of user CPU time at a load of 20 to 23 on 8
+  cores, with the merge proved by k-induction in 46 s of process time. The
+  24-clock bounded run it replaces was still at step 22 after 61 minutes in
+  the 8-core CI run of `1643e0e` (load up to 23), and reached step 16 in
+  1,058 s alone on one core at a load of 16 to 20. Most of the remaining
+  work is in the tests. In that 8-core run the simulations whose logs remain
+  (chain, engine, record-path, multi-chip and X-initialization runs) add up
+  to about 4,400 s, and the builds of `make test` took 3 to 19 minutes each,
+  so on two cores `make test coverage` alone is far over half an hour. `make
+  lint`, `make elab`, `make test`, `make coverage`, `make xinit` and `make
+  mutants-ci` were not timed on two cores at this revision. The last whole
+  runs took 3,781 s on two cores (`adef413`, before the merge proof) and
+  3,023 s on 8 cores (`cf77ccf`).
+- On a clean clone the mutant copies take almost nothing from ccache. In a
+  run of one row on an empty cache (`python3 scripts/mutants.py run --id
+  M031 --jobs 1`, one core, load about 25, 753 s, with a trial change that
+  took the multi-chip testbench's sources from the repository and was not
+  kept), 4 of 241 compiles of the baseline and the row hit the cache. Every
+  generated C++ file includes the class header of the flattened design,
+  which changes with any mutant, and the precompiled header differs from
+  build to build, so each row costs a full build of its testbench. Only a
+  row built before is served from the cache, as in the 1,944 s run of `make
+  mutants-ci` above.
 - The equalizer and combiner `Taps` parameters serve layout only. No
   project simulation runs with fewer taps. The equalizer checker now takes
   the unit's tap count, and every layout configuration is linted and
@@ -420,7 +436,9 @@ weakness found, with its reason.
   event ordering are bounded (14, 20 and 32 clocks). The engine proof cuts out
   the NLMS tail under a contract that only the formal simulation checks
   against the real tail. How long a late command can wait behind others with
-  the same index is not proved.
+  the same index is not proved. The snapshot proof now takes both roles with
+  a drop queue of 3, and its bounded proof took 495 s under load, against
+  34 s before (`make -C formal ndb_snapshot`).
 - `guard_trip_soft_reset` tells an aborted trip from a completed one by
   `AD_UPDATE_CNT`, not by the clock of the count, and polls `FROZEN` for up to
   40 clocks.
@@ -429,8 +447,11 @@ weakness found, with its reason.
 - `snap_drop` learns which snapshots were taken from the block's own
   trajectory records, because the specification does not fix when the engine
   frees a snapshot buffer. A drop while a buffer was free would only be caught
-  by the first-two-snapshots rule and the 2,848-sample bound. A dropped
-  snapshot carrying an engine-control event is not tested.
+  by the first-two-snapshots rule and the 2,848-sample bound. An
+  engine-control event on a snapshot dropped for want of a buffer is
+  tested by `event_compose_dropped`, and on one dropped for an invalid beat
+  by `snap_drop_event`. Neither drops a snapshot carrying events of two
+  beams for want of a buffer.
 - Whether a capture start acted before a soft reset is not visible at the top
   level, so `reset_soft` checks its capture-start cases only through
   `CAP_STATUS`, `EVENT_CNT` and the bound checkers.
@@ -453,40 +474,51 @@ weakness found, with its reason.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count.
-- `cas_snap_drop_first` (`dv/tb_cascade`, small build) fails and is listed.
-  A first chip whose update records come back 96 to 136 clocks after each
-  decision drops snapshots because both buffers are owned, and 17 of its 58
-  dropped snapshots get no record at all: the snapshot former replaces a
-  dropped snapshot that is still waiting for the engine with the next one.
-  Every record that is sent matches the chained model, and `SNAP_DROP_CNT`
-  is exact. The protocol's one record per snapshot and beam does not hold
-  there, which is a data defect of the cascade role (lockstep chips drop the
-  same snapshots, so the chain stays consistent).
-- Multi-chip tests, weaknesses: `cas_link_rst_async` does not time an
-  assertion to a beat with the marker set and does not check the return
-  link of the chip before, and before the edge at which the link outputs
+- Dropped snapshots in a cascade role now wait for the engine in a queue of
+  24 in the snapshot former, each with its own index and events. Its depth
+  rests on the argument in `doc/interface.rst` (Record protocol, Dropped
+  snapshots) for fault-free operation at snapshots 64 clocks apart, four
+  beams at `L = 63` and the reset value of `CAS_TIMEOUT.HOLD`.
+  `cas_snap_drop_first` on the full build runs that load (with `HOLD` 400
+  and `A` 200 clocks after each decision) and lost no drop, but no test
+  measures the fill. A drop that finds the queue full
+  gets no records and counts in `CAS_REC_DROP_CNT`, which only the formal
+  proof reaches (with a queue of 3). While a drop waits, the next snapshot is
+  dropped too, even with a buffer free, so a chip that starts dropping keeps
+  dropping until the queue has drained. The page locks see only the newest
+  queued event of each beam, so an older queued event of the same beam that
+  selects the other page does not lock that page. The queue adds about
+  1,700 flops to the snapshot unit at one beam (2,000 at four), which no
+  layout or synthesis has seen yet.
+- Multi-chip tests, weaknesses: before the edge at which the link outputs
   go to zero a chip in `rst_n` can still send a cut record or an odd beat
-  (on a clock edge), which the next chip counts as a link error.
-  `cas_ret_forward_align` does not check a word that arrives in the clock of
-  the lost marker, and `cas_snap_drop_first` runs at one beam only. Each new
-  multi-chip test runs with one seed.
-- Covariance at a restart, tested at the top against the Restarts
-  subsection of the specification. The late first block after a source
-  switch (`F = max(t, F') + 21`, up to `t + 40`) and the `WIN_COV` read
-  clock (a result first read in `F + 4`) hold in `cov_restart_timing`. Two
-  tests fail and are listed in `dv/tb/known_fail.txt`:
-  `cov_restart_pending_raw0`, where a calibrated snapshot taken between two
-  `COV_CFG` writes is a complete block of the middle setup and the RTL drops
-  it instead of ending it in `t + 42`, and `cov_latch_restart`, where a
-  restart does not drop a latch request that still waits for a pass (a
-  second latch behind a first is counted as missed, and one behind a
-  snapshot pass latches a zero average with `COV_INDEX` of the snapshot before it). Both
-  pass on the repaired covariance RTL that is not yet merged. The
-  hold-off of the new setup by a waiting block cannot be reached with these
-  tests, because snapshots are at least 32 clocks apart and a waiting pass
-  starts by `t + 22`. Pairs of `COV_CFG` writes closer than three clocks
-  cannot be made with one APB master and are left out.
-  `cov_source_switch` still reads the held copy at `c + 25`.
+  (on a clock edge), which the next chip counts as a link error, so
+  `cas_link_rst_async` checks only a lower bound of the records that the
+  chip before discards and no sequence count for the cut record.
+  `cas_ret_forward_align` takes the clock of the lost marker as aligned,
+  which the specification gives only through the rule that the beat that
+  costs the alignment leaves the link unaligned for the next beat.
+  Dropped snapshots are tested on a first chip only (`cas_snap_drop_first`,
+  one and four beams): a middle or last chip's dropped record must meet a
+  partner of its own kind, and the specification does not fix which
+  snapshots a chip drops for want of a buffer, so a testbench that plays
+  the chips around it cannot send that partner. No test runs two chips
+  that drop. Each new multi-chip test runs with one seed.
+- Covariance at a restart: a block's result pass can end up to
+  `NumElem/2 + 11` clocks later than `t + NumElem/2 + 13` after a restart,
+  as the specification now allows. The top-level tests reach 15 clocks of
+  that (the switch to the calibrated source in `cov_restart_block`). The
+  bound itself (19 clocks at full size) and the hold-off of new snapshots by
+  a kept block were reached only in a unit-level probe of random restarts,
+  latches and reads run outside the suite, where the checker's bounds held.
+  A latch request in the clock of the restart itself cannot be placed from
+  one APB master and is not tested.
+- Covariance restart tests of the verifier (`cov_restart_pending_*`,
+  `cov_restart_timing`, `cov_latch_restart`, `cov_soft_reset_restart`):
+  pairs of `COV_CFG` writes closer than three clocks cannot be made with one
+  APB master and are left out, and the second read of each pending pair
+  checks 32 of the 272 words of the first new block. No planted fault in
+  the restart logic was run against them, only a readout fault (M027).
 - The default arm of `compose` in the engine sequencer (a thaw and freeze
   pair that the snapshot former composed, meeting a lone event of a dropped
   snapshot) is reachable but not reached by any test, and stays excluded
