@@ -188,7 +188,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Complete calibrated block kept over a second restart while it waits for its pass, second write 9 to 20 clocks after the raw block's last snapshot `t0`, and its end `F = t0 + 42` after a switch 1 to 5 clocks after `t0` | the exact block, from `F + 1` on (specification) | 7 of 7 cases: a read acting in `F + 1` holds the exact calibrated block, one acting in `F` holds the raw block and misses it | `make test` (`cov_restart_block`) |
 | Exponential latch request at a restart | dropped unless its pass has started by the restart clock, kept ones exact (specification) | 6 of 6 cases, among them restarts 1 clock before and in the latch pass's start clock, and a second latch behind a running one | `make test` (`cov_restart_latch`) |
 | First covariance block after `COV_CFG` switches the source 1 to 16 clocks after a snapshot, raw to calibrated and back | ends in `max(t, F') + 21`, first read in `F + 4`, old copy in `F + 3` (specification) | as specified in all 64 cases, every word exact | `make test` (`cov_restart_timing`) |
-| Complete block when two `COV_CFG` writes follow its last snapshot by 1 to 20 clocks, block mode, raw and calibrated, `LOG2_BLOCK` 0 and 2 | the exact block at `t + 21`, a block between the writes at `t + 42`, the new estimate from the second write (specification) | as specified in all 1,224 cases, among them 69 with a calibrated block between the writes | `make test` (`cov_restart_pending_*`) |
+| Complete block when two `COV_CFG` writes follow its last snapshot by 1 to 20 clocks, block mode, raw and calibrated, `LOG2_BLOCK` 0 and 2 | the exact block at `t + 21`, a block between the writes at `t + 42`, the new estimate from the second write (specification) | as specified in all 1,224 cases (153 pairs twice in each of the four tests), among them the 69 raw pairs with a calibrated block between the writes | `make test` (`cov_restart_pending_*`) |
 | Stale trip whose `A` falls from 4 clocks before to 70 after a snapshot of a beam at L = 63 | a frozen record and no commit but the guard commit (specification) | 75 of 75 trials as the chained model gives | `make test` (`dv/engine_tb` `cascade_trip_pass_start`) |
 | Held commit at `A` beside a guard commit, `A2 − A1` from 2 to 40 clocks, beam 0 running or frozen | every commit written in the clock of its `A` (specification) | every commit in its clock | `make test` (`dv/engine_tb` `cascade_commit_at_apply`) |
 | Return-link words around a change of alignment of a middle chip, first word `X − 5` to `X + 4` and `L − 4` to `L + 1` around the lost marker | every word that arrives aligned forwarded one clock later (specification) | as specified in every case | `make test` (`dv/tb_cascade` `cas_ret_forward_align`) |
