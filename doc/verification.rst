@@ -2081,14 +2081,17 @@ covariance unit).
        first is counted as missed. A latch with no pass in the way is exact
        for every ``R``
 
-The repaired covariance unit of the specification's Restarts subsection was
-not yet on the main line when these results were taken. The same tests,
+After the repaired covariance unit was merged (main at ``96e7e00``), the
+two failing tests were run again on the merged RTL and passed, and so did
+``cov_restart_timing`` and ``cov_soft_reset_restart``. They are no longer
+listed in ``dv/tb/known_fail.txt``.
+
+Before that merge, the repaired unit was not yet on the main line. The same tests,
 built on that RTL without reading it, passed ``cov_restart_pending_raw0``,
 ``_raw2``, ``_cal0`` and ``_exp_raw``, ``cov_latch_restart``,
 ``cov_restart_timing`` and ``cov_soft_reset_restart`` (``_cal2`` and
 ``_exp_cal`` were not run there). Both listed failures are therefore
-expected to clear once it is merged, and ``dv/tb/known_fail.txt`` must then
-lose their lines.
+expected to clear once it was merged, which they did.
 
 To see that the passing tests can fail, mutant M027 of ``dv/mutants.tsv``
 (a deliberate test bug, the readout lane one higher) was put into a copy of
