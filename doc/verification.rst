@@ -2082,8 +2082,9 @@ covariance unit).
        for every ``R``
 
 After the repaired covariance unit was merged (main at ``96e7e00``), the
-two failing tests were run again on the merged RTL and passed, and so did
-``cov_restart_timing`` and ``cov_soft_reset_restart``. They are no longer
+nine tests were run again on the merged RTL through ``make -C dv/tb test``
+and all passed, as did ``cov_restart_block``, ``cov_restart_latch`` and
+``reset_soft_short``. They are no longer
 listed in ``dv/tb/known_fail.txt``.
 
 Before that merge, the repaired unit was not yet on the main line. The same tests,
