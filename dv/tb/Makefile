@@ -3,7 +3,10 @@
 ROOT ?= $(abspath ../..)
 BUILD ?= $(ROOT)/build/tb
 JOBS ?= 2
-TIMEOUT ?= 300
+# Wall-clock limit per test. The longest covariance restart tests took about
+# 200 s on a loaded machine with coverage counters, so the limit leaves room
+# for a two-core CI machine.
+TIMEOUT ?= 600
 VERILATOR ?= verilator
 
 # Extra Verilator options, for example -GNumElem=4 -GNumBeam=1 while developing
