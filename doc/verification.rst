@@ -1884,7 +1884,7 @@ Open points of these tests
 Covariance restarts
 ~~~~~~~~~~~~~~~~~~~
 
-Two tests in ``dv/tb/ndb_tests_restart.sv`` cover the Restarts rules of the
+Two tests in ``dv/tb/ndb_tests_cov_kept.sv`` cover the Restarts rules of the
 Covariance section. They were written with the RTL at hand, and their
 expected matrices come from ``ndb_cal_cov_block`` and ``ndb_cal_cov_exp`` of
 the model. Each places its APB writes by their completion clock, as

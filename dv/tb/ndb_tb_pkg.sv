@@ -437,6 +437,6 @@ package ndb_tb_pkg;
   `include "ndb_tests_guard.sv"
   `include "ndb_tests_small.sv"
   `include "ndb_tests_repairs.sv"
-  `include "ndb_tests_restart.sv"
+  `include "ndb_tests_cov_kept.sv"
 
 endpackage

@@ -62,7 +62,7 @@ class ndb_tests;
         if (!found) ndb_tests_guard::dispatch(env, name, found);
         if (!found) ndb_tests_small::dispatch(env, name, found);
         if (!found) ndb_tests_repairs::dispatch(env, name, found);
-        if (!found) ndb_tests_cov_restart::dispatch(env, name, found);
+        if (!found) ndb_tests_cov_kept::dispatch(env, name, found);
         if (!found) ndb_log::error($sformatf("unknown test %s", name));
       end
     endcase

@@ -1,6 +1,6 @@
 // Covariance restarts: a block kept over a second restart, latch requests at a restart
 
-class ndb_tests_cov_restart extends ndb_tests_cov_switch;
+class ndb_tests_cov_kept extends ndb_tests_cov_switch;
   localparam int ExpShift = 3;
   localparam int OtherShift = 4;
   localparam int ExpCfg = 1 | 2 | (ExpShift << 8);
@@ -35,7 +35,7 @@ class ndb_tests_cov_restart extends ndb_tests_cov_switch;
   endfunction
 
   static task automatic dispatch(input ndb_env env, input string name, output bit found);
-    ndb_tests_cov_restart tests;
+    ndb_tests_cov_kept tests;
     tests = new(env);
     found = 1;
     case (name)
