@@ -2448,13 +2448,14 @@ Results of the hop tests
 
 The three tests were run with seed 1 on the small build.
 ``cas_ret_forward_align`` and ``cas_link_rst_async`` pass.
-``cas_snap_drop_first`` fails and is listed in
-``dv/tb_cascade/known_fail.txt``: the 32 pass records and 41 dropped
-records that chip 0 sends match the model word for word, ``APPLIED``
-included, and ``SNAP_DROP_CNT`` (58), the record counters, the ``AD_*``
-counters, ``AD_SWAP_INDEX`` and the active bank match, but 17 of the 58
-dropped snapshots have no record. The snapshot former replaces a dropped
-snapshot that still waits for the engine with the next one.
+``cas_snap_drop_first`` passes since dropped snapshots of a cascade role
+wait for the engine in a queue: chip 0 sends 90 records, 32 pass records
+equal to the model's and a dropped record for every one of the 58 dropped
+snapshots, with none missing, and the counters, ``AD_SWAP_INDEX`` and the
+active bank match. Before, 17 of the 58 had no record, because the
+snapshot former replaced a dropped snapshot that still waited for the
+engine with the next one, while the records that were sent matched the
+model.
 
 Before the repairs, ``cas_ret_forward_align`` saw only the words that
 arrived from ``X + 3`` on forwarded (none for ``k`` = −5 to −2, word 4 for
@@ -3682,6 +3683,40 @@ place. ``scripts/xinit.py`` with only that test in the list, on the reduced
 and on the full-size build, gave the same digests for its three X seeds and a different output digest with the next
 stimulus seed. It then ended with an error because the runs of that list
 digested no beam beats, which the whole list does.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` is the CI entry point. It installs the system packages it
+uses when they are missing, stops when an EDA tool of the machine image is
+not on the path, and then runs the make targets in three chains that start
+together. Each step is one ``make -k`` call with its log in ``build/ci``. The
+run fails when any step fails or leaves no result line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain
+     - Steps, in order
+     - Make jobs
+   * - tests
+     - ``make test coverage``, then ``make xinit`` on the full-size build of
+       ``make test``, then ``make mutants-ci``
+     - one per core
+   * - lint
+     - ``make lint``, then ``make elab``
+     - two, or one on a machine with two cores
+   * - formal
+     - ``make formal``
+     - two, or one on a machine with two cores
+
+The mutants follow the X-initialization check rather than every chain. Their
+copies build without coverage and with C++ optimization off, so they take no
+object from the test builds and have no reason to wait for lint, elaboration
+or the proofs. On two cores the chains only share the CPU, so the run takes
+close to the process time of all its steps divided by two. The proofs no
+longer set the length of the run since the record merge is proved by
+k-induction (doc/formal.rst).
 
 Gate-level checks
 -----------------

@@ -176,7 +176,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Branch coverage of the shipped RTL | at least 90% | 98.5% (1,102 of 1,119) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows (4 of the cascade drawn later, of which M032 left with its line, then 4 of the record path and 4 of the engine's cascade mode): 39 killed, 2 waived (M026, M034), 0 survived, in 1,944 s with `JOBS=2` beside two layouts and other builds | `make mutants-ci` |
-| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, bounded at 24 clocks, with its cover task; and the Verilator run of every SVA copy | `make formal` |
+| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, now unbounded by k-induction with 21 invariants of its harness, with its cover task; and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | not measured whole at this revision. A clean clone of `1643e0e` (the RTL and checkers of this revision) with an empty HOME, beside two layouts and other builds (load up to 23 on 8 cores), passed lint in 76 s, elab in 531 s, test and coverage in 1,505 s and X-initialization in 184 s; its formal step was still in the record merge's bounded proof after 53 minutes when this revision was committed, and its mutants had not started. The last whole run, of `cf77ccf`, took 3,023 s, over the aim | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
@@ -194,7 +194,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Layout of beam_out (4 beams, 1,740 cells) under this revision's constraints (2,712 ps, 100 ps setup and 20 ps hold uncertainty) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +828 ps, hold +36 ps, BC setup +911 ps, hold +25 ps, 20 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,943 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +551 ps, hold +61 ps, BC setup +1,359 ps, hold +20 ps, 109 minutes, 8.3 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_recip (side width 55 bits, 23,288 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +53 ps, BC setup +1,611 ps, hold +19 ps, 58 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, whose snapshot RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
+| Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, before the drop queue of the cascade role was added | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB; run directory not kept | `make pnr` |
 | Layout of combiner (1 element, 1 beam, 1 tap, 20,210 cells), revision `1e5dbe2`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 129 minutes; run directory not kept | `make pnr` |
 | Layout of combiner again (1 element, 1 beam, 1 tap, 20,347 cells), revision `9d61583`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +968 ps, hold +49 ps, BC setup +1,654 ps, hold +20 ps, 33 minutes, 6.5 GB; run directory kept on the machine that ran it, not in `syn/pnr_results.rst` | `make pnr` (`UNITS=combiner`) |
@@ -301,10 +301,7 @@ weakness found, with its reason.
   where one chip alone drops or freezes a snapshot the engine can send its
   next record before the trip comes back, and the engine tests
   `cascade_first` and `cascade_middle` wait for outstanding update records in
-  those cases, which are therefore not compared with the model. The snapshot
-  former replaces a waiting dropped snapshot with a second one, which then
-  gets no record at all; lockstep chips do the same, but the protocol's one
-  record per snapshot and beam does not hold there. A beam frozen by firmware
+  those cases, which are therefore not compared with the model. A beam frozen by firmware
   on one chip only takes voids on every chip, counted as merge time-outs and
   stale records with their interrupt, rather than tripping. Late update
   records, rst_n or a soft reset with passes in flight on a chip in a
@@ -359,15 +356,32 @@ weakness found, with its reason.
   RTL of the readers, not proved. The k-induction proof that once backed M026
   was of the earlier row packer and was not rerun. The beam output unit has
   no row.
-- CI's time pinned to two cores, 3,781 s, was measured with two layouts and
-  two other builds running on the machine beside it. The 8-core figure,
-  2,544 s, is of an earlier revision and over the half-hour aim, and was
-  measured with two layouts and a full-size synthesis beside it, so the time
-  on an idle machine is not known. The record merge's bounded proof (24 clocks) took over 30
-  minutes under load after the stale-trip rule was added, where the proof
-  before that rule took 11, so `make formal` now sets CI's length (3,023 s
-  in all at this revision under load, over the half-hour aim). The time on
-  two cores is not measured at this revision.
+- CI's length is not measured whole at this revision, and on two cores it
+  stays over the half-hour aim. The record merge's proof no longer sets it.
+  `make formal` pinned to two cores (`taskset -c 6,7 make -j2 formal`) took
+  307 s of wall time and 438 s of user CPU time at a load of 20 to 23 on 8
+  cores, with the merge proved by k-induction in 46 s of process time. The
+  24-clock bounded run it replaces was still at step 22 after 61 minutes in
+  the 8-core CI run of `1643e0e` (load up to 23), and reached step 16 in
+  1,058 s alone on one core at a load of 16 to 20. Most of the remaining
+  work is in the tests. In that 8-core run the simulations whose logs remain
+  (chain, engine, record-path, multi-chip and X-initialization runs) add up
+  to about 4,400 s, and the builds of `make test` took 3 to 19 minutes each,
+  so on two cores `make test coverage` alone is far over half an hour. `make
+  lint`, `make elab`, `make test`, `make coverage`, `make xinit` and `make
+  mutants-ci` were not timed on two cores at this revision. The last whole
+  runs took 3,781 s on two cores (`adef413`, before the merge proof) and
+  3,023 s on 8 cores (`cf77ccf`).
+- On a clean clone the mutant copies take almost nothing from ccache. In a
+  run of one row on an empty cache (`python3 scripts/mutants.py run --id
+  M031 --jobs 1`, one core, load about 25, 753 s, with a trial change that
+  took the multi-chip testbench's sources from the repository and was not
+  kept), 4 of 241 compiles of the baseline and the row hit the cache. Every
+  generated C++ file includes the class header of the flattened design,
+  which changes with any mutant, and the precompiled header differs from
+  build to build, so each row costs a full build of its testbench. Only a
+  row built before is served from the cache, as in the 1,944 s run of `make
+  mutants-ci` above.
 - The equalizer and combiner `Taps` parameters serve layout only. No
   project simulation runs with fewer taps. The equalizer checker now takes
   the unit's tap count, and every layout configuration is linted and
@@ -420,7 +434,9 @@ weakness found, with its reason.
   event ordering are bounded (14, 20 and 32 clocks). The engine proof cuts out
   the NLMS tail under a contract that only the formal simulation checks
   against the real tail. How long a late command can wait behind others with
-  the same index is not proved.
+  the same index is not proved. The snapshot proof now takes both roles with
+  a drop queue of 3, and its bounded proof took 495 s under load, against
+  34 s before (`make -C formal ndb_snapshot`).
 - `guard_trip_soft_reset` tells an aborted trip from a completed one by
   `AD_UPDATE_CNT`, not by the clock of the count, and polls `FROZEN` for up to
   40 clocks.
@@ -453,23 +469,30 @@ weakness found, with its reason.
 - One adapting beam alone is updated at most once per about 190 clocks,
   because a beam's next pass waits for its write-back.
 - Playback needs a power-of-two element count.
-- `cas_snap_drop_first` (`dv/tb_cascade`, small build) fails and is listed.
-  A first chip whose update records come back 96 to 136 clocks after each
-  decision drops snapshots because both buffers are owned, and 17 of its 58
-  dropped snapshots get no record at all: the snapshot former replaces a
-  dropped snapshot that is still waiting for the engine with the next one.
-  Every record that is sent matches the chained model, and `SNAP_DROP_CNT`
-  is exact. The protocol's one record per snapshot and beam does not hold
-  there, which is a data defect of the cascade role (lockstep chips drop the
-  same snapshots, so the chain stays consistent).
+- Dropped snapshots in a cascade role now wait for the engine in a queue of
+  24 in the snapshot former, each with its own index and events. Its depth
+  rests on the argument in `doc/interface.rst` (Record protocol, Dropped
+  snapshots) for fault-free operation at snapshots 64 clocks apart, four
+  beams at `L = 63` and the reset value of `CAS_TIMEOUT.HOLD`, and no test
+  runs at that load or measures the fill. A drop that finds the queue full
+  gets no records and counts in `CAS_REC_DROP_CNT`, which only the formal
+  proof reaches (with a queue of 3). While a drop waits, the next snapshot is
+  dropped too, even with a buffer free, so a chip that starts dropping keeps
+  dropping until the queue has drained. The page locks see only the newest
+  queued event of each beam, so an older queued event of the same beam that
+  selects the other page does not lock that page. The queue adds about
+  1,700 flops to the snapshot unit at one beam (2,000 at four), which no
+  layout or synthesis has seen yet.
 - Multi-chip tests, weaknesses: `cas_link_rst_async` does not time an
   assertion to a beat with the marker set and does not check the return
   link of the chip before, and before the edge at which the link outputs
   go to zero a chip in `rst_n` can still send a cut record or an odd beat
   (on a clock edge), which the next chip counts as a link error.
   `cas_ret_forward_align` does not check a word that arrives in the clock of
-  the lost marker, and `cas_snap_drop_first` runs at one beam only. Each new
-  multi-chip test runs with one seed.
+  the lost marker, and `cas_snap_drop_first` runs at one beam only in
+  `make test` (at four beams on the full build it passed once by hand, seed
+  1, 360 records and none missing). Each new multi-chip test runs with one
+  seed.
 - Covariance at a restart: a block's result pass can end up to
   `NumElem/2 + 11` clocks later than `t + NumElem/2 + 13` after a restart,
   as the specification now allows. The top-level tests reach 15 clocks of
