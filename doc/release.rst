@@ -31,11 +31,12 @@ Release checks
      - open
      - under the constraints of this revision (2,712 ps clock, 100 ps setup
        and 20 ps hold uncertainty, hold repaired at both corners) beam_out,
-       equalizer and engine_recip close. Every other unit closed, if at all, only under
-       the earlier constraints (2,713 ps, no uncertainty), and covariance,
-       the cascade, cascade_records and the engine runs engine_seq,
-       engine_update, engine_contrib, engine_hold and engine_commit_hold
-       have changed RTL since (README, known issues)
+       equalizer, engine_recip, the cascade's link path, engine_contrib,
+       engine_hold and engine_commit_hold close. Every other unit closed,
+       if at all, only under the earlier constraints (2,713 ps, no
+       uncertainty), and covariance, cascade_records, the snapshot former
+       and the engine runs engine_seq and engine_update have changed RTL
+       since (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
      - the last whole run, under the earlier constraints (2,713 ps, no
@@ -49,8 +50,8 @@ Release checks
      - open
      - both checks passed on a netlist of one element and one beam of
        ``5510632`` (``make gates``, doc/verification.rst). The engine,
-       cascade, registers, snapshot former and capture drain have changed
-       since, and the checks were not run again
+       cascade, covariance, registers, snapshot former and capture drain
+       have changed since, and the checks were not run again
    * - Every feature of the requirements built, no known data corruption or
        hang
      - open
@@ -461,14 +462,14 @@ limit of the specification, if there is one.
      - none
      - identical output digests in every listed test
      - ``make xinit``
-   * - Line coverage of the shipped RTL, top-level, engine and small
-       multi-chip testbenches
+   * - Line coverage of the shipped RTL, top-level, engine, record-path and
+       small multi-chip testbenches
      - at least 90%
-     - 99.6% (1,772 of 1,779)
+     - 99.8% (2,162 of 2,167)
      - ``make coverage``
    * - Branch coverage of the shipped RTL
      - at least 90%
-     - 98.4% (841 of 855), a lower bound
+     - 98.3% (1,114 of 1,133), a lower bound
      - ``make coverage``
    * - Test-plan cover points
      - every cover point of the test plan
@@ -477,18 +478,18 @@ limit of the specification, if there is one.
    * - Mutants (deliberate test bugs on copies)
      - 30 one-line faults, each killed or proved equivalent, at most two
        waived
-     - 34 rows: 32 killed, 2 waived (M026, M034), 0 survived
+     - 41 rows: 39 killed, 2 waived (M026, M034), 0 survived
      - ``make mutants-ci``
    * - Formal proofs
      - swap atomicity, queue ordering and progress, snapshot and commit
        hand-over, a bounded proof stating its depth
-     - 9 of 9 tasks (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3
-       cover), and the Verilator run of every SVA copy
+     - 11 of 11 tasks (4 unbounded, the record merge's by k-induction, 3
+       bounded at 14, 20 and 32 clocks, 4 cover), and the Verilator run of
+       every SVA copy
      - ``make formal``
    * - CI wall time, 8 cores
      - aims at half an hour
-     - 2,544 s, measured with two layouts and a full-size synthesis beside
-       it
+     - 2,180 s at ``6f722e9``, measured with two layouts beside it
      - ``bash .ci/run``
    * - CI wall time, pinned to 2 cores
      - none
@@ -511,8 +512,9 @@ limit of the specification, if there is one.
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - met under this revision's constraints by beam_out, equalizer and
-       engine_recip.
+     - met under this revision's constraints by beam_out, equalizer,
+       engine_recip, cascade, engine_contrib, engine_hold and
+       engine_commit_hold.
        The other runs met it, where they did, only under the earlier
        constraints (2,713 ps, no uncertainty), some with RTL that has
        changed since (the README's known issues say where each stands)

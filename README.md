@@ -172,12 +172,12 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Two full-size chips adapting through the real links, last chip's beam output | every beat bit-exact, every commit live on the same instant on both chips | 59,445 and 59,460 beats bit-exact, 43, 22, 15 and 11 commits on beams 0 to 3 (K = 1 to 4), each live on the same instant on both chips | `make test` (`dv/tb_cascade` `cas_adapt`, full) |
 | Record path of one chip against the specification and the model's record arithmetic | every test passes | 31 of 31 at 4 and at 2 beams | `make test` (`dv/records_tb`) |
 | Null depth of the cascade in the finite-precision study, W = 24, G = 4 | at least 50 dB | 74.6 dB at 2 chips, 81.5 dB at 4 chips | `make -C dv/model precision` |
-| Line coverage of the shipped RTL, top-level, engine, record-path and small multi-chip testbenches | at least 90% | 99.8% (2,147 of 2,152) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.5% (1,102 of 1,119) | `make coverage` |
+| Line coverage of the shipped RTL, top-level, engine, record-path and small multi-chip testbenches | at least 90% | 99.8% (2,162 of 2,167) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.3% (1,114 of 1,133) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows (4 of the cascade drawn later, of which M032 left with its line, then 4 of the record path and 4 of the engine's cascade mode): 39 killed, 2 waived (M026, M034), 0 survived, in 1,944 s with `JOBS=2` beside two layouts and other builds | `make mutants-ci` |
+| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows (4 of the cascade drawn later, of which M032 left with its line, then 4 of the record path and 4 of the engine's cascade mode): 39 killed, 2 waived (M026, M034), 0 survived, in 730 s in the 8-core CI run below | `make mutants-ci` |
 | Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, now unbounded by k-induction with 21 invariants of its harness, with its cover task; and the Verilator run of every SVA copy | `make formal` |
-| CI wall time, 8 cores | under 30 minutes | not measured whole at this revision. A clean clone of `1643e0e` (the RTL and checkers of this revision) with an empty HOME, beside two layouts and other builds (load up to 23 on 8 cores), passed lint in 76 s, elab in 531 s, test and coverage in 1,505 s and X-initialization in 184 s; its formal step was still in the record merge's bounded proof after 53 minutes when this revision was committed, and its mutants had not started. The last whole run, of `cf77ccf`, took 3,023 s, over the aim | `bash .ci/run` |
+| CI wall time, 8 cores | under 30 minutes | 2,180 s (36 minutes) from a clean clone of `6f722e9` with an empty HOME, two layouts running beside it (load up to 18): lint 67 s, elab 403 s, test and coverage 1,276 s, X-initialization 173 s, formal 1,005 s (beside the tests), mutants 730 s | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.61 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement; cascade and capture of `1e5dbe2`, the other units of `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
@@ -196,6 +196,8 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Layout of beam_out (4 beams, 1,740 cells) under this revision's constraints (2,712 ps, 100 ps setup and 20 ps hold uncertainty) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +828 ps, hold +36 ps, BC setup +911 ps, hold +25 ps, 20 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,943 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +551 ps, hold +61 ps, BC setup +1,359 ps, hold +20 ps, 109 minutes, 8.3 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_recip (side width 55 bits, 23,288 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +53 ps, BC setup +1,611 ps, hold +19 ps, 58 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of cascade (link path at 1 beam, 20,624 cells, 2 register-file macros) under this revision's constraints, revision `9bc0eef`, whose link-path RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +84 ps (the lag setting through the receive's same-clock sort to `aligned_now`, a port-to-port path of this run whose port delays take part of the period), hold +55 ps, BC setup +573 ps, hold +9 ps, 170 minutes, 7.2 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of engine_contrib (1 beam, 5,535 cells), engine_hold (1 beam, 2,496 cells) and engine_commit_hold (1 element, 1 beam, 1,101 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all three; WC setup/hold +818/+37, +814/+26 and +600/+31 ps; BC +909/+31, +905/+28 and +791/+38 ps; 26, 13 and 5 minutes, at most 2.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, before the drop queue of the cascade role was added | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB; run directory not kept | `make pnr` |
 | Layout of combiner (1 element, 1 beam, 1 tap, 20,210 cells), revision `1e5dbe2`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 129 minutes; run directory not kept | `make pnr` |
@@ -216,7 +218,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Layout of engine_recip (the reciprocal at the side width of 55 bits, 22,233 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,034 ps, hold +55 ps, BC setup +1,714 ps, hold +28 ps, 28 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_cstore (the constraint store at 1 element and 1 beam, 2,536 cells, one RAM macro), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,376 ps, hold +46 ps, BC setup +1,561 ps, hold +10 ps, 10 minutes, 2.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of cascade (1 beam, 21,225 cells, 2 register-file macros), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +534 ps, hold +54 ps, BC setup +819 ps, hold +2 ps, 61 minutes, 7.5 GB (third start, see known issues) | `make pnr` (syn/pnr_results.rst) |
-| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (341,884 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `5510632`; the engine, cascade, registers, snapshot former and capture drain have changed since, and the checks were not run again) | `make gates` (doc/verification.rst) |
+| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (341,884 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `5510632`; the engine, cascade, covariance, registers, snapshot former and capture drain have changed since, and the checks were not run again) | `make gates` (doc/verification.rst) |
 | Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `5510632`) | `make gates` (doc/verification.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
@@ -358,8 +360,9 @@ weakness found, with its reason.
   RTL of the readers, not proved. The k-induction proof that once backed M026
   was of the earlier row packer and was not rerun. The beam output unit has
   no row.
-- CI's length is not measured whole at this revision, and on two cores it
-  stays over the half-hour aim. The record merge's proof no longer sets it.
+- CI took 2,180 s on 8 cores at this revision beside two layouts, over the
+  half-hour aim, and on two cores it stays far over it. The record merge's
+  proof no longer sets it.
   `make formal` pinned to two cores (`taskset -c 6,7 make -j2 formal`) took
   307 s of wall time and 438 s of user CPU time at a load of 20 to 23 on 8
   cores, with the merge proved by k-induction in 46 s of process time. The
@@ -372,8 +375,9 @@ weakness found, with its reason.
   so on two cores `make test coverage` alone is far over half an hour. `make
   lint`, `make elab`, `make test`, `make coverage`, `make xinit` and `make
   mutants-ci` were not timed on two cores at this revision. The last whole
-  runs took 3,781 s on two cores (`adef413`, before the merge proof) and
-  3,023 s on 8 cores (`cf77ccf`).
+  run on two cores took 3,781 s (`adef413`, before the merge proof). The
+  snapshot former's proof grew from 34 s to about 500 s when its harness took
+  the cascade role and the drop queue.
 - On a clean clone the mutant copies take almost nothing from ccache. In a
   run of one row on an empty cache (`python3 scripts/mutants.py run --id
   M031 --jobs 1`, one core, load about 25, 753 s, with a trial change that
