@@ -258,23 +258,27 @@ weakness found, with its reason.
 
 - Layout under the constraints of this revision (`syn/pnr/ndb_pnr.sdc`:
   2,712 ps clock, 100 ps setup and 20 ps hold uncertainty, hold repaired at
-  both corners) has so far closed for beam_out, equalizer and engine_recip
-  (`syn/pnr_results.rst`). cascade_merge ran out of memory in detailed
-  routing on its first attempt (13.9 GB beside other runs), and engine_step
-  was stopped in global routing to free the machine. Every other layout figure in
-  Measured results is of the earlier constraints (2,713 ps, no
-  uncertainty), which were too easy, so those units are not signed off.
-  Of these, covariance, cascade, cascade_records, engine_seq, engine_update,
-  engine_contrib, engine_hold and engine_commit_hold have also changed RTL
-  since their runs (this revision's repairs), and engine_mac, engine_sums,
-  engine_step, engine_update_mul, engine_commit, engine_norm and
-  cascade_merge have no closed run at all. The cascade receive now sorts a
-  beat one clock after its arrival, a path that no layout or synthesis has
-  timed yet. At one element a covariance pass is one row, so the operand
-  copy and the rotating register always hold the same value and synthesis
-  merges them into a squaring, and the `NumElem=1` covariance run no longer
-  represents the lane's multiplier (two elements congested in routing
-  before).
+  both corners) has so far closed for beam_out, equalizer, engine_recip, the
+  cascade's link path, engine_contrib, engine_hold and engine_commit_hold
+  (`syn/pnr_results.rst`). The link path closes with +84 ps of setup slack
+  at WC, on a port-to-port path of its run through the receive's same-clock
+  sort. cascade_merge ran out of memory in detailed routing at its full depth
+  of 16 records (13.9 GB beside other runs), and its second attempt, at 8
+  records and 30% utilization, has not run yet. engine_step was stopped
+  twice to free the machine, in global routing and then in detailed routing
+  (4,812 violations after the first of its repair iterations, 135 minutes in
+  at a load of up to 25 on 8 cores), so it has no figure. Every other layout
+  figure in Measured results is of the earlier constraints (2,713 ps, no
+  uncertainty), which were too easy, so those units are not signed off. Of
+  these, covariance, cascade_records, the snapshot former, engine_seq and
+  engine_update have also changed RTL since their runs, and engine_mac,
+  engine_sums, engine_update_mul, engine_commit, engine_norm and
+  cascade_merge have no closed run at all. At one element a covariance pass
+  is one row, so the operand copy and the rotating register always hold the
+  same value and synthesis merges them into a squaring, and the `NumElem=1`
+  covariance run no longer represents the lane's multiplier (two elements
+  congested in routing before). The snapshot former's drop queue (24
+  entries) has not been laid out or synthesized yet.
 - Full-size `make synth` (`syn/results.rst`) was last run under the earlier
   constraints (2,713 ps, no uncertainty), with the netlists of most units
   from `6796e76` and the cascade and capture units from `1e5dbe2`. It has
