@@ -82,7 +82,6 @@ class ndb_tests_cov_kept extends ndb_tests_cov_switch;
 
   task automatic cov_restart_block();
     block_case_t cases[NumBlockCases];
-    logic [31:0] value;
     bit placed;
     cases = '{
         block_case(1, 9, CalLongCfg, ReadLag + 1),
@@ -93,17 +92,7 @@ class ndb_tests_cov_kept extends ndb_tests_cov_switch;
         block_case(1, 0, 0, ReadLag),
         block_case(5, 0, 0, ReadLag + 1)
     };
-    start_stream(80000);
-    env.apb.wr(AddrCovInterval, Interval);
-    env.apb.wr(AddrCovCfg, RawCfg);
-    cfg_waits = env.apb.last_waits;
-
-    // wait states of the holding WIN_COV read
-    clear_irq(IrqCovReady);
-    wait_cov_ready(int'(8 * Step));
-    env.apb.rd(WinCovBase, value);
-    read_waits = env.apb.last_waits;
-    release_cov();
+    start_raw_blocks(80000);
 
     foreach (cases[i]) begin
       placed = 0;

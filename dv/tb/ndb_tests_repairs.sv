@@ -26,10 +26,11 @@ class ndb_tests_cov_switch extends ndb_tests_cal;
   // block must still give its exact result to a read acting in F + 1, whatever
   // the new estimate does afterwards.
 
-  task automatic cov_source_switch();
+  // Raw blocks of one snapshot each, and the wait states of a COV_CFG write
+  // and of the holding WIN_COV read
+  task automatic start_raw_blocks(input int cycles);
     logic [31:0] value;
-    bit placed;
-    start_stream(60000);
+    start_stream(cycles);
     env.apb.wr(AddrCovInterval, Interval);
     env.apb.wr(AddrCovCfg, RawCfg);
     cfg_waits = env.apb.last_waits;
@@ -40,6 +41,11 @@ class ndb_tests_cov_switch extends ndb_tests_cal;
     env.apb.rd(WinCovBase, value);
     read_waits = env.apb.last_waits;
     release_cov();
+  endtask
+
+  task automatic cov_source_switch();
+    bit placed;
+    start_raw_blocks(60000);
 
     for (int i = 0; i < NumDelays; i++) begin
       placed = 0;
