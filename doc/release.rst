@@ -32,10 +32,10 @@ Release checks
      - under the constraints of this revision (2,712 ps clock, 100 ps setup
        and 20 ps hold uncertainty, hold repaired at both corners) beam_out,
        equalizer, engine_recip, the cascade's link path, cascade_records,
-       engine_contrib, engine_hold and engine_commit_hold close. Every other unit closed,
+       engine_seq, engine_contrib, engine_hold and engine_commit_hold close. Every other unit closed,
        if at all, only under the earlier constraints (2,713 ps, no
        uncertainty), and covariance, the snapshot former and the engine
-       runs engine_seq and engine_update have changed RTL
+       run engine_update have changed RTL
        since (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
@@ -513,8 +513,8 @@ limit of the specification, if there is one.
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
      - met under this revision's constraints by beam_out, equalizer,
-       engine_recip, cascade, cascade_records, engine_contrib, engine_hold
-       and engine_commit_hold.
+       engine_recip, cascade, cascade_records, engine_seq, engine_contrib,
+       engine_hold and engine_commit_hold.
        The other runs met it, where they did, only under the earlier
        constraints (2,713 ps, no uncertainty), some with RTL that has
        changed since (the README's known issues say where each stands)

@@ -198,6 +198,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Layout of engine_recip (side width 55 bits, 23,288 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +53 ps, BC setup +1,611 ps, hold +19 ps, 58 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of cascade (link path at 1 beam, 20,624 cells, 2 register-file macros) under this revision's constraints, revision `9bc0eef`, whose link-path RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +84 ps (the lag setting through the receive's same-clock sort to `aligned_now`, a port-to-port path of this run whose port delays take part of the period), hold +55 ps, BC setup +573 ps, hold +9 ps, 170 minutes, 7.2 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of cascade_records (the record path's receive, transmit and return at 1 beam, 8,084 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +323 ps, hold +31 ps, BC setup +684 ps, hold +23 ps, 27 minutes, 3.8 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of engine_seq (the pass sequencer at 1 element and 1 beam, 5,253 cells, 10% utilization for its port bits) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +581 ps, hold +34 ps, BC setup +802 ps, hold +22 ps, 15 minutes, 4.3 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_contrib (1 beam, 5,535 cells), engine_hold (1 beam, 2,496 cells) and engine_commit_hold (1 element, 1 beam, 1,101 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all three; WC setup/hold +818/+37, +814/+26 and +600/+31 ps; BC +909/+31, +905/+28 and +791/+38 ps; 26, 13 and 5 minutes, at most 2.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, before the drop queue of the cascade role was added | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
 | Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB; run directory not kept | `make pnr` |
@@ -260,8 +261,8 @@ weakness found, with its reason.
 - Layout under the constraints of this revision (`syn/pnr/ndb_pnr.sdc`:
   2,712 ps clock, 100 ps setup and 20 ps hold uncertainty, hold repaired at
   both corners) has so far closed for beam_out, equalizer, engine_recip, the
-  cascade's link path, cascade_records, engine_contrib, engine_hold and
-  engine_commit_hold (`syn/pnr_results.rst`). The link path closes with +84 ps of setup slack
+  cascade's link path, cascade_records, engine_seq, engine_contrib,
+  engine_hold and engine_commit_hold (`syn/pnr_results.rst`). The link path closes with +84 ps of setup slack
   at WC, on a port-to-port path of its run through the receive's same-clock
   sort. cascade_merge ran out of memory in detailed routing at its full depth
   of 16 records (13.9 GB beside other runs), and its second attempt, at 8
@@ -271,8 +272,8 @@ weakness found, with its reason.
   at a load of up to 25 on 8 cores), so it has no figure. Every other layout
   figure in Measured results is of the earlier constraints (2,713 ps, no
   uncertainty), which were too easy, so those units are not signed off. Of
-  these, covariance, the snapshot former, engine_seq and engine_update have
-  also changed RTL since their runs, and engine_mac,
+  these, covariance, the snapshot former and engine_update have also changed
+  RTL since their runs, and engine_mac,
   engine_sums, engine_update_mul, engine_commit, engine_norm and
   cascade_merge have no closed run at all. At one element a covariance pass
   is one row, so the operand copy and the rotating register always hold the
