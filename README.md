@@ -273,9 +273,10 @@ weakness found, with its reason.
   figure in Measured results is of the earlier constraints (2,713 ps, no
   uncertainty), which were too easy, so those units are not signed off. Of
   these, covariance, the snapshot former and engine_update have also changed
-  RTL since their runs, and engine_mac,
-  engine_sums, engine_update_mul, engine_commit, engine_norm and
-  cascade_merge have no closed run at all. At one element a covariance pass
+  RTL since their runs, engine_mac and
+  engine_update_mul closed only before their cascade changes, and
+  engine_sums, engine_commit, engine_norm and cascade_merge have no closed
+  run at all. At one element a covariance pass
   is one row, so the operand copy and the rotating register always hold the
   same value and synthesis merges them into a squaring, and the `NumElem=1`
   covariance run no longer represents the lane's multiplier (two elements
