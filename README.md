@@ -268,7 +268,7 @@ weakness found, with its reason.
   of 16 records (13.9 GB beside other runs), and its second attempt, at 8
   records and 30% utilization, has not run yet. engine_step was stopped
   twice to free the machine, in global routing and then in detailed routing
-  (4,812 violations after the first of its repair iterations, 135 minutes in
+  (4,812 violations after its first detailed-routing pass, 135 minutes in
   at a load of up to 25 on 8 cores), so it has no figure. Every other layout
   figure in Measured results is of the earlier constraints (2,713 ps, no
   uncertainty), which were too easy, so those units are not signed off. Of
