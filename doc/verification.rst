@@ -2043,7 +2043,7 @@ Results
 ~~~~~~~
 
 The tests were run at full size with the seeds of ``dv/tb/tests.txt``, on
-the RTL of ``/work/main`` at ``9bc0eef`` (before the restart repairs of the
+the RTL of revision ``9bc0eef`` (before the restart repairs of the
 covariance unit).
 
 .. list-table::
