@@ -165,18 +165,15 @@ class ndb_tests_soft extends ndb_tests_cal;
     return 0;
   endfunction
 
-  task automatic reset_soft_short();
+  // Stream, random coefficients, weights and shifts, alignment and bank
+  // swaps, then the port and interrupt monitors of a soft-reset sweep
+  task automatic start_sweep(input int cycles);
     longint pulse;
     longint index;
-    int modes[NumCases];
-    int sources[NumCases];
-    int phases[NumCases];
-    bit holds[NumCases];
-    longint u_end;
 
     env.drv.period = FramePeriod;
     for (int l = 0; l < env.num_elem; l++) env.drv.skew[l] = env.rng.range(0, ReleaseDelay);
-    start(30000 + NumAll * 3000);
+    start(cycles);
     ndb_dpi_stim_amplitude(2048);
     env.load_random_coefs(env.all_lanes());
     env.load_random_weights(env.all_beams());
@@ -200,6 +197,16 @@ class ndb_tests_soft extends ndb_tests_cal;
       port_monitor();
       irq_monitor();
     join_none
+  endtask
+
+  task automatic reset_soft_short();
+    int modes[NumCases];
+    int sources[NumCases];
+    int phases[NumCases];
+    bit holds[NumCases];
+    longint u_end;
+
+    start_sweep(30000 + NumAll * 3000);
     env.apb.expect_read(AddrCtrl, ResetCtrl, "CTRL before the sweep");
     env.apb.wr(AddrCtrl, ResetCtrl);
     ctrl_waits = env.apb.last_waits;
@@ -268,38 +275,11 @@ class ndb_tests_soft extends ndb_tests_cal;
                                               1, 6, 7, 12, 20, 27, 28, 31};
     localparam int NumLeads = 6;
     localparam int Leads[NumLeads] = '{3, 10, 21, 22, 28, 40};
-    longint pulse;
-    longint index;
     longint u_end;
     int source;
     int count;
 
-    env.drv.period = FramePeriod;
-    for (int l = 0; l < env.num_elem; l++) env.drv.skew[l] = env.rng.range(0, ReleaseDelay);
-    start(40000 + (NumBlock + 2 * NumLeads) * 3500);
-    ndb_dpi_stim_amplitude(2048);
-    env.load_random_coefs(env.all_lanes());
-    env.load_random_weights(env.all_beams());
-    for (int b = 0; b < env.num_beam; b++) begin
-      shifts[b] = env.rng.range(16, 18);
-      env.set_shift(b, shifts[b]);
-    end
-    env.set_release_delay(ReleaseDelay);
-    env.apb.wr(AddrCovInterval, Interval);
-    env.align(pulse);
-    env.wait_aligned(pulse);
-    env.swap_eq(index);
-    env.swap_banks(env.all_beams(), index);
-    env.clocks(200);
-
-    watch_from = -1;
-    watch_to = 0;
-    stale_beats = 0;
-    irq_from = -1;
-    fork
-      port_monitor();
-      irq_monitor();
-    join_none
+    start_sweep(40000 + (NumBlock + 2 * NumLeads) * 3500);
     env.apb.wr(AddrCtrl, ResetCtrl);
     ctrl_waits = env.apb.last_waits;
     env.apb.wr(AddrCmd, 0);
