@@ -1623,8 +1623,8 @@ is given by word 0:
      - 1
      - any
      - any
-     - A disagreement found at a merge, or a pass of a beam marked by a
-       reset (see Reset of one chip)
+     - A disagreement found at a merge, or a snapshot of a beam marked by
+       a reset (see Reset of one chip)
 
 ``FAULT`` decides first, so a record with ``FAULT`` set is a trip request
 whatever its other bits. A pass, frozen or trip-request record carries the
@@ -1865,8 +1865,9 @@ disagree on ``FROZEN``, and the beam trips again.
 adaptation clears on that chip the held passes and update records, both
 record FIFOs, the key of the last pop and the sequence state, and clears
 ``wa_c`` and ``APPLIED`` of every beam. It also marks every beam. A marked beam
-sends a trip request instead of each of its records (pass, frozen or
-dropped), until a trip applied to the beam clears the mark. The reset chip
+runs no pass. It sends a trip request instead of each of its records (pass,
+frozen or dropped), until a trip applied to the beam clears the mark. The
+``TRIP`` that answers it discards no held pass and counts no update. The reset chip
 therefore trips its beams on every chip, even when the others' ``APPLIED``
 happens to be a multiple of 256, and even when its trip request reaches a
 merge long before its partner, because a trip request that times out stays
