@@ -37,6 +37,9 @@ wrapper (syn/pnr/ndb_pnr_wrap.sv) around the unit. It instantiates the
 unit's interfaces with the reduced parameters, as ndb_top does, and
 brings their signals out as plain ports, so the die edge holds only the
 port bits of the reduced unit. The wrapper adds no logic.
+
+A unit with no run directory in the build keeps its rows from the previous
+version of this file, with the revision of that run.
 """
 
 RESULTS_NOTES = """\
@@ -154,8 +157,37 @@ def unit_figures(directory, unit):
     return figures
 
 
+def earlier_rows(report):
+    """Sizes rows, results rows and unfinished reasons of the previous report, by unit"""
+    sizes, results, reasons = {}, {}, {}
+    if not os.path.isfile(report):
+        return sizes, results, reasons
+    rows, tables = None, []
+    for line in read(report).splitlines():
+        if line.startswith(".. list-table::"):
+            rows = []
+            tables.append(rows)
+        elif line.startswith("   * - ") and rows is not None:
+            rows.append([line[7:]])
+        elif line.startswith("     - ") and rows:
+            rows[-1].append(line[7:])
+        elif line.startswith("     -") and rows:
+            rows[-1].append("")
+        elif line.startswith("* ") and ": " in line:
+            unit, reason = line[2:].split(": ", 1)
+            reasons[unit] = reason.rstrip(".")
+    for rows in tables:
+        if rows and rows[0][0] == "Unit" and len(rows[0]) == 5:
+            sizes.update((row[0], row) for row in rows[1:])
+        elif rows and rows[0][0] == "Unit" and len(rows[0]) == 13:
+            results.update((row[0], row) for row in rows[1:])
+    return sizes, results, reasons
+
+
 def main():
     build, report = sys.argv[1:]
+    kept_sizes, kept_results, kept_reasons = earlier_rows(report)
+    kept = []
     current = constraints(PNR_DIR)
     need(current["period"], f"no clock period in {PNR_DIR}/ndb_pnr.sdc")
 
@@ -168,6 +200,13 @@ def main():
         need(len(fields) == 3, f"{UNIT_LIST} line not understood: {line!r}")
         unit, directory = fields[0], os.path.join(build, fields[0])
         if not os.path.isdir(directory):
+            if unit in kept_sizes and kept_sizes[unit][3] != "not run":
+                sizes.append(kept_sizes[unit])
+                if unit in kept_results:
+                    kept.append(kept_results[unit])
+                else:
+                    unfinished.append((unit, kept_reasons.get(unit, "not known")))
+                continue
             sizes.append([unit, f"``ndb_pnr_{unit}``", fields[1].replace(",", ", "), "not run", ""])
             unfinished.append((unit, "not run"))
             continue
@@ -198,7 +237,7 @@ def main():
              f"{100 * figures['utilization']:.0f}"]
             + [f"{min(path[0] for path in figures['paths'][key]):.0f}" for key in CHECKS]
             + [str(figures["drc"]), str(figures["unrouted"]), f"{figures['minutes']:.0f}",
-               figures["memory"]] for unit, figures in finished]
+               figures["memory"]] for unit, figures in finished] + kept
     out += table(["Unit", "Cells", "Area (µm²)", "RAM macros", "Utilization (%)",
                   "WC setup (ps)", "WC hold (ps)", "BC setup (ps)", "BC hold (ps)", "DRC",
                   "Unrouted nets", "Wall time (min)", "Peak memory (GB)"],
