@@ -6,6 +6,8 @@ class ndb_lane_driver;
   int period;
   longint origin;
   bit enable;
+  // a frame pulse at every frame start, besides the scheduled ones
+  bit pulse_every_frame;
   longint pulses[$];
   bit marker_override[longint];
 
@@ -15,6 +17,7 @@ class ndb_lane_driver;
     period = 1024;
     origin = 0;
     enable = 0;
+    pulse_every_frame = 0;
     foreach (skew[l]) skew[l] = 0;
   endfunction
 
@@ -86,7 +89,8 @@ class ndb_lane_driver;
       markers[l] = enable && marker(l, u);
     end
     while (pulses.size() > 0 && pulses[0] < cycle) void'(pulses.pop_front());
-    vif.frame_pulse = pulses.size() > 0 && pulses[0] == cycle;
+    vif.frame_pulse = (pulses.size() > 0 && pulses[0] == cycle) ||
+                      (enable && pulse_every_frame && frame_start(cycle));
     vif.lane_data   = data;
     vif.lane_valid  = valid;
     vif.lane_marker = markers;
