@@ -2403,6 +2403,37 @@ reading.
        the full build (four beams, ``L = 63``), where the records of a
        snapshot must also come in beam order and every beam of a snapshot
        must agree on taken or dropped
+   * - ``cas_rst_phase``
+     - Four small chips adapt as in ``cas_adapt_reset``, with the snapshots
+       64 clocks after each frame start, so that every update is applied
+       before the next frame start. ``rst_n`` of chip 0, chip 1 and chip 3 is
+       asserted in turn 1 ps before the rising edge that ends each of the 32
+       clocks from the one in which a frame-marked lane word is taken, and
+       in the first 16 of them also at 1/4, 1/2 (4 ps before the falling
+       edge) or 3/4 of the period. Chips 1 and 3 are swept again over the 16
+       clocks from a marked beat on their ``cas_in``. Six more cases per chip
+       assert ``rst_n`` with records in flight: after word 3 of a
+       contribution record (on ``cas_out_rec`` of chip 0, ``cas_in_rec`` of
+       the others), after word 2 of an update record on ``ret_in`` (word 1
+       on ``ret_out`` of the last chip), one or two clocks after the last
+       word of a contribution record reaches a merge, and on chip 0 two or
+       three clocks before its own record leaves. Each case asserts ``rst_n``
+       1/4 of a period or 1 ps before an edge, 194 cases in all. The chip
+       then rejoins as in ``cas_adapt_reset``. Every beam must trip on every
+       chip, with a new guard commit on each chip but the reset one,
+       ``CAS_FAULT_CNT`` one per beam on the last chip and
+       ``CAS_DISAGREE_CNT`` zero everywhere. Each chip after the reset one
+       must flag one run of incomplete beats ending at the rejoin, with
+       ``CAS_MISSING_CNT`` and ``CAS_INCOMPLETE_CNT`` equal to it, and the
+       next chip must count one index error and one alignment. The next chip
+       must count a merge time-out, and each chip before the reset one a hold
+       time-out, for every snapshot that fell while it was away. Every beat
+       of every chip is checked against the chain model throughout. After a
+       common thaw and one snapshot the ``AD_*`` counters must match the
+       model and the record counters stay zero. The engine counters of chip
+       and model are cleared before each case, so a case that fails does not
+       fail the ones after it. ``+RST_FIRST`` and ``+RST_LAST`` run part of the
+       list, and each case is logged with its number
    * - ``cas_protocol_window``
      - A protocol checker whose inputs only the test drives: ``tvalid``,
        ``pready``, ``awvalid`` or ``rready`` high in clock 1, 2 or 3 after
@@ -2688,6 +2719,33 @@ dropped snapshot.
 ``cas_adapt_reset``, ``cas_link_errors`` and ``cas_soft_reset_inputs`` of
 the small build passed with the changed link model and adaptation glue.
 
+Results of the reset phase test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The chain model cannot follow a reset inside a snapshot, so
+``cas_rst_phase`` tells it what became of the snapshot before the reset. At
+the frame phases every update has been applied. A reset during a
+contribution record or a merge leaves the snapshot void on every chip, since
+the reset chip's record never reaches the next merge whole. A reset of
+chip 0 or 1 after word 2 of an update record on its ``ret_in`` takes no more
+words, so that chip and those before it miss the update and the chips after
+it apply it. For the last chip the test looks for a whole update record at
+chip 2, because the specification lets its link outputs run for two more
+edges. In the runs below none arrived whole.
+
+``cas_rst_phase`` was run with seed 1 on the small build of main
+(``362eeba``), hop latencies 7, 5 and 6. Its default run stops at case 32:
+chip 0 with ``rst_n`` 1 ps before the rising edge that ends clock 16 after
+the marked lane word, where ``a_early_frame`` of ``ndb_cascade_rx_chk``
+fired at the second rising edge after the assertion. Run on with
+``+verilator+error+limit+1000``, the same assertion fired in cases 86
+(chip 1) and 156 (chip 3), the same clock and offset, and in no other case.
+All 194 cases met every testbench check, cases 32, 86 and 156 included, and
+the in-flight update records were real updates with ``COMMIT`` set, so the
+model's split between the chips that applied them and those that did not
+was tested. The whole list took 5 minutes 17 seconds. The test is listed in
+``known_fail.txt`` for this failure.
+
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2716,6 +2774,14 @@ Open points of these tests
   requests with frozen records, which trip the beam in the same way. The merge and hold time-outs then depend on where
   the reset chip's first snapshot falls against its rejoin, which the
   model does not follow.
+* ``cas_rst_phase`` counts its clocks from the marked lane word and from
+  the marked beat on ``cas_in``. Where the beat is inside the combiner is
+  not visible at the ports, so the sweep runs over 32 clocks, beyond the
+  20 clocks from lane to beam output of chip 0. For the merge and hold
+  time-outs it checks a lower bound only (one per beam and snapshot that
+  fell while the chip was away), for the reason given for
+  ``cas_adapt_reset``, and it does not check the reset chip's own record
+  counters after the rejoin. It runs on the small build with seed 1 only.
 * ``cas_adapt_regs`` clears by write only the counters that it makes count
   (``CAS_FAULT_CNT``, ``CAS_MERGE_TIMEOUT_CNT``, ``CAS_REC_DROP_CNT``), and
   ``CAS_STALE_CNT``, ``CAS_DISAGREE_CNT``, ``CAS_LATE_UPDATE_CNT`` and

@@ -14,8 +14,8 @@
 #define CHIPS NDB_CASCADE_ADAPT_MAX_CHIPS
 #define BEAMS NDB_ENGINE_MAX_BEAMS
 #define ENTRIES 64
-#define MAX_EVENTS 256
-#define MAX_RANGES 16
+#define MAX_EVENTS 2048
+#define MAX_RANGES 512
 #define OP_BANK_SWAP 1u
 #define ERROR_RING 64
 #define UNITY_GAIN 8
@@ -90,6 +90,9 @@ static int num_voids;
 static range_t trips[MAX_RANGES];
 static int trip_chip[MAX_RANGES];
 static int num_trips;
+static int64_t late_at[MAX_RANGES];
+static unsigned late_chips[MAX_RANGES];
+static int num_lates;
 static int64_t void_count;
 static int64_t trip_snaps;
 
@@ -199,7 +202,7 @@ int ndb_casad_init(int chips, int elems, int beams) {
   snap_stop = INT64_MAX;
   snapshots = 0;
   num_events = next_event = 0;
-  num_voids = num_trips = 0;
+  num_voids = num_trips = num_lates = 0;
   void_count = trip_snaps = 0;
   longest_lead = -1;
   shortest_lead = -1;
@@ -337,7 +340,10 @@ void ndb_casad_event(long long first, int chips, int beam, int run, int clear, i
 
 /* Snapshots in [from, to) are voids on every chip, as while one chip is in reset */
 void ndb_casad_void(long long from, long long to) {
-  if (num_voids == MAX_RANGES) return;
+  if (num_voids == MAX_RANGES) {
+    report("adaptation model: too many void ranges");
+    return;
+  }
   voids[num_voids].from = from;
   voids[num_voids].to = to;
   num_voids++;
@@ -354,11 +360,27 @@ void ndb_casad_void_end(long long to) {
 
 /* The first snapshot in [from, to) trips every adapting beam, on a request of the chip */
 void ndb_casad_trip(long long from, long long to, int chip) {
-  if (num_trips == MAX_RANGES) return;
+  if (num_trips == MAX_RANGES) {
+    report("adaptation model: too many trip ranges");
+    return;
+  }
   trips[num_trips].from = from;
   trips[num_trips].to = to;
   trip_chip[num_trips] = chip;
   num_trips++;
+}
+
+/* The update of the snapshot at an instant misses the chips of a mask, as when one of them is reset */
+void ndb_casad_late(long long first, int chips) {
+  if (num_lates == MAX_RANGES) {
+    report("adaptation model: too many missed updates");
+    return;
+  }
+  if (snap_next > first)
+    report("adaptation model: missed update of instant %lld planned after its snapshot", first);
+  late_at[num_lates] = first;
+  late_chips[num_lates] = (unsigned)chips;
+  num_lates++;
 }
 
 static int in_void(int64_t index) {
@@ -432,6 +454,10 @@ static void one_snapshot(int64_t first, unsigned dropped) {
     re_ptr[c] = x_re[c];
     im_ptr[c] = x_im[c];
   }
+
+  for (int i = 0; i < num_lates; i++)
+    if (late_at[i] == first)
+      for (int b = 0; b < num_beam; b++) faults.late[b] |= late_chips[i];
 
   /*
    * The reset chip's marked beams send trip requests without a pass, so the

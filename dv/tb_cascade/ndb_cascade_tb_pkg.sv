@@ -157,6 +157,10 @@ package ndb_cascade_tb_pkg;
     longint to,
     int chip
   );
+  import "DPI-C" function void ndb_casad_late(
+    longint first,
+    int chips
+  );
   import "DPI-C" function void ndb_casad_run(longint first);
   import "DPI-C" function void ndb_casad_snapshot(
     longint first,
@@ -240,5 +244,6 @@ package ndb_cascade_tb_pkg;
   `include "ndb_cascade_tests_adapt.sv"
   `include "ndb_cascade_tests.sv"
   `include "ndb_cascade_tests_hops.sv"
+  `include "ndb_cascade_tests_reset.sv"
 
 endpackage
