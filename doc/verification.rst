@@ -2743,8 +2743,18 @@ fired at the second rising edge after the assertion. Run on with
 All 194 cases met every testbench check, cases 32, 86 and 156 included, and
 the in-flight update records were real updates with ``COMMIT`` set, so the
 model's split between the chips that applied them and those that did not
-was tested. The whole list took 5 minutes 17 seconds. The test is listed in
-``known_fail.txt`` for this failure.
+was tested. A first version of the test took the snapshot before a reset
+at a marked beat on ``cas_in`` as void, and chips 0, 2 and 3 then counted
+one ``AD_UPDATE_CNT`` more than the model in each of those cases, which
+shows that the split is checked. The whole list took 5 minutes 17
+seconds. The test is listed in ``known_fail.txt`` for this failure.
+
+With the cascade checkers of commits ``21d2cc5`` and ``29e4d4f`` merged onto
+the same revision (``a_early_frame`` and ``a_first_follows`` held off while
+the block reset is asserted), ``make -C dv/tb_cascade test
+TESTS=cas_rst_phase.small`` passed: all 194 cases, no failed assertion and no
+error, in 5 minutes 32 seconds. Once those checkers are on main, the entry in
+``known_fail.txt`` goes.
 
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
