@@ -130,8 +130,9 @@ class ndb_cas_reset_tests extends ndb_cas_hop_tests;
   // The first, a middle and the last chip. Each clock after the marked beat
   // gets the assertion 1 ps before the next rising edge, and the first 16
   // also one of three points within the period. The sweep runs on past 16
-  // clocks until the beat has left the chip, and a middle or last chip is
-  // swept again from the marked beat of its partial-sum link.
+  // clocks, beyond the 20 clocks from lane word to beam output of a first
+  // chip, and a middle or last chip is swept again from the marked beat of
+  // its partial-sum link.
   function void build_cases();
     int chips[$];
     int points[3];
