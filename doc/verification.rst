@@ -2403,6 +2403,34 @@ reading.
        the full build (four beams, ``L = 63``), where the records of a
        snapshot must also come in beam order and every beam of a snapshot
        must agree on taken or dropped
+   * - ``cas_page_lock_queued``
+     - Chip 0 in the first role with the chips after it played as in
+       ``cas_snap_drop_first``, but with ``A`` 400 clocks after each decision
+       (a last chip with ``CAS_APPLY_LEAD`` 400), ``CAS_TIMEOUT.HOLD`` 700 and
+       ``MERGE`` 112. Pages 0 and 1 of beam 0 are written while it is frozen
+       after ``rst_n``, and the beam is thawed with clear-wa on page 0.
+       Snapshots come every 64 clocks, so the passes wait for their updates
+       and the snapshots behind them are dropped and wait in the snapshot
+       former. In each of five cases an ``IMM_EVENT`` E1 with ``PAGE = 1``
+       goes with one dropped snapshot and an ``IMM_EVENT`` E2 with
+       ``PAGE = 0`` with a later one, and ``c1`` and ``c2`` are the clocks in
+       which their samples are at the ingest output. ``PAGE_CMD`` writes to
+       one word of page 1 follow: the unchanged word planned at ``c1 + 10``,
+       ``c1 + 11`` or ``c1 + 12``, a marked word (entry 0 complemented) after
+       it, one planned at ``c2 + 11``, 14, 45, 200 or 400, and then one 120
+       clocks after each read-back. A write waits for the engine's page reads,
+       so the clock in which it completes is logged and decides the rule. Each
+       is read back with ``READ = 1`` and undone when taken. Page 1 is locked
+       from ``c1 + 8`` until E2 is applied, which is no earlier than the clock
+       of the latest ``A`` sent for a pass of a snapshot before E2 and no
+       later than the first pass record of a snapshot after it. A write
+       completing from ``c1 + 11`` with ``W − 3`` up to that ``A`` must get
+       PSLVERR and leave the word. One completing by ``c1 + 10``, or with
+       ``W − 3`` at or after that pass record, must be taken and read back
+       written. Writes between the two bounds must only agree with their
+       read-back. Both snapshots must have been dropped, beam 0 must run on
+       page 0 after each case, and the record counters, ``SNAP_DROP_CNT``,
+       ``AD_*`` counters and the active bank must match the model
    * - ``cas_protocol_window``
      - A protocol checker whose inputs only the test drives: ``tvalid``,
        ``pready``, ``awvalid`` or ``rready`` high in clock 1, 2 or 3 after
@@ -2688,6 +2716,25 @@ dropped snapshot.
 ``cas_adapt_reset``, ``cas_link_errors`` and ``cas_soft_reset_inputs`` of
 the small build passed with the changed link model and adaptation glue.
 
+Results of the page lock test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cas_page_lock_queued`` was run on the small build with seeds 1 to 6 and on
+the full build with seed 1. On the RTL of commit ``362eeba`` it fails on the
+small build with 16 to 19 errors. With seed 1, in every case the write
+planned after E2 was taken and read back written while page 1 was still
+locked, for example at ``c2 + 45`` in case 0 (clock 4203, page 1 locked
+through at least clock 5058), and in cases 0, 1 and 4 the next write too.
+The first marked write after E1 was refused in every case. On the full build
+it fails with 9 errors, because the write planned after E2 was taken in
+cases 0, 1 and 4 (in case 0 at ``c2 + 104``, clock 136391, with page 1
+locked through at least clock 136840). With the page locks that see every
+pending event (commit ``bc4113f``) it passes for all six seeds on the small
+build and for seed 1 on the full build. With seed 1 on the small build the
+unchanged word at ``c1 + 10`` was taken, and those at ``c1 + 11`` and
+``c1 + 12`` were refused. In case 2 the unchanged word completed only at
+``c1 + 21``, behind the engine's page reads, and was refused.
+
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2750,6 +2797,13 @@ Open points of these tests
   are expected to drop the same snapshots, but no test has shown it. The
   model's ``disagreement_trip`` and ``void_updates`` cover them in the
   model alone.
+
+* ``cas_page_lock_queued`` does not know the clock in which the engine
+  applies E1 or E2, because the specification gives only the order. It
+  checks the writes that fall before the latest apply clock of an earlier
+  pass and after the first pass behind E2, and for those in between only
+  that PSLVERR and the read-back agree. Only beam 0 and page 1 are
+  exercised, and a marked word differs from the page in entry 0 only.
 
 Model of the distributed adaptation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -240,5 +240,6 @@ package ndb_cascade_tb_pkg;
   `include "ndb_cascade_tests_adapt.sv"
   `include "ndb_cascade_tests.sv"
   `include "ndb_cascade_tests_hops.sv"
+  `include "ndb_cascade_tests_pages.sv"
 
 endpackage

@@ -93,18 +93,19 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     end
   endtask
 
-  task automatic write_pages(int c, bit mirror);
+  task automatic write_pages(int c, bit mirror, int page = 0);
     for (int b = 0; b < env.num_beam; b++) begin
       for (int word = 0; word <= num_aux; word++) begin
         bit err;
         for (int k = 0; k < 4 * env.num_elem; k++)
           env.chips[c].apb.wr(WinStagingBase + 18'(4 * k), 32'(ndb_casad_page_word(c, word, k)));
-        env.chips[c].apb.write(AddrPageCmd, 32'(word | (b << 12)), err, 4'hF, PageCmdWaitLimit);
+        env.chips[c].apb.write(AddrPageCmd, 32'(word | (page << 8) | (b << 12)), err, 4'hF, PageCmdWaitLimit);
         if (err)
-          ndb_log::error($sformatf("chip %0d: PAGE_CMD write of beam %0d word %0d got PSLVERR", c, b, word));
-        else if (mirror && ndb_casad_model_page(c, b, 0, word) != 0)
-          ndb_log::error($sformatf("chip %0d: model refused the page write of beam %0d word %0d", c, b,
-                                   word));
+          ndb_log::error($sformatf("chip %0d: PAGE_CMD write of beam %0d page %0d word %0d got PSLVERR", c, b,
+                                   page, word));
+        else if (mirror && ndb_casad_model_page(c, b, page, word) != 0)
+          ndb_log::error($sformatf("chip %0d: model refused the page write of beam %0d page %0d word %0d", c,
+                                   b, page, word));
       end
     end
   endtask

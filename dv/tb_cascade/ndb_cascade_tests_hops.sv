@@ -533,6 +533,13 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
   longint drop_ret_free;
   bit drop_current;
   longint drop_must[$];
+  int drop_lead = DropLead;
+
+  // Per snapshot index: dropped or not, and for passes the latest apply
+  // index sent and the clock in which the first pass record arrived
+  bit drop_kind[longint];
+  longint drop_pass_apply[longint];
+  longint drop_pass_at[longint];
 
   // Takes every whole record that chip 0 has sent so far
   task automatic drop_collect(string phase);
@@ -613,7 +620,7 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
 
       // the update record, in the order of the decisions
       decision = last_at + 2;
-      apply = env.chips[0].index_of(decision) + 2 * DropLead;
+      apply = env.chips[0].index_of(decision) + 2 * drop_lead;
       send_at = decision + longint'(env.rng.range(ReturnLow, ReturnHigh));
       if (send_at < drop_ret_free) send_at = drop_ret_free;
       if (send_at <= env.cycle) ndb_log::error($sformatf("%s: update record planned in the past", phase));
@@ -621,6 +628,12 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
         put_ret(0, send_at + i, {3'(drop_ret_seq + i), 29'(ndb_casad_update_word(drop_beam, int'(apply[27:0]), i))});
       drop_ret_seq += 5;
       drop_ret_free = send_at + 5;
+      drop_kind[drop_snap_index] = dropped;
+      if (!dropped) begin
+        if (!drop_pass_apply.exists(drop_snap_index) || apply > drop_pass_apply[drop_snap_index])
+          drop_pass_apply[drop_snap_index] = apply;
+        if (!drop_pass_at.exists(drop_snap_index)) drop_pass_at[drop_snap_index] = link.rec_seen_at[drop_read-8];
+      end
 
       drop_beam++;
       if (drop_beam == env.num_beam) begin
@@ -657,28 +670,20 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
                                                                     env.links[1].rec_seen.size() - drop_read));
   endtask
 
-  task automatic snap_drop_first();
-    localparam int ShortInterval = 64;
-    localparam int LongInterval = 110;
-    localparam int Snapshots = 40;
+  // Chip 0 in the first role, every other chip standalone, with the
+  // given HOLD and pages 0 to pages - 1 of every beam written while frozen.
+  // Every beam is then thawed with clear-wa on page 0.
+  task automatic drop_start(int hold, int pages, output longint thaw_u);
     int delay[MaxChips];
-    int dropped_before;
-    longint thaw_u;
-    longint first_u;
-    longint realign_at;
-    longint frame;
-    logic [31:0] status;
-    env.max_cycles = 200000;
     look_deg = real'(env.rng.range(-300, 300)) / 10.0;
     num_aux = 4 * env.num_elem - 1;
     if (ndb_casad_init(2, env.num_elem, env.num_beam) != 0) ndb_log::error("adaptation model not built");
     if (ndb_casad_page(look_deg, num_aux) != num_aux) ndb_log::error("pages not built");
 
-    // chip 0 in the first role, every other chip standalone
     foreach (delay[c]) delay[c] = 0;
     hops(-1);
     env.links[1].latency = env.hop_latency[1];
-    env.cas_timeout[0] = {16'(DropHold), 16'(SpecMergeTimeout)};
+    env.cas_timeout[0] = {16'(hold), 16'(SpecMergeTimeout)};
     env.power_on(delay);
     env.configure(0, 0);
     env.release_all(1, 0);
@@ -690,11 +695,12 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     ndb_casad_offset(1, 0);
 
     configure_engine(0);
-    write_pages(0, 1);
+    for (int page = 0; page < pages; page++) write_pages(0, 1, page);
     for (int b = 0; b < env.num_beam; b++) begin
       ndb_casad_cfg(1, b, num_aux, commit_period(b), 3, 6, 7, 0, 4, AcqLen, Delta, GuardOff);
-      for (int word = 0; word <= num_aux; word++)
-        if (ndb_casad_model_page(1, b, 0, word) != 0) ndb_log::error("model refused a page of its last chip");
+      for (int page = 0; page < pages; page++)
+        for (int word = 0; word <= num_aux; word++)
+          if (ndb_casad_model_page(1, b, page, word) != 0) ndb_log::error("model refused a page of its last chip");
     end
     thaw_u = env.cycle + 400;
     for (int b = 0; b < env.num_beam; b++) begin
@@ -708,8 +714,22 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     drop_missing = 0;
     drop_dropped = 0;
     drop_taken = 0;
-    ndb_log::info($sformatf("look %0.1f deg, %0d aux, hop latency %0d, thaw at %0d", look_deg, num_aux,
-                            env.hop_latency[1], thaw_u));
+    ndb_log::info($sformatf("look %0.1f deg, %0d aux, hop latency %0d, HOLD %0d, CAS_APPLY_LEAD %0d played, thaw at %0d",
+                            look_deg, num_aux, env.hop_latency[1], hold, drop_lead, thaw_u));
+  endtask
+
+  task automatic snap_drop_first();
+    localparam int ShortInterval = 64;
+    localparam int LongInterval = 110;
+    localparam int Snapshots = 40;
+    int dropped_before;
+    longint thaw_u;
+    longint first_u;
+    longint realign_at;
+    longint frame;
+    logic [31:0] status;
+    env.max_cycles = 200000;
+    drop_start(DropHold, 1, thaw_u);
 
     // snapshots every 64 clocks
     first_u = thaw_u + 200;
