@@ -540,11 +540,15 @@ bind ndb_ram_2p ndb_ram_2p_chk #(
     .raddr(raddr)
 );
 
+// The cascade checkers that compare the cascade with the units that rst_n
+// clears at once also take the block reset. ndb_cascade sits only in ndb_top,
+// so an upward reference reaches its synchronizer.
 bind ndb_cascade ndb_cascade_link_chk #(
     .NumBeam(NumBeam)
 ) u_cascade_link_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .block_rst_n      (u_reset_sync.rst_sync_n),
     .soft_rst         (soft_rst),
     .role             (cfg.role),
     .part_valid       (part.valid),
@@ -576,6 +580,7 @@ bind ndb_cascade ndb_cascade_rx_chk #(
 ) u_cascade_rx_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .block_rst_n (u_reset_sync.rst_sync_n),
     .soft_rst    (soft_rst),
     .cas_lag     (cfg.lag),
     .early_frame (early_frame),

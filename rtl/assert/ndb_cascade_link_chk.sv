@@ -11,6 +11,7 @@ module ndb_cascade_link_chk
 ) (
     input logic                          clk,
     input logic                          rst_n,
+    input logic                          block_rst_n,
     input logic                          soft_rst,
     input cas_role_e                     role,
     input logic                          part_valid,
@@ -95,9 +96,10 @@ module ndb_cascade_link_chk
   ))
   else $error("ndb_cascade_link_chk: unknown value on a sent beat");
 
-  // A first chip sends every local beat one clock after the combiner
+  // A first chip sends every local beat one clock after the combiner, which
+  // rst_n clears two edges before the cascade
   a_first_follows :
-  assert property (@(posedge clk) disable iff (!rst_n || !powered) role == RoleFirst && !soft_rst && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !block_rst_n || !powered) role == RoleFirst && !soft_rst && $past(
       role == RoleFirst && !soft_rst && rst_n
   ) |-> cas_out_valid == $past(
       part_valid

@@ -10,6 +10,7 @@ module ndb_cascade_rx_chk
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    block_rst_n,
     input logic                    soft_rst,
     input logic [    LagWidth-1:0] cas_lag,
     input logic                    early_frame,
@@ -99,11 +100,13 @@ module ndb_cascade_rx_chk
   else $error("ndb_cascade_rx_chk: beat added to a local beat with another marker");
 
   // The early frame leads the combiner output by its latency, except where a
-  // reset or soft reset cleared the beats in flight
+  // reset or soft reset cleared the beats in flight. rst_n clears the
+  // equalizer and the combiner at once and the cascade two edges later, so
+  // the check and its count of clean clocks also stop on the block reset.
   logic [3:0] clean_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || soft_rst) begin
+    if (!rst_n || !block_rst_n || soft_rst) begin
       clean_q <= '0;
     end else if (clean_q != '1) begin
       clean_q <= clean_q + 1'b1;
@@ -111,7 +114,7 @@ module ndb_cascade_rx_chk
   end
 
   a_early_frame :
-  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+  assert property (@(posedge clk) disable iff (!rst_n || !block_rst_n || !powered)
       !soft_rst && clean_q >= 4'(EarlyLead) |-> part_frame == $past(
       early_frame, EarlyLead
   ))
