@@ -140,9 +140,10 @@ module ndb_cascade_link_chk
       (role == RoleFirst || role == RoleStandalone) && role_held |-> !ret_out_valid)
   else $error("ndb_cascade_link_chk: return-link word sent by a first or standalone chip");
 
-  // The incomplete flag belongs to receiving roles
+  // The incomplete flag belongs to receiving roles. rst_n resets the role in
+  // the register file two edges before the cascade clears the flag.
   a_incomplete_role :
-  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+  assert property (@(posedge clk) disable iff (!rst_n || !block_rst_n || !powered)
       out_incomplete |-> out_valid && (role == RoleMiddle || role == RoleLast))
   else $error("ndb_cascade_link_chk: incomplete beat outside a receiving role");
 

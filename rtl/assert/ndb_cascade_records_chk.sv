@@ -200,8 +200,11 @@ module ndb_cascade_records_chk
   ))
   else $error("ndb_cascade_records_chk: update records and decisions differ");
 
+  // An update record is taken by the role of the clock before. rst_n resets
+  // the role in the register file two edges before the cascade's reset, and
+  // this checker has no block reset to stop on.
   a_update_received :
-  assert property (role != RoleLast |-> update_valid == received)
+  assert property ($past(role != RoleLast) |-> update_valid == received)
   else $error("ndb_cascade_records_chk: update record without a received record");
 
   c_pair :
