@@ -3434,6 +3434,14 @@ merges its data files as the suite ``dv/records_tb``.
      - A last chip's soft reset drops its queued update records and the key
        of the last pop. After the rejoin the first word is taken as given and
        an earlier key merges
+   * - ``rst_role_decision``
+     - ``rst_n`` on a last chip around the clock of a decision. In
+       ``ndb_top`` the register file resets the role to standalone at the
+       first edge and the cascade's own reset follows two edges later, so the
+       test turns the role standalone at an edge and lowers ``rst_n`` after
+       the next, one clock before, at and after the decision's edge. The
+       update record leaves in the clock after the decision exactly when that
+       edge still saw the last role, and no bound checker fires
 
 Results
 ~~~~~~~

@@ -2467,6 +2467,45 @@ package ndb_records_env_pkg;
                slots, disagrees, timeouts, drops);
     endtask
 
+    // rst_n on a last chip around the clock of a decision. At the top level
+    // the register file resets the role to standalone at the first edge after
+    // rst_n falls and the unit's own reset follows two edges later, so here
+    // the role changes at an edge and rst_n falls after the next one. The
+    // role at the decision's edge decides whether its update record leaves.
+    task automatic test_rst_role_decision();
+      for (int lead = 0; lead < 3; lead++) begin
+        longint at;
+        update_t answer;
+        reset_unit(RoleLast);
+        answer = '0;
+        answer.beam = 2'(lead);
+        answer.is_void = 1'b1;
+        at = cycle + 10;
+        decisions[at] = answer;
+        run_until(at + longint'(lead) - 1);
+        @(posedge tb.clk);
+        #0.1;
+        tb.role = RoleStandalone;
+        step();
+        @(posedge tb.clk);
+        #0.1;
+        tb.rst_n = 1'b0;
+        run_clocks(4);
+
+        if (lead == 0 && updates_seen.size() != 0) begin
+          error($sformatf("role standalone at the decision's edge: %0d update records",
+                          updates_seen.size()));
+        end
+        if (lead > 0 && (updates_seen.size() != 1 || updates_seen[0].clock != at + 1 ||
+                         updates_seen[0].record !== answer)) begin
+          error($sformatf("role standalone %0d edges after the decision's: %0d update records, expected one in clock %0d",
+                          lead, updates_seen.size(), at + 1));
+        end
+        $display("role standalone %0d edges after the decision's, %0d update records", lead,
+                 updates_seen.size());
+      end
+    endtask
+
     task automatic run_test();
       case (test_name)
         "first_words": test_first_words();
@@ -2501,6 +2540,7 @@ package ndb_records_env_pkg;
         "last_queue_full": test_last_queue_full();
         "random_last": test_random_slots(RoleLast, 200);
         "random_middle": test_random_slots(RoleMiddle, 200);
+        "rst_role_decision": test_rst_role_decision();
         default: error($sformatf("unknown test %s", test_name));
       endcase
     endtask
