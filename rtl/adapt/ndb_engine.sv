@@ -25,8 +25,7 @@ module ndb_engine
 
     ndb_snap_if.engine snap,
 
-    input logic [NumBeam-1:0] pending_valid,
-    input logic [NumBeam-1:0] pending_page,
+    input logic [NumBeam-1:0][1:0] pending_pages,
 
     ndb_commit_if.commit commit,
     ndb_traj_if.engine   traj,
@@ -187,8 +186,7 @@ module ndb_engine
       .frozen       (frozen),
       .page_sel     (page_sel),
       .page_held    (page_held),
-      .pending_valid(pending_valid),
-      .pending_page (pending_page),
+      .pending_pages(pending_pages),
       .page_lock    (page_lock)
   );
 

@@ -1,7 +1,7 @@
 // Constraint-store page locks of the adaptation engine
 //
 // A page is locked while an unfrozen beam uses it, while the sequencer holds
-// it for a pass, or while an engine-control event on its way will select it.
+// it for a pass, or while any engine-control event on its way will select it.
 // A PAGE_CMD write to a locked page completes with an error in the constraint
 // store.
 module ndb_page_lock #(
@@ -13,20 +13,17 @@ module ndb_page_lock #(
     input logic [NumBeam-1:0]      page_sel,
     input logic [NumBeam-1:0][1:0] page_held,
 
-    input logic [NumBeam-1:0] pending_valid,
-    input logic [NumBeam-1:0] pending_page,
+    input logic [NumBeam-1:0][1:0] pending_pages,
 
     output logic [NumBeam-1:0][1:0] page_lock
 );
 
-  logic [NumBeam-1:0] pending_valid_q;
-  logic [NumBeam-1:0] pending_page_q;
+  logic [NumBeam-1:0][1:0] pending_pages_q;
 
   // An event moves from the former to the engine in one clock, so the
   // former's report is also held for one clock to cover the hand-over.
   always_ff @(posedge clk) begin
-    pending_valid_q <= pending_valid;
-    pending_page_q  <= pending_page;
+    pending_pages_q <= pending_pages;
   end
 
   always_comb begin
@@ -34,8 +31,8 @@ module ndb_page_lock #(
       for (int page = 0; page < 2; page++) begin
         page_lock[beam][page] = (!frozen[beam] && page_sel[beam] == 1'(page))
             || page_held[beam][page]
-            || (pending_valid[beam] && pending_page[beam] == 1'(page))
-            || (pending_valid_q[beam] && pending_page_q[beam] == 1'(page));
+            || pending_pages[beam][page]
+            || pending_pages_q[beam][page];
       end
     end
   end

@@ -30,8 +30,7 @@ module ndb_snapshot
 
     ndb_snap_if.former snap,
 
-    output logic [NumBeam-1:0] pending_valid,
-    output logic [NumBeam-1:0] pending_page
+    output logic [NumBeam-1:0][1:0] pending_pages
 );
 
   localparam int unsigned Entries = NumElem * StTaps;
@@ -284,26 +283,21 @@ module ndb_snapshot
     end
   end
 
-  // Events per beam waiting in the queue, and the page of the newest
-  logic [NumBeam-1:0][DropCountWidth-1:0] queued_events;
-  logic [NumBeam-1:0] queued_page;
+  // Events per beam and page waiting in the queue
+  logic [NumBeam-1:0][1:0][DropCountWidth-1:0] queued_events;
 
   always_ff @(posedge clk) begin
     if (!rst_n || soft_rst) begin
       queued_events <= '0;
     end else begin
       for (int beam = 0; beam < NumBeam; beam++) begin
-        queued_events[beam] <= queued_events[beam]
-            + DropCountWidth'(drop_push && attach_valid[beam])
-            - DropCountWidth'(send_drop && drop_head.event_valid[beam]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int beam = 0; beam < NumBeam; beam++) begin
-      if (drop_push && attach_valid[beam]) begin
-        queued_page[beam] <= attach_op[beam].page;
+        for (int page = 0; page < 2; page++) begin
+          queued_events[beam][page] <= queued_events[beam][page]
+              + DropCountWidth'(drop_push && attach_valid[beam]
+                                && attach_op[beam].page == 1'(page))
+              - DropCountWidth'(send_drop && drop_head.event_valid[beam]
+                                && drop_head.event_op[beam].page == 1'(page));
+        end
       end
     end
   end
@@ -413,17 +407,15 @@ module ndb_snapshot
     end
   end
 
-  // Events not yet taken by the engine, the newest per beam
+  // Pages of every event not yet taken by the engine. A beam can have an
+  // event in its slot, others in the drop queue and one in the descriptor at
+  // once, and each locks its own page.
   always_comb begin
     for (int beam = 0; beam < NumBeam; beam++) begin
-      pending_valid[beam] = slot_valid[beam] || queued_events[beam] != '0
-          || (snap.valid && snap.event_valid[beam]);
-      if (slot_valid[beam]) begin
-        pending_page[beam] = slot_op[beam].page;
-      end else if (queued_events[beam] != '0) begin
-        pending_page[beam] = queued_page[beam];
-      end else begin
-        pending_page[beam] = snap.event_op[beam].page;
+      for (int page = 0; page < 2; page++) begin
+        pending_pages[beam][page] = (slot_valid[beam] && slot_op[beam].page == 1'(page))
+            || queued_events[beam][page] != '0
+            || (snap.valid && snap.event_valid[beam] && snap.event_op[beam].page == 1'(page));
       end
     end
   end

@@ -465,8 +465,7 @@ module ndb_top
 
   // Adaptation cluster
   logic                                            snap_drop;
-  logic        [       NumBeam-1:0]                pending_valid;
-  logic        [       NumBeam-1:0]                pending_page;
+  logic        [       NumBeam-1:0][          1:0] pending_pages;
   adapt_stat_t                                     engine_stat;
   logic                                            update_valid;
   logic        [               1:0]                update_beam;
@@ -485,8 +484,7 @@ module ndb_top
       .drop         (snap_drop),
       .drop_lost    (snap_lost),
       .snap         (snaps),
-      .pending_valid(pending_valid),
-      .pending_page (pending_page)
+      .pending_pages(pending_pages)
   );
 
   ndb_engine #(
@@ -500,8 +498,7 @@ module ndb_top
       .cfg          (adapt_cfg),
       .stat         (engine_stat),
       .snap         (snaps),
-      .pending_valid(pending_valid),
-      .pending_page (pending_page),
+      .pending_pages(pending_pages),
       .commit       (commit),
       .traj         (traj),
       .mem          (mem_engine),

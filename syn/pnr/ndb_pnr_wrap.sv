@@ -395,8 +395,7 @@ module ndb_pnr_snapshot
     output logic drop,
     output logic drop_lost,
     `NDB_PNR_SNAP_PORTS(snap, output, input, NumElem, NumBeam),
-    output logic [NumBeam-1:0] pending_valid,
-    output logic [NumBeam-1:0] pending_page
+    output logic [NumBeam-1:0][1:0] pending_pages
 );
   ndb_elem_if #(.NumElem(NumElem), .NumBeam(NumBeam), .Width(CalWidth)) in ();
   ndb_snap_if #(.NumElem(NumElem), .NumBeam(NumBeam)) snap ();
@@ -1274,8 +1273,7 @@ module ndb_pnr_engine_lock #(
     input logic [NumBeam-1:0] frozen,
     input logic [NumBeam-1:0] page_sel,
     input logic [NumBeam-1:0][1:0] page_held,
-    input logic [NumBeam-1:0] pending_valid,
-    input logic [NumBeam-1:0] pending_page,
+    input logic [NumBeam-1:0][1:0] pending_pages,
     output logic [NumBeam-1:0][1:0] page_lock,
     input logic rst_n,
     input logic rst_sync_n,
