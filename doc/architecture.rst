@@ -379,9 +379,9 @@ it wait in the former, in a ring of 24 entries in flops (index and events,
 84 bits each at four beams) with a count. The descriptor register takes the
 head whenever the channel is free, and a capture or a lone event goes only
 when the ring is empty, which keeps the descriptors in sample order. The
-former reports the page of the newest queued event of each beam to the page
-locks, from a per-beam count of queued events and the page of the last one
-pushed. The depth is argued in doc/interface.rst (Record protocol, Dropped
+former reports to the page locks every page that a waiting event of a beam
+selects, in the slot, the ring or the descriptor register, and keeps a count
+of queued events per beam and page for the ring. The depth is argued in doc/interface.rst (Record protocol, Dropped
 snapshots).
 
 A trip in the clock of ``A`` reaches every pass of its beam that has started

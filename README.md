@@ -496,9 +496,7 @@ weakness found, with its reason.
   gets no records and counts in `CAS_REC_DROP_CNT`, which only the formal
   proof reaches (with a queue of 3). While a drop waits, the next snapshot is
   dropped too, even with a buffer free, so a chip that starts dropping keeps
-  dropping until the queue has drained. The page locks see only the newest
-  queued event of each beam, so an older queued event of the same beam that
-  selects the other page does not lock that page. The queue adds about
+  dropping until the queue has drained. The queue adds about
   1,700 flops to the snapshot unit at one beam (2,000 at four), which no
   layout or synthesis has seen yet.
 - Multi-chip tests, weaknesses: before the edge at which the link outputs
