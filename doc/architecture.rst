@@ -381,7 +381,10 @@ head whenever the channel is free, and a capture or a lone event goes only
 when the ring is empty, which keeps the descriptors in sample order. The
 former reports to the page locks every page that a waiting event of a beam
 selects, in the slot, the ring or the descriptor register, and keeps a count
-of queued events per beam and page for the ring. The depth is argued in doc/interface.rst (Record protocol, Dropped
+of queued events per beam and page for the ring. Two events of a beam that
+are merged into one, in the former or in the engine's queue, keep a mask of
+both pages, so the earlier event's page stays locked until the engine
+applies the merged event. The depth is argued in doc/interface.rst (Record protocol, Dropped
 snapshots).
 
 A trip in the clock of ``A`` reaches every pass of its beam that has started

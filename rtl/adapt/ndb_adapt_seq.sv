@@ -140,12 +140,14 @@ module ndb_adapt_seq
     index_t index;
     logic [NumBeam-1:0] ev_valid;
     ectl_t [NumBeam-1:0] ev_op;
+    logic [NumBeam-1:0][1:0] ev_pages;
   } item_t;
 
   item_t [1:0] items;
   logic [1:0] item_count;
   logic [NumBeam-1:0] loose_valid;
   ectl_t [NumBeam-1:0] loose_op;
+  logic [NumBeam-1:0][1:0] loose_pages;
 
   logic cur_active;
   logic cur_has_data;
@@ -154,6 +156,7 @@ module ndb_adapt_seq
   index_t cur_index;
   logic [NumBeam-1:0] cur_ev_valid;
   ectl_t [NumBeam-1:0] cur_ev_op;
+  logic [NumBeam-1:0][1:0] cur_ev_pages;
 
   logic accept;
   assign snap.ready = rst_n && !soft_rst && ((!snap.has_data && !snap.dropped) || item_count < 2'd2);
@@ -323,9 +326,11 @@ module ndb_adapt_seq
         logic [1:0] count;
         logic [NumBeam-1:0] loose_now;
         ectl_t [NumBeam-1:0] loose_now_op;
+        logic [NumBeam-1:0][1:0] loose_now_pages;
         count = item_count;
         loose_now = loose_valid;
         loose_now_op = loose_op;
+        loose_now_pages = loose_pages;
         if (take_item) begin
           items[0] <= items[1];
           count = count - 1'b1;
@@ -344,10 +349,13 @@ module ndb_adapt_seq
               if (loose_now[beam] && snap.event_valid[beam]) begin
                 item.ev_op[beam] = compose(loose_now_op[beam].clear_wa, loose_now_op[beam].run,
                                            snap.event_op[beam]);
+                item.ev_pages[beam] = loose_now_pages[beam] | snap.event_pages[beam];
               end else if (loose_now[beam]) begin
-                item.ev_op[beam] = loose_now_op[beam];
+                item.ev_op[beam]    = loose_now_op[beam];
+                item.ev_pages[beam] = loose_now_pages[beam];
               end else begin
-                item.ev_op[beam] = snap.event_op[beam];
+                item.ev_op[beam]    = snap.event_op[beam];
+                item.ev_pages[beam] = snap.event_pages[beam];
               end
             end
             items[count[0]] <= item;
@@ -359,6 +367,8 @@ module ndb_adapt_seq
                 loose_now_op[beam] = loose_now[beam] ?
                     compose(loose_now_op[beam].clear_wa, loose_now_op[beam].run,
                             snap.event_op[beam]) : snap.event_op[beam];
+                loose_now_pages[beam] = loose_now[beam] ?
+                    loose_now_pages[beam] | snap.event_pages[beam] : snap.event_pages[beam];
                 loose_now[beam] = 1'b1;
               end
             end
@@ -367,6 +377,7 @@ module ndb_adapt_seq
         item_count  <= count;
         loose_valid <= loose_now;
         loose_op    <= loose_now_op;
+        loose_pages <= loose_now_pages;
       end
 
       if (take_item) begin
@@ -377,6 +388,7 @@ module ndb_adapt_seq
         cur_index    <= items[0].index;
         cur_ev_valid <= items[0].ev_valid;
         cur_ev_op    <= items[0].ev_op;
+        cur_ev_pages <= items[0].ev_pages;
         beam_ptr     <= '0;
         state        <= (items[0].ev_valid != '0) ? SeqDrain : SeqPick;
       end else if (take_loose) begin
@@ -385,6 +397,7 @@ module ndb_adapt_seq
         cur_dropped  <= 1'b0;
         cur_ev_valid <= loose_valid;
         cur_ev_op    <= loose_op;
+        cur_ev_pages <= loose_pages;
         state        <= SeqDrain;
       end
 
@@ -555,19 +568,19 @@ module ndb_adapt_seq
     end
   end
 
-  // Pages that events still to be applied will select
+  // Pages that events still to be applied select, merged ones included
   always_comb begin
     page_held = '0;
     for (int beam = 0; beam < NumBeam; beam++) begin
       if (cur_active && cur_ev_valid[beam]) begin
-        page_held[beam][cur_ev_op[beam].page] = 1'b1;
+        page_held[beam] |= cur_ev_pages[beam];
       end
       if (loose_valid[beam]) begin
-        page_held[beam][loose_op[beam].page] = 1'b1;
+        page_held[beam] |= loose_pages[beam];
       end
       for (int item = 0; item < 2; item++) begin
         if (2'(item) < item_count && items[item].ev_valid[beam]) begin
-          page_held[beam][items[item].ev_op[beam].page] = 1'b1;
+          page_held[beam] |= items[item].ev_pages[beam];
         end
       end
     end

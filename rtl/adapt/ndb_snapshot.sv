@@ -172,56 +172,71 @@ module ndb_snapshot
   logic [NumBeam-1:0] slot_valid;
   logic [NumBeam-1:0] slot_lone;
   ectl_t [NumBeam-1:0] slot_op;
+  logic [NumBeam-1:0][1:0] slot_pages;
 
   logic [NumBeam-1:0] slot_valid_next;
   logic [NumBeam-1:0] slot_lone_next;
   ectl_t [NumBeam-1:0] slot_op_next;
+  logic [NumBeam-1:0][1:0] slot_pages_next;
   logic [NumBeam-1:0] attach_valid;
   ectl_t [NumBeam-1:0] attach_op;
+  logic [NumBeam-1:0][1:0] attach_pages;
   logic [NumBeam-1:0] displaced;
   logic [NumBeam-1:0] lone_valid;
   ectl_t [NumBeam-1:0] lone_op;
+  logic [NumBeam-1:0][1:0] lone_pages;
   logic send_lone;
 
   always_comb begin
     for (int beam = 0; beam < NumBeam; beam++) begin
       logic arrived;
       logic early;
+      logic [1:0] arrived_page;
       arrived               = event_q[0][beam] || event_q[1][beam];
+      arrived_page          = event_op_q[beam].page ? 2'b10 : 2'b01;
       // An event on sample 1 comes after a snapshot on sample 0 of its beat
       early                 = arrived && (event_q[0][beam] || hit_sample_q);
 
       attach_valid[beam]    = 1'b0;
       attach_op[beam]       = event_op_q[beam];
+      attach_pages[beam]    = arrived_page;
       displaced[beam]       = 1'b0;
       lone_op[beam]         = slot_op[beam];
+      lone_pages[beam]      = slot_pages[beam];
       slot_valid_next[beam] = slot_valid[beam];
       slot_lone_next[beam]  = slot_lone[beam];
       slot_op_next[beam]    = slot_op[beam];
+      slot_pages_next[beam] = slot_pages[beam];
 
       if (capture || drop_push) begin
         // Both go with the snapshot, the same as sending the older one alone just before it
         attach_valid[beam] = slot_valid[beam] || early;
         if (slot_valid[beam] && early) begin
-          attach_op[beam] = compose(slot_op[beam].clear_wa, slot_op[beam].run, event_op_q[beam]);
+          attach_op[beam]    = compose(slot_op[beam].clear_wa, slot_op[beam].run, event_op_q[beam]);
+          attach_pages[beam] = slot_pages[beam] | arrived_page;
         end else if (slot_valid[beam]) begin
-          attach_op[beam] = slot_op[beam];
+          attach_op[beam]    = slot_op[beam];
+          attach_pages[beam] = slot_pages[beam];
         end
         slot_valid_next[beam] = arrived && !early;
         slot_lone_next[beam]  = 1'b0;
         slot_op_next[beam]    = event_op_q[beam];
+        slot_pages_next[beam] = arrived_page;
       end else if (slot_valid[beam] && arrived && lone_free) begin
         // A second event sends the first one alone
-        displaced[beam]      = 1'b1;
-        slot_op_next[beam]   = event_op_q[beam];
-        slot_lone_next[beam] = capture_drop && early;
+        displaced[beam]       = 1'b1;
+        slot_op_next[beam]    = event_op_q[beam];
+        slot_pages_next[beam] = arrived_page;
+        slot_lone_next[beam]  = capture_drop && early;
       end else begin
         // With the channel busy the two are combined, which has the same effect
         if (slot_valid[beam] && arrived) begin
           slot_op_next[beam] = compose(slot_op[beam].clear_wa, slot_op[beam].run, event_op_q[beam]);
+          slot_pages_next[beam] = slot_pages[beam] | arrived_page;
         end else if (arrived) begin
-          slot_op_next[beam]   = event_op_q[beam];
-          slot_lone_next[beam] = 1'b0;
+          slot_op_next[beam]    = event_op_q[beam];
+          slot_pages_next[beam] = arrived_page;
+          slot_lone_next[beam]  = 1'b0;
         end
         slot_valid_next[beam] = slot_valid[beam] || arrived;
         if (capture_drop && (slot_valid[beam] || early)) begin
@@ -235,7 +250,8 @@ module ndb_snapshot
 
       lone_valid[beam] = displaced[beam] || (slot_valid_next[beam] && slot_lone_next[beam]);
       if (!displaced[beam]) begin
-        lone_op[beam] = slot_op_next[beam];
+        lone_op[beam]    = slot_op_next[beam];
+        lone_pages[beam] = slot_pages_next[beam];
       end
     end
 
@@ -248,6 +264,7 @@ module ndb_snapshot
     index_t index;
     logic [NumBeam-1:0] event_valid;
     ectl_t [NumBeam-1:0] event_op;
+    logic [NumBeam-1:0][1:0] event_pages;
   } drop_entry_t;
 
   drop_entry_t [DropDepth-1:0] drop_queue;
@@ -279,7 +296,12 @@ module ndb_snapshot
 
   always_ff @(posedge clk) begin
     if (drop_push) begin
-      drop_queue[drop_write] <= '{index: hit_index_q, event_valid: attach_valid, event_op: attach_op};
+      drop_queue[drop_write] <= '{
+          index: hit_index_q,
+          event_valid: attach_valid,
+          event_op: attach_op,
+          event_pages: attach_pages
+      };
     end
   end
 
@@ -293,10 +315,9 @@ module ndb_snapshot
       for (int beam = 0; beam < NumBeam; beam++) begin
         for (int page = 0; page < 2; page++) begin
           queued_events[beam][page] <= queued_events[beam][page]
-              + DropCountWidth'(drop_push && attach_valid[beam]
-                                && attach_op[beam].page == 1'(page))
+              + DropCountWidth'(drop_push && attach_valid[beam] && attach_pages[beam][page])
               - DropCountWidth'(send_drop && drop_head.event_valid[beam]
-                                && drop_head.event_op[beam].page == 1'(page));
+                                && drop_head.event_pages[beam][page]);
         end
       end
     end
@@ -326,7 +347,8 @@ module ndb_snapshot
   end
 
   always_ff @(posedge clk) begin
-    slot_op <= slot_op_next;
+    slot_op    <= slot_op_next;
+    slot_pages <= slot_pages_next;
   end
 
   // Buffers
@@ -382,6 +404,7 @@ module ndb_snapshot
       snap.index       <= hit_index_q;
       snap.event_valid <= attach_valid;
       snap.event_op    <= attach_op;
+      snap.event_pages <= attach_pages;
     end else if (send_lone) begin
       snap.has_data    <= 1'b0;
       snap.dropped     <= 1'b0;
@@ -389,6 +412,7 @@ module ndb_snapshot
       snap.index       <= index_q;
       snap.event_valid <= lone_valid;
       snap.event_op    <= lone_op;
+      snap.event_pages <= lone_pages;
     end else if (send_drop) begin
       snap.has_data    <= 1'b0;
       snap.dropped     <= 1'b1;
@@ -396,6 +420,7 @@ module ndb_snapshot
       snap.index       <= drop_head.index;
       snap.event_valid <= drop_head.event_valid;
       snap.event_op    <= drop_head.event_op;
+      snap.event_pages <= drop_head.event_pages;
     end
   end
 
@@ -409,13 +434,14 @@ module ndb_snapshot
 
   // Pages of every event not yet taken by the engine. A beam can have an
   // event in its slot, others in the drop queue and one in the descriptor at
-  // once, and each locks its own page.
+  // once, and each locks its own page. Events merged into one keep the
+  // pages of all of them.
   always_comb begin
     for (int beam = 0; beam < NumBeam; beam++) begin
       for (int page = 0; page < 2; page++) begin
-        pending_pages[beam][page] = (slot_valid[beam] && slot_op[beam].page == 1'(page))
+        pending_pages[beam][page] = (slot_valid[beam] && slot_pages[beam][page])
             || queued_events[beam][page] != '0
-            || (snap.valid && snap.event_valid[beam] && snap.event_op[beam].page == 1'(page));
+            || (snap.valid && snap.event_valid[beam] && snap.event_pages[beam][page]);
       end
     end
   end

@@ -185,6 +185,7 @@
   fwd ndb_pkg::index_t p``_index, \
   fwd logic [NB-1:0] p``_event_valid, \
   fwd ndb_pkg::ectl_t [NB-1:0] p``_event_op, \
+  fwd logic [NB-1:0][1:0] p``_event_pages, \
   fwd logic [1:0][(NE)*ndb_pkg::StTaps-1:0][2*ndb_pkg::CalWidth-1:0] p``_x, \
   back logic p``_ready, \
   back logic [1:0] p``_release_buffer
@@ -197,6 +198,7 @@
   assign A``index = B``index; \
   assign A``event_valid = B``event_valid; \
   assign A``event_op = B``event_op; \
+  assign A``event_pages = B``event_pages; \
   assign A``x = B``x;
 
 `define NDB_PNR_SNAP_BACK(A, B) \
