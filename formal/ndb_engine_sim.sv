@@ -27,8 +27,7 @@ module ndb_engine_sim
   logic       [  NumBeam-1:0]                               snap_event_valid = '0;
   ectl_t      [  NumBeam-1:0]                               snap_event_op = '0;
   logic       [          1:0][Entries-1:0][SampleWidth-1:0] snap_x = '0;
-  logic       [  NumBeam-1:0]                               pending_valid = '0;
-  logic       [  NumBeam-1:0]                               pending_page = '0;
+  logic       [  NumBeam-1:0][        1:0]                  pending_pages = '0;
   logic                                                     pick = 1'b0;
   logic                                                     mem_req = 1'b0;
   logic                                                     mem_write = 1'b0;
@@ -50,8 +49,7 @@ module ndb_engine_sim
       .snap_event_valid(snap_event_valid),
       .snap_event_op   (snap_event_op),
       .snap_x          (snap_x),
-      .pending_valid   (pending_valid),
-      .pending_page    (pending_page),
+      .pending_pages   (pending_pages),
       .mem_req         (mem_req),
       .mem_write       (mem_write),
       .mem_addr        (mem_addr),
@@ -89,7 +87,9 @@ module ndb_engine_sim
         snap_x[buffer][e] <= SampleWidth'($urandom);
       end
     end
-    pending_valid <= NumBeam'($urandom);
+    for (int b = 0; b < NumBeam; b++) begin
+      pending_pages[b] <= 2'($urandom);
+    end
 
     // Firmware fills pages through the staging window and PAGE_CMD
     if (mem_req && u_prop.mem.done) begin
@@ -111,7 +111,6 @@ module ndb_engine_sim
         ));
       end
     end
-    pending_page <= NumBeam'($urandom);
 
     // Beam settings now and then
     if ($urandom_range(499) == 0 || clock_count < 2) begin

@@ -899,8 +899,7 @@ package ndb_chain_env_pkg;
 
     function void drive_idle(input int c);
       tb.soft_rst[c] = 1'b0;
-      tb.pending_valid[c] = '0;
-      tb.pending_page[c] = '0;
+      tb.pending_pages[c] = '0;
       tb.cfg[c] = '0;
       tb.cfg[c].snap_interval = 16'd256;
       tb.role[c] = RoleStandalone;

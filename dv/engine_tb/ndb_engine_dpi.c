@@ -83,15 +83,14 @@ void ndb_em_set_traj_per_update(int per_update) {
   ndb_engine_model_set_traj_per_update(model, per_update);
 }
 
-int ndb_em_page_blocked(int beam, int page, int pending_valid, int pending_page) {
-  return ndb_engine_model_page_blocked(model, beam, page, (unsigned)pending_valid,
-                                       (unsigned)pending_page);
+int ndb_em_page_blocked(int beam, int page, int pending_pages) {
+  return ndb_engine_model_page_blocked(model, beam, page, (unsigned)pending_pages);
 }
 
 int ndb_em_write_page(int beam, int page, int word, const int *re, const int *im,
-                      int pending_valid, int pending_page) {
-  int result = ndb_engine_model_write_page(model, beam, page, word, re, im,
-                                           (unsigned)pending_valid, (unsigned)pending_page);
+                      int pending_pages) {
+  int result =
+      ndb_engine_model_write_page(model, beam, page, word, re, im, (unsigned)pending_pages);
   if (chain && result == 0) ndb_cascade_adapt_write_page(chain, 0, beam, page, word, re, im);
   return result;
 }

@@ -477,8 +477,7 @@ package ndb_engine_env_pkg;
       tb.ext_update_valid = 1'b0;
       tb.ext_update = '0;
       tb.ext_update_apply = '0;
-      tb.pending_valid = '0;
-      tb.pending_page = '0;
+      tb.pending_pages = '0;
       snap.valid = 1'b0;
       snap.has_data = 1'b0;
       snap.dropped = 1'b0;
@@ -593,7 +592,7 @@ package ndb_engine_env_pkg;
         if (error) board.error($sformatf("staging write %0d rejected", k));
         if (clocks > staging_max) staging_max = clocks;
       end
-      blocked = ndb_em_page_blocked(beam, page, int'(tb.pending_valid), int'(tb.pending_page));
+      blocked = ndb_em_page_blocked(beam, page, int'(tb.pending_pages));
       mem_write(AddrPageCmd, 32'(word) | (32'(page) << 8) | (32'(beam) << 12), rejected, clocks);
       if (clocks > page_cmd_max) page_cmd_max = clocks;
       if (clocks > PageCmdLimit) begin
@@ -609,7 +608,7 @@ package ndb_engine_env_pkg;
                     blocked
                     ));
       end
-      if (!rejected) void'(ndb_em_write_page(beam, page, word, re, im, 0, 0));
+      if (!rejected) void'(ndb_em_write_page(beam, page, word, re, im, 0));
     endtask
 
     task write_random_word(input int beam, input int page, input int word, input int bits,
@@ -2700,13 +2699,11 @@ package ndb_engine_env_pkg;
       if (!rejected) board.error("write to the page of an unfrozen beam accepted");
       write_random_word(2, 1, 5, 14, 1'b1, rejected);
       if (rejected) board.error("write to the free page of a beam rejected");
-      tb.pending_valid = 4'b0010;
-      tb.pending_page  = 4'b0010;
+      tb.pending_pages[1][1] = 1'b1;
       tick(2);
       write_random_word(1, 1, 7, 14, 1'b1, rejected);
       if (!rejected) board.error("write to a page selected by a pending event accepted");
-      tb.pending_valid = '0;
-      tb.pending_page  = '0;
+      tb.pending_pages = '0;
       tick(2);
       write_random_word(1, 1, 7, 14, 1'b1, rejected);
       if (rejected) board.error("write rejected after the pending event went away");
@@ -3101,7 +3098,7 @@ package ndb_engine_env_pkg;
         board.error($sformatf("%s: page write beam %0d page %0d rejected %0d, expected %0d", where,
                               beam, page, rejected, expect_rejected));
       end
-      if (!rejected) void'(ndb_em_write_page(beam, page, word, re, im, 0, 0));
+      if (!rejected) void'(ndb_em_write_page(beam, page, word, re, im, 0));
     endtask
 
     // Once an event is applied, the pages held for it are free again while
@@ -3131,7 +3128,7 @@ package ndb_engine_env_pkg;
         random_snapshot(x_re, x_im);
         send(1'b1, x_re, x_im, 4'b0001, ops);
         tick(delay);
-        blocked = ndb_em_page_blocked(1, 0, int'(tb.pending_valid), int'(tb.pending_page));
+        blocked = ndb_em_page_blocked(1, 0, int'(tb.pending_pages));
         page_cmd_checked(1, 0, delay % 64, re, im, blocked != 0,
                          $sformatf("%0d clocks after the snapshot", delay));
         wait_idle(8);
@@ -3146,28 +3143,26 @@ package ndb_engine_env_pkg;
       int re[64];
       int im[64];
       int blocked;
-      bit pending_seen;
+      logic [NumBeam-1:0][1:0] seen_pages;
 
       reset_dut();
       for (int rise = 0; rise < 4; rise++) begin
         stage_random(re, im);
-        tb.pending_valid = '0;
-        tb.pending_page = '0;
+        tb.pending_pages = '0;
         fork
           begin
             tick(rise);
-            tb.pending_valid[1] = 1'b1;
-            tb.pending_page[1] = 1'b1;
+            tb.pending_pages[1][1] = 1'b1;
           end
           begin
-            pending_seen = rise <= 1;
-            blocked = ndb_em_page_blocked(1, 1, pending_seen ? 2 : 0, pending_seen ? 2 : 0);
+            seen_pages = '0;
+            seen_pages[1][1] = rise <= 1;
+            blocked = ndb_em_page_blocked(1, 1, int'(seen_pages));
             page_cmd_checked(1, 1, 7 + rise, re, im, blocked != 0,
                              $sformatf("event pending %0d clocks after the request", rise));
           end
         join
-        tb.pending_valid = '0;
-        tb.pending_page = '0;
+        tb.pending_pages = '0;
         tick(4);
       end
       check_status("end");

@@ -78,8 +78,7 @@ package ndb_engine_tb_pkg;
   import "DPI-C" function int ndb_em_page_blocked(
     input int beam,
     input int page,
-    input int pending_valid,
-    input int pending_page
+    input int pending_pages
   );
   import "DPI-C" function int ndb_em_write_page(
     input int beam,
@@ -87,8 +86,7 @@ package ndb_engine_tb_pkg;
     input int word,
     input int re[64],
     input int im[64],
-    input int pending_valid,
-    input int pending_page
+    input int pending_pages
   );
   import "DPI-C" function void ndb_em_event(
     input int beam,

@@ -198,7 +198,7 @@ static int test_standalone(char *detail, size_t size) {
             memcpy(aligned_im, im, sizeof aligned_im);
           }
         }
-        ndb_engine_model_write_page(alone, b, page, word, re, im, 0, 0);
+        ndb_engine_model_write_page(alone, b, page, word, re, im, 0u);
         ndb_cascade_adapt_write_page(chain, 0, b, page, word, re, im);
       }
     }
@@ -319,8 +319,8 @@ static int test_guard_later(char *detail, size_t size) {
       memcpy(page_re, re, sizeof page_re);
       memcpy(page_im, im, sizeof page_im);
     }
-    ndb_engine_model_write_page(tripping, 0, 0, word, re, im, 0, 0);
-    ndb_engine_model_write_page(free_running, 0, 0, word, re, im, 0, 0);
+    ndb_engine_model_write_page(tripping, 0, 0, word, re, im, 0u);
+    ndb_engine_model_write_page(free_running, 0, 0, word, re, im, 0u);
     ndb_cascade_adapt_write_page(chain, 0, 0, 0, word, re, im);
   }
   ndb_engine_model_set_cfg(tripping, 0, &cfg);

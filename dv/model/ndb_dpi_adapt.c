@@ -415,7 +415,7 @@ int ndb_adapt_model_word(int beam, int page, int slot, int word) {
     re[k] = slots[slot].re[word][k];
     im[k] = slots[slot].im[word][k];
   }
-  return ndb_engine_model_write_page(engine, beam, page, word, re, im, 0u, 0u);
+  return ndb_engine_model_write_page(engine, beam, page, word, re, im, 0u);
 }
 
 /* Mirrors a PAGE_CMD write of arbitrary staging words */
@@ -429,7 +429,7 @@ void ndb_adapt_stage(int k, int word) {
 }
 
 int ndb_adapt_model_staged(int beam, int page, int word) {
-  return ndb_engine_model_write_page(engine, beam, page, word, staged_re, staged_im, 0u, 0u);
+  return ndb_engine_model_write_page(engine, beam, page, word, staged_re, staged_im, 0u);
 }
 
 int ndb_adapt_model_page_word(int beam, int page, int word, int k) {

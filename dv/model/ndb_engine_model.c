@@ -244,19 +244,18 @@ void ndb_engine_model_set_traj_per_update(ndb_engine_model *model, int per_updat
 }
 
 int ndb_engine_model_page_blocked(const ndb_engine_model *model, int beam, int page,
-                                  unsigned pending_valid, unsigned pending_page) {
+                                  unsigned pending_pages) {
   const beam_state *state = &model->beam[beam];
   if (!state->frozen && state->page == page) return 1;
-  if (((pending_valid >> beam) & 1u) && (int)((pending_page >> beam) & 1u) == page) return 1;
+  if ((pending_pages >> (2 * beam + page)) & 1u) return 1;
   return 0;
 }
 
 int ndb_engine_model_write_page(ndb_engine_model *model, int beam, int page, int word,
-                                const int32_t *re, const int32_t *im, unsigned pending_valid,
-                                unsigned pending_page) {
+                                const int32_t *re, const int32_t *im, unsigned pending_pages) {
   if (beam < 0 || beam >= model->num_beam || page < 0 || page > 1 || word < 0 || word > 63)
     return -1;
-  if (ndb_engine_model_page_blocked(model, beam, page, pending_valid, pending_page)) return 1;
+  if (ndb_engine_model_page_blocked(model, beam, page, pending_pages)) return 1;
   for (int k = 0; k < model->entries; k++) {
     model->page_re[beam][page][word][k] = (int16_t)re[k];
     model->page_im[beam][page][word][k] = (int16_t)im[k];
@@ -619,7 +618,7 @@ static int check_passes(int verbose) {
         re[k] = check_value(14);
         im[k] = check_value(14);
       }
-      ndb_engine_model_write_page(model, 0, 0, w, re, im, 0, 0);
+      ndb_engine_model_write_page(model, 0, 0, w, re, im, 0u);
     }
     ndb_engine_model_event(model, 0, NDB_RUN_THAW, 1, 0);
 

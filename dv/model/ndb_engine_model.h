@@ -120,11 +120,11 @@ void ndb_engine_model_soft_reset_abort(ndb_engine_model *model, unsigned aborted
 void ndb_engine_cfg_reset(ndb_engine_cfg *cfg);
 void ndb_engine_model_set_cfg(ndb_engine_model *model, int beam, const ndb_engine_cfg *cfg);
 void ndb_engine_model_set_traj_per_update(ndb_engine_model *model, int per_update);
+/* pending_pages holds bit 2 * beam + page for every page a pending event selects */
 int ndb_engine_model_page_blocked(const ndb_engine_model *model, int beam, int page,
-                                  unsigned pending_valid, unsigned pending_page);
+                                  unsigned pending_pages);
 int ndb_engine_model_write_page(ndb_engine_model *model, int beam, int page, int word,
-                                const int32_t *re, const int32_t *im, unsigned pending_valid,
-                                unsigned pending_page);
+                                const int32_t *re, const int32_t *im, unsigned pending_pages);
 void ndb_engine_model_read_page(const ndb_engine_model *model, int beam, int page, int word,
                                 int32_t *re, int32_t *im);
 
