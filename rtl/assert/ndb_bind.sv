@@ -356,7 +356,13 @@ bind ndb_snapshot ndb_snapshot_chk #(
     .drop_full     (drop_full),
     .drop_count    (drop_count),
     .drop_lost     (drop_lost),
-    .x             (snap.x)
+    .x             (snap.x),
+    .slot_valid    (slot_valid),
+    .slot_op       (slot_op),
+    .drop_queue    (drop_queue),
+    .drop_read     (drop_read),
+    .queued_events (queued_events),
+    .pending_pages (pending_pages)
 );
 
 bind ndb_engine ndb_adapt_chk #(

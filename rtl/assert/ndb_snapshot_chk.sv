@@ -6,31 +6,39 @@ module ndb_snapshot_chk
     parameter  int unsigned NumBeam = 4,
     parameter  int unsigned DropDepth = 8,
     localparam int unsigned Entries = NumElem * StTaps,
-    localparam int unsigned DropCountWidth = $clog2(DropDepth + 1)
+    localparam int unsigned DropPtrWidth = $clog2(DropDepth),
+    localparam int unsigned DropCountWidth = $clog2(DropDepth + 1),
+    localparam int unsigned DropEntryWidth = IndexWidth + NumBeam * (1 + $bits(ectl_t))
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              soft_rst,
-    input logic                                              cascade,
-    input logic                                              valid,
-    input logic                                              ready,
-    input logic                                              has_data,
-    input logic                                              dropped,
-    input logic                                              buffer,
-    input index_t                                            index,
-    input logic   [NumBeam-1:0]                              event_valid,
-    input ectl_t  [NumBeam-1:0]                              event_op,
-    input logic   [        1:0]                              release_buffer,
-    input logic   [        1:0]                              busy,
-    input logic                                              capture,
-    input logic                                              capture_buffer,
-    input logic                                              capture_drop,
-    input index_t                                            drop_index,
-    input logic                                              drop_push,
-    input logic                                              drop_full,
-    input logic   [DropCountWidth-1:0]                       drop_count,
-    input logic                                              drop_lost,
-    input logic   [        1:0][Entries-1:0][2*CalWidth-1:0] x
+    input logic                                                                clk,
+    input logic                                                                rst_n,
+    input logic                                                                soft_rst,
+    input logic                                                                cascade,
+    input logic                                                                valid,
+    input logic                                                                ready,
+    input logic                                                                has_data,
+    input logic                                                                dropped,
+    input logic                                                                buffer,
+    input index_t                                                              index,
+    input logic   [       NumBeam-1:0]                                         event_valid,
+    input ectl_t  [       NumBeam-1:0]                                         event_op,
+    input logic   [               1:0]                                         release_buffer,
+    input logic   [               1:0]                                         busy,
+    input logic                                                                capture,
+    input logic                                                                capture_buffer,
+    input logic                                                                capture_drop,
+    input index_t                                                              drop_index,
+    input logic                                                                drop_push,
+    input logic                                                                drop_full,
+    input logic   [DropCountWidth-1:0]                                         drop_count,
+    input logic                                                                drop_lost,
+    input logic   [               1:0][       Entries-1:0][    2*CalWidth-1:0] x,
+    input logic   [       NumBeam-1:0]                                         slot_valid,
+    input ectl_t  [       NumBeam-1:0]                                         slot_op,
+    input logic   [     DropDepth-1:0][DropEntryWidth-1:0]                     drop_queue,
+    input logic   [  DropPtrWidth-1:0]                                         drop_read,
+    input logic   [       NumBeam-1:0][               1:0][DropCountWidth-1:0] queued_events,
+    input logic   [       NumBeam-1:0][               1:0]                     pending_pages
 );
 
   default clocking cb @(posedge clk);
@@ -167,6 +175,76 @@ module ndb_snapshot_chk
     else $error("ndb_snapshot_chk: buffer %0d changed while owned", index_buffer);
   end
 
+  // Page locks of waiting events. Each queued entry is read back here, so the
+  // former's per-page counts are checked against the entries themselves.
+  typedef struct packed {
+    index_t index;
+    logic [NumBeam-1:0] event_valid;
+    ectl_t [NumBeam-1:0] event_op;
+  } drop_entry_t;
+
+  drop_entry_t [DropDepth-1:0] entries;
+  logic [NumBeam-1:0][1:0][DropCountWidth-1:0] entry_events;
+  logic [NumBeam-1:0][1:0] waiting;
+  logic both_pages;
+  logic unused_index;
+
+  assign entries = drop_queue;
+
+  always_comb begin
+    entry_events = '0;
+    unused_index = 1'b0;
+    for (int position = 0; position < DropDepth; position++) begin
+      int unsigned place;
+      place = (int'(drop_read) + position) % DropDepth;
+      unused_index = unused_index ^ (^entries[position].index);
+      for (int beam = 0; beam < NumBeam; beam++) begin
+        for (int page = 0; page < 2; page++) begin
+          if (position < int'(drop_count) && entries[place].event_valid[beam]
+              && entries[place].event_op[beam].page == 1'(page)) begin
+            entry_events[beam][page] = entry_events[beam][page] + 1'b1;
+          end
+        end
+      end
+    end
+
+    waiting = '0;
+    both_pages = 1'b0;
+    for (int beam = 0; beam < NumBeam; beam++) begin
+      for (int page = 0; page < 2; page++) begin
+        waiting[beam][page] = (slot_valid[beam] && slot_op[beam].page == 1'(page))
+            || entry_events[beam][page] != '0
+            || (valid && event_valid[beam] && event_op[beam].page == 1'(page));
+      end
+      both_pages = both_pages || pending_pages[beam] == 2'b11;
+    end
+  end
+
+  for (genvar beam = 0; beam < NumBeam; beam++) begin : g_beam
+    for (genvar page = 0; page < 2; page++) begin : g_page
+      a_queued_events :
+      assert property (queued_events[beam][page] == entry_events[beam][page])
+      else
+        $error(
+            "ndb_snapshot_chk: %0d queued events counted for beam %0d page %0d, %0d in the queue",
+            queued_events[beam][page],
+            beam,
+            page,
+            entry_events[beam][page]
+        );
+
+      a_event_locks_page :
+      assert property (waiting[beam][page] |-> pending_pages[beam][page])
+      else
+        $error("ndb_snapshot_chk: waiting event leaves page %0d of beam %0d unlocked", page, beam);
+
+      a_lock_has_event :
+      assert property (pending_pages[beam][page] |-> waiting[beam][page])
+      else
+        $error("ndb_snapshot_chk: page %0d of beam %0d locked with no event waiting", page, beam);
+    end
+  end
+
   c_capture :
   cover property (capture);
 
@@ -190,5 +268,8 @@ module ndb_snapshot_chk
 
   c_drop_lost :
   cover property (drop_lost);
+
+  c_both_pages_pending :
+  cover property (both_pages);
 
 endmodule
