@@ -79,9 +79,14 @@ To follow one command or one event we use a tracked token. The harness picks
 one accepted push (schedule), one engine event of beam 0 (snapshot) or one
 applied engine-control event (engine) through a free ``pick`` input and
 follows it to its end. For the snapshot token the pick is made only when beam
-0 has no event in flight, no further beam 0 event and no soft reset arrive
-while it is tracked, so any second delivery that carries beam 0 is a
-duplicate.
+0 has no event in flight, and no soft reset arrives while it is tracked.
+Later beam 0 events may arrive. The checks of a single delivery (at most
+once, with its own operand) apply only to runs without a later event, and the
+page lock of the tracked event is checked in every run. When a later event
+meets the tracked one in the former's slot, the former merges the two, and
+the merged event carries the later page. The ``prove`` task therefore assumes
+that no such merge happens, and the ``merge`` task keeps these runs (see
+Gaps).
 
 What the engine proof cuts
 --------------------------
@@ -185,14 +190,20 @@ reset, counting the reset clock.
      - bmc
      - smtbmc bitwuzla
      - 20
-     - 495 s
-     - 449 s
+     - 333 s
+     - 331 s
+   * - ``ndb_snapshot`` ``merge``
+     - bmc
+     - smtbmc bitwuzla
+     - fails at step 5
+     - 1 s
+     - 0 s
    * - ``ndb_snapshot`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 16
      - 4 s
-     - 3 s
+     - 2 s
    * - ``ndb_engine`` ``bmc``
      - bmc
      - abc bmc3
@@ -223,10 +234,10 @@ pinned to two cores (``taskset -c 6,7``) beside two layouts and other builds,
 at a load average of 20 to 23 on 8 cores, and are not part of the total
 above. That whole run took 307 s of wall time and 438 s of user CPU time.
 The invariants of the merge's harness are in its cover task's model too,
-and that task went from 2 s to 50 s of process time. The ``ndb_snapshot`` ``prove`` row
-comes from ``make -C formal ndb_snapshot`` after the harness took the cascade
-role and the drop queue (load average about 21), and is not part of the
-total either. With the standalone role only it took 34 s.
+and that task went from 2 s to 50 s of process time. The three
+``ndb_snapshot`` rows come from ``make -C formal ndb_snapshot`` after the
+harness let later beam 0 events arrive (load average 11 to 16, beside two
+layouts), and are not part of the total either.
 
 Properties
 ----------
@@ -315,7 +326,8 @@ Properties
      - pass, bounded
    * - The tracked event is delivered at most once, with its own operand,
        with no later snapshot (taken or dropped) ahead of it, only with a
-       snapshot at or after its sample, is reported pending until then, and
+       snapshot at or after its sample, keeps its own page locked
+       (``pending_pages``) until then whatever later beam 0 events do, and
        goes alone within 4 ready clocks when snapshots are off, 8 in a
        cascade role, where it waits behind the queued drops
        (``a_event_once``, ``a_event_op``, ``a_no_snapshot_overtakes``,
@@ -323,6 +335,10 @@ Properties
        ``a_lone_event_sent``)
      - snapshot ``prove``
      - pass, bounded
+   * - The same, with runs in which the former merges a later beam 0 event
+       into the tracked one
+     - snapshot ``merge``
+     - fail, known (``a_event_pending`` at step 5)
    * - No commit write of a pass that started before an engine-control event
        was applied, nor of the guard pass of a trip in such a pass, comes in
        the clock of the event or after it (``a_event_after_commits``)
@@ -354,10 +370,13 @@ a swap together with a commit, with a window write and with a commit that
 asks for its own swap, a tracked command armed, fired and discarded as late,
 two queued commands, a head waiting on an armed slot of its target while the
 tracked command holds it, a tracked event sent alone, attached to a
-snapshot and carried by a dropped snapshot, both snapshot buffers owned, a
-drop lost to a full queue, an applied event with a snapshot, a
-commit write of a new pass after the tracked event, a guard commit, and an
-event applied after a guard pass of an old trip.
+snapshot, carried by a dropped snapshot, delivered after a later beam 0 event,
+merged with one, and taken while a later one holds the other page, both pages
+of beam 0 pending, both snapshot buffers owned, a drop lost to a full queue,
+an applied event with a snapshot, a commit write of a new pass after the
+tracked event, a guard commit, and an event applied after a guard pass of an
+old trip. With the ``prove`` task's assumption in place, all snapshot covers
+except the merge are still reached (a cover run of that model by hand).
 
 Simulation of the SVA copies
 ----------------------------
@@ -367,8 +386,8 @@ environment rules kept by the stimulus. The engine simulation has the whole
 datapath, loads pages through the staging window and ``PAGE_CMD``, and sets
 small guard values so that beams trip. Figures are those of the ``make
 formal`` run above, each the number of times an antecedent was reached,
-except the snapshot row, which is from ``make -C formal sim`` after the drop
-queue was added.
+except the snapshot row, which is from ``make -C formal sim`` after the
+harness let later beam 0 events arrive.
 
 .. list-table::
    :header-rows: 1
@@ -388,10 +407,12 @@ queue was added.
        clocks
    * - ``ndb_snapshot_sim``
      - 2,000,000
-     - tracked event with a snapshot 394, alone 203, with a dropped
-       snapshot 47, descriptor held 298,152, both buffers owned 88,263,
-       drops lost to a full queue 2,547 (both roles, the engine stalling
-       now and then)
+     - tracked event with a snapshot 305, alone 283, with a dropped
+       snapshot 34, after a later beam 0 event that was not merged 153,
+       merged with one 10 (left out by ``a_event_pending_sva``), descriptor
+       held 306,396, both buffers owned 106,313, drops lost to a full queue
+       2,726 (both roles, the engine stalling now and then), both pages of
+       beam 0 pending in 64,155 clocks
    * - ``ndb_engine_sim``
      - 1,000,000
      - tracked events applied 469, later commit writes 9,547, guard writes
@@ -451,6 +472,11 @@ part of ``make formal``, and the product RTL was not changed.
        (``items[0]`` instead of ``items[count[0]]``)
      - engine ``bmc``
      - caught, ``a_snapshots_in_order`` fails at step 4
+   * - The former reports one pending page per beam, that of the slot's
+       event, else of the newest queued event, else of the descriptor's
+     - snapshot ``prove``
+     - caught, ``a_event_pending`` fails at step 4, with the tracked event
+       in the descriptor and a later one for the other page in the slot
 
 The head-arming bug needs a second command on a target whose first command is
 still armed. The push rule keeps a command at least one lookahead after the
@@ -465,9 +491,10 @@ change of ``SCHED_LOOKAHEAD`` in practice. The earlier harness held the
 lookahead constant and let the ingest fire late, which put the second arming
 past its depth of 12.
 
-The snapshot row was run on the earlier revision of its harness and not
-repeated. The proof part of that harness is unchanged since. Every other row
-was run on the harnesses as they are now.
+The buffer 1 row of the snapshot harness was run on an earlier revision of
+that harness and not repeated, and the harness has since been changed to
+let later beam 0 events arrive. Every other row was run on the harnesses as
+they are now.
 
 Existing checkers
 -----------------
@@ -504,6 +531,12 @@ proofs do not replace them, and the checkers do not replace the proofs.
    * - ``a_sample_order`` and the event token checks
      - ``ndb_snapshot_chk.a_snapshot_order`` for taken and dropped
        snapshots, the event token checks none
+   * - ``a_event_pending``
+     - ``ndb_snapshot_chk.a_event_locks_page`` and ``a_lock_has_event``,
+       which compare ``pending_pages`` with the events in the slot, the
+       queue entries and the descriptor, and ``a_queued_events`` for the
+       queue's per-page counts. A merged event counts with its own page
+       there, so the merge case is not seen by the checker.
    * - ``a_dropped_cascade``, ``a_drop_owed``, ``a_drop_bound``
      - ``ndb_snapshot_chk.a_dropped_cascade``, ``a_drop_queued``,
        ``a_drop_lost_counted`` and the index shadow of ``a_dropped_in_order``
@@ -535,9 +568,15 @@ Gaps
   that index holds at zero in reset. A push in the first clock after
   ``rst_n`` therefore arms one beat early. The register file cannot push that
   early, so the proof assumes no request in the first three clocks.
-* The snapshot token is picked only when beam 0 is quiet and no later beam 0
-  event follows it, so events that the former combines are not checked for
-  exactly-once delivery.
+* The snapshot token is picked only when beam 0 is quiet, and delivery at
+  most once with its own operand is checked only in runs without a later beam
+  0 event, so events that the former combines are not checked for it.
+* A later event that the former merges into the tracked one takes the place
+  of its page, so from the clock after the merge the tracked event's page is
+  unlocked although the engine has not applied it. The ``merge`` task fails
+  on this and is listed in ``formal/known_fail.txt``. The engine's sequencer
+  merges lone events the same way (by our reading of ``ndb_adapt_seq``, not
+  checked), and no harness checks its ``page_held``.
 * A soft reset drops an engine event in flight in the former. The proof
   excludes it while an event is tracked, and the specification does not say
   whether such an event must survive.
@@ -546,8 +585,9 @@ Gaps
   committed weights are left to the engine testbench. Its bound of 32 clocks
   holds a few snapshots with their passes.
 * The harnesses name internal signals of the sequencer ``ndb_adapt_seq``
-  (the apply strobe, the issue and word registers, the queue head) and the
-  tail ports in ``ndb_adapt``. A change
+  (the apply strobe, the issue and word registers, the queue head), the
+  tail ports in ``ndb_adapt`` and, for the merge assumption, the former's
+  slot, input register, capture and queue count. A change
   to those names stops the proof and the simulation build, and the engine
   proof's file list must follow any new file that the adaptation RTL reads.
 

@@ -1,10 +1,13 @@
 [tasks]
 prove
+merge
 cover
 
 [options]
 prove: mode bmc
 prove: depth 20
+merge: mode bmc
+merge: depth 20
 cover: mode cover
 cover: depth 16
 
@@ -12,7 +15,9 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top ndb_snapshot_prop ndb_pkg.sv ndb_elem_if.sv ndb_snap_if.sv ndb_snapshot.sv ndb_snapshot_prop.sv
+prove: read_slang -D FORMAL -D UNMERGED --top ndb_snapshot_prop ndb_pkg.sv ndb_elem_if.sv ndb_snap_if.sv ndb_snapshot.sv ndb_snapshot_prop.sv
+merge: read_slang -D FORMAL --top ndb_snapshot_prop ndb_pkg.sv ndb_elem_if.sv ndb_snap_if.sv ndb_snapshot.sv ndb_snapshot_prop.sv
+cover: read_slang -D FORMAL --top ndb_snapshot_prop ndb_pkg.sv ndb_elem_if.sv ndb_snap_if.sv ndb_snapshot.sv ndb_snapshot_prop.sv
 prep -top ndb_snapshot_prop
 
 [files]

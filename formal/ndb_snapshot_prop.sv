@@ -41,10 +41,9 @@ module ndb_snapshot_prop
       .NumBeam(NumBeam)
   ) snap ();
 
-  logic               drop;
-  logic               drop_lost;
-  logic [NumBeam-1:0] pending_valid;
-  logic [NumBeam-1:0] pending_page;
+  logic                    drop;
+  logic                    drop_lost;
+  logic [NumBeam-1:0][1:0] pending_pages;
 
   // Free stimulus
   assign elem.valid          = in_valid;
@@ -75,8 +74,7 @@ module ndb_snapshot_prop
       .drop         (drop),
       .drop_lost    (drop_lost),
       .snap         (snap),
-      .pending_valid(pending_valid),
-      .pending_page (pending_page)
+      .pending_pages(pending_pages)
   );
 
   // Descriptor as one word
@@ -111,6 +109,9 @@ module ndb_snapshot_prop
 
   // Engine events of beam 0, one tracked from its arrival to its delivery. The
   // event spends one clock in the input register before the former reports it.
+  // Later beam 0 events may arrive while it is tracked. The former can merge
+  // one into the tracked event, and a second delivery of beam 0 is then no
+  // duplicate, so the checks of a single event skip runs with a later event.
   logic         arrival;
   logic         arrival_q;
   logic         arrival_q2;
@@ -120,6 +121,9 @@ module ndb_snapshot_prop
   logic         in_slot;
   logic         delivered;
   logic         token_take;
+  logic         newer;
+  logic         merging;
+  logic         merged;
   ectl_t        token_op;
   index_t       token_sample;
   logic   [3:0] lone_wait;
@@ -129,9 +133,22 @@ module ndb_snapshot_prop
   assign lone_bound = cascade ? 4'(LoneBound + DropDepth + 1) : 4'(LoneBound);
 
   assign arrival     = ev_engine[0][0] || ev_engine[1][0];
-  assign quiet       = !arrival_q && !arrival_q2 && !pending_valid[0];
+  assign quiet       = !arrival_q && !arrival_q2 && pending_pages[0] == '0;
   assign token_start = started && rst_n && !soft_rst && pick && !tracking && arrival && quiet;
   assign token_take  = tracking && take && snap.event_valid[0];
+
+  // A later event meets the tracked one in the slot and is not sent after it.
+  // Nothing older than the tracked event is pending, so it is in the slot
+  // while the queue and the descriptor have no beam 0 event.
+  logic tracked_in_slot;
+  logic later_in;
+
+  assign tracked_in_slot = in_slot && !delivered && dut.slot_valid[0]
+      && dut.queued_events[0] == '0 && !(snap.valid && snap.event_valid[0]);
+  assign later_in = dut.event_q[0][0] || dut.event_q[1][0];
+  assign merging = tracked_in_slot && later_in
+      && ((dut.capture || dut.drop_push) ? dut.event_q[0][0] || dut.hit_sample_q
+                                         : !dut.displaced[0]);
 
   // History
   logic                    live;
@@ -192,6 +209,8 @@ module ndb_snapshot_prop
       tracking  <= 1'b0;
       in_slot   <= 1'b0;
       delivered <= 1'b0;
+      newer     <= 1'b0;
+      merged    <= 1'b0;
       lone_wait <= '0;
     end else begin
       if (token_start) begin
@@ -202,6 +221,12 @@ module ndb_snapshot_prop
       in_slot <= tracking;
       if (token_take) begin
         delivered <= 1'b1;
+      end
+      if (tracking && arrival) begin
+        newer <= 1'b1;
+      end
+      if (merging) begin
+        merged <= 1'b1;
       end
       if (tracking && !delivered && !token_take && !cfg.snap_en && ready) begin
         lone_wait <= lone_wait + 1'b1;
@@ -227,8 +252,10 @@ module ndb_snapshot_prop
     assume (!(ev_engine[0][0] && ev_engine[1][0]));
     assume (!(ev_engine[0][1] && ev_engine[1][1]));
     assume ((release_buffer & ~held) == '0);
-    assume (!tracking || !arrival);
     assume (!tracking || !soft_rst);
+`ifdef UNMERGED
+    assume (!merging);
+`endif
     // The role changes only in rst_n
     if (started && rst_n_q) begin
       assume (cascade == cascade_q);
@@ -247,14 +274,15 @@ module ndb_snapshot_prop
       a_drop_bound : assert (drops_owed <= 6'(DropDepth + 2));
     end
     if (started && live) begin
-      a_event_once : assert (!(token_take && delivered));
-      a_event_op : assert (!token_take || snap.event_op[0] == token_op);
+      a_event_once : assert (!(token_take && delivered) || newer);
+      a_event_op : assert (!token_take || snap.event_op[0] == token_op || newer);
       a_event_with_later_snapshot :
       assert (!(token_take && (snap.has_data || snap.dropped)) || snap.index >= token_sample);
       a_no_snapshot_overtakes :
       assert (!(tracking && !delivered && take_snapshot
           && !snap.event_valid[0]) || snap.index < token_sample);
-      a_event_pending : assert (!(in_slot && !delivered) || pending_valid[0] || token_take);
+      a_event_pending :
+      assert (!(in_slot && !delivered) || pending_pages[0][token_op.page] || token_take);
       a_lone_event_sent : assert (lone_wait < lone_bound);
     end
   end
@@ -266,6 +294,11 @@ module ndb_snapshot_prop
       c_both_buffers_owned : cover (owned == 2'b11);
       c_token_dropped : cover (token_take && snap.dropped);
       c_drop_lost : cover (drop_lost);
+      c_token_newer : cover (token_take && newer);
+      c_both_pages : cover (pending_pages[0] == 2'b11);
+      c_token_merged : cover (token_take && merged);
+      c_later_other_page :
+      cover (in_slot && !delivered && !merged && pending_pages[0] == 2'b11 && token_take);
     end
   end
 `else
@@ -288,11 +321,11 @@ module ndb_snapshot_prop
   else $error("ndb_snapshot_prop: descriptor index %0d below %0d", snap.index, last_index);
 
   a_event_once_sva :
-  assert property (token_take |-> !delivered)
+  assert property (token_take && !newer |-> !delivered)
   else $error("ndb_snapshot_prop: tracked event delivered twice");
 
   a_event_op_sva :
-  assert property (token_take |-> snap.event_op[0] == token_op)
+  assert property (token_take && !newer |-> snap.event_op[0] == token_op)
   else $error("ndb_snapshot_prop: tracked event delivered with another operand");
 
   a_no_snapshot_overtakes_sva :
@@ -320,9 +353,14 @@ module ndb_snapshot_prop
   assert property (drops_owed <= 6'(DropDepth + 2))
   else $error("ndb_snapshot_prop: %0d drops neither taken nor counted", drops_owed);
 
+  // Runs with a merge are left out here, as in the prove task
   a_event_pending_sva :
-  assert property (in_slot && !delivered && !token_take |-> pending_valid[0])
-  else $error("ndb_snapshot_prop: tracked event neither pending nor delivered");
+  assert property (in_slot && !delivered && !token_take && !merged
+      |-> pending_pages[0][token_op.page])
+  else
+    $error(
+        "ndb_snapshot_prop: page %0d of the tracked event unlocked before delivery", token_op.page
+    );
 `endif
 
 endmodule

@@ -51,6 +51,7 @@ module ndb_snapshot_sim
   // Stimulus
   int unsigned clock_count = 0;
   int unsigned stall = 0;
+  logic        later_events = 1'b0;
 
   always @(negedge clk) begin
     logic tracking;
@@ -71,10 +72,14 @@ module ndb_snapshot_sim
       end
     end
 
-    // Engine events, one a beat per beam, none on beam 0 while one is tracked
+    // Engine events, one a beat per beam. Beam 0 gets further events during
+    // about half of the tracked events' lives.
+    if (!tracking) begin
+      later_events <= $urandom_range(1) == 0;
+    end
     ev_engine <= '0;
     for (int b = 0; b < NumBeam; b++) begin
-      if (!(b == 0 && tracking) && $urandom_range(11) == 0) begin
+      if (!(b == 0 && tracking && !later_events) && $urandom_range(11) == 0) begin
         ev_engine[$urandom_range(1)][b] <= 1'b1;
       end
       engine_op[b] <= ectl_t'($urandom);
@@ -110,22 +115,33 @@ module ndb_snapshot_sim
   int unsigned both_owned;
   int unsigned with_dropped;
   int unsigned lost;
+  int unsigned after_newer;
+  int unsigned merged;
+  int unsigned both_pages;
+  logic        first_take;
+
+  // Later beam 0 events are taken too, so only the first take is the tracked event
+  assign first_take = u_prop.token_take && !u_prop.delivered;
 
   always @(posedge clk) begin
     if (rst_n && u_prop.started) begin
-      if (u_prop.token_take && u_prop.snap.has_data) attached++;
-      if (u_prop.token_take && !u_prop.snap.has_data && !u_prop.snap.dropped) lone++;
-      if (u_prop.token_take && u_prop.snap.dropped) with_dropped++;
+      if (first_take && u_prop.snap.has_data) attached++;
+      if (first_take && !u_prop.snap.has_data && !u_prop.snap.dropped) lone++;
+      if (first_take && u_prop.snap.dropped) with_dropped++;
       if (u_prop.drop_lost) lost++;
+      if (first_take && u_prop.newer && !u_prop.merged) after_newer++;
+      if (first_take && u_prop.merged) merged++;
+      if (u_prop.pending_pages[0] == 2'b11) both_pages++;
       if (u_prop.snap.valid && !ready) held_waits++;
       if (u_prop.owned == 2'b11) both_owned++;
     end
     if (clock_count == Clocks) begin
       $display(
-          "ndb_snapshot_sim: %0d clocks, tracked event with a snapshot %0d, alone %0d, with a dropped snapshot %0d, descriptor held %0d, both buffers owned %0d, drops lost %0d",
-          Clocks, attached, lone, with_dropped, held_waits, both_owned, lost);
-      if (attached == 0 || lone == 0 || with_dropped == 0 || held_waits == 0 || both_owned == 0
-          || lost == 0) begin
+          "ndb_snapshot_sim: %0d clocks, tracked event with a snapshot %0d, alone %0d, with a dropped snapshot %0d, after an unmerged later event %0d, merged with one %0d, descriptor held %0d, both buffers owned %0d, drops lost %0d, both pages of beam 0 pending %0d",
+          Clocks, attached, lone, with_dropped, after_newer, merged, held_waits, both_owned, lost,
+          both_pages);
+      if (attached == 0 || lone == 0 || with_dropped == 0 || after_newer == 0 || held_waits == 0
+          || both_owned == 0 || lost == 0 || both_pages == 0) begin
         $fatal(1, "ndb_snapshot_sim: stimulus did not reach every antecedent");
       end
       $display("ndb_snapshot_sim: PASS");
