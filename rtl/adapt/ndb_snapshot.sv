@@ -166,7 +166,9 @@ module ndb_snapshot
   assign capture_drop = hit_q && !capture;
   assign capture_buffer = !free[0];
   assign drop_push = cascade && capture_drop && !drop_full;
-  assign lone_free = desc_free && drop_empty;
+  // A drop pushed in this clock goes ahead of any lone event, although the
+  // queue still reads empty
+  assign lone_free = desc_free && drop_empty && !drop_push;
 
   // Event slots
   logic [NumBeam-1:0] slot_valid;
