@@ -8,7 +8,7 @@ module ndb_snapshot_chk
     localparam int unsigned Entries = NumElem * StTaps,
     localparam int unsigned DropPtrWidth = $clog2(DropDepth),
     localparam int unsigned DropCountWidth = $clog2(DropDepth + 1),
-    localparam int unsigned DropEntryWidth = IndexWidth + NumBeam * (1 + $bits(ectl_t))
+    localparam int unsigned DropEntryWidth = IndexWidth + NumBeam * (3 + $bits(ectl_t))
 ) (
     input logic                                                                clk,
     input logic                                                                rst_n,
@@ -22,6 +22,7 @@ module ndb_snapshot_chk
     input index_t                                                              index,
     input logic   [       NumBeam-1:0]                                         event_valid,
     input ectl_t  [       NumBeam-1:0]                                         event_op,
+    input logic   [       NumBeam-1:0][               1:0]                     event_pages,
     input logic   [               1:0]                                         release_buffer,
     input logic   [               1:0]                                         busy,
     input logic                                                                capture,
@@ -35,6 +36,7 @@ module ndb_snapshot_chk
     input logic   [               1:0][       Entries-1:0][    2*CalWidth-1:0] x,
     input logic   [       NumBeam-1:0]                                         slot_valid,
     input ectl_t  [       NumBeam-1:0]                                         slot_op,
+    input logic   [       NumBeam-1:0][               1:0]                     slot_pages,
     input logic   [     DropDepth-1:0][DropEntryWidth-1:0]                     drop_queue,
     input logic   [  DropPtrWidth-1:0]                                         drop_read,
     input logic   [       NumBeam-1:0][               1:0][DropCountWidth-1:0] queued_events,
@@ -53,7 +55,7 @@ module ndb_snapshot_chk
 
   a_desc_stable :
   assert property (valid && !ready |=> $stable(
-      {has_data, dropped, buffer, index, event_valid, event_op}
+      {has_data, dropped, buffer, index, event_valid, event_op, event_pages}
   ))
   else $error("ndb_snapshot_chk: descriptor changed while waiting");
 
@@ -176,32 +178,42 @@ module ndb_snapshot_chk
   end
 
   // Page locks of waiting events. Each queued entry is read back here, so the
-  // former's per-page counts are checked against the entries themselves.
+  // former's per-page counts are checked against the entries themselves. An
+  // event that holds merged ones carries a mask of all their pages, and its
+  // op has the page of the newest.
   typedef struct packed {
     index_t index;
     logic [NumBeam-1:0] event_valid;
     ectl_t [NumBeam-1:0] event_op;
+    logic [NumBeam-1:0][1:0] event_pages;
   } drop_entry_t;
 
   drop_entry_t [DropDepth-1:0] entries;
   logic [NumBeam-1:0][1:0][DropCountWidth-1:0] entry_events;
+  logic [NumBeam-1:0] entry_mask_ok;
   logic [NumBeam-1:0][1:0] waiting;
   logic both_pages;
+  logic slot_merged;
   logic unused_index;
 
   assign entries = drop_queue;
 
   always_comb begin
-    entry_events = '0;
-    unused_index = 1'b0;
+    entry_events  = '0;
+    entry_mask_ok = '1;
+    unused_index  = 1'b0;
     for (int position = 0; position < DropDepth; position++) begin
       int unsigned place;
       place = (int'(drop_read) + position) % DropDepth;
       unused_index = unused_index ^ (^entries[position].index);
       for (int beam = 0; beam < NumBeam; beam++) begin
+        if (position < int'(drop_count) && entries[place].event_valid[beam]
+            && !entries[place].event_pages[beam][entries[place].event_op[beam].page]) begin
+          entry_mask_ok[beam] = 1'b0;
+        end
         for (int page = 0; page < 2; page++) begin
           if (position < int'(drop_count) && entries[place].event_valid[beam]
-              && entries[place].event_op[beam].page == 1'(page)) begin
+              && entries[place].event_pages[beam][page]) begin
             entry_events[beam][page] = entry_events[beam][page] + 1'b1;
           end
         end
@@ -210,17 +222,45 @@ module ndb_snapshot_chk
 
     waiting = '0;
     both_pages = 1'b0;
+    slot_merged = 1'b0;
     for (int beam = 0; beam < NumBeam; beam++) begin
       for (int page = 0; page < 2; page++) begin
-        waiting[beam][page] = (slot_valid[beam] && slot_op[beam].page == 1'(page))
+        waiting[beam][page] = (slot_valid[beam] && slot_pages[beam][page])
             || entry_events[beam][page] != '0
-            || (valid && event_valid[beam] && event_op[beam].page == 1'(page));
+            || (valid && event_valid[beam] && event_pages[beam][page]);
       end
-      both_pages = both_pages || pending_pages[beam] == 2'b11;
+      both_pages  = both_pages || pending_pages[beam] == 2'b11;
+      slot_merged = slot_merged || (slot_valid[beam] && slot_pages[beam] == 2'b11);
     end
   end
 
   for (genvar beam = 0; beam < NumBeam; beam++) begin : g_beam
+    // Mask of every waiting event holds its op's page, so it is never empty
+    a_slot_pages :
+    assert property (slot_valid[beam] |-> slot_pages[beam][slot_op[beam].page])
+    else
+      $error(
+          "ndb_snapshot_chk: slot of beam %0d has pages %b for an event on page %0d",
+          beam,
+          slot_pages[beam],
+          slot_op[beam].page
+      );
+
+    a_entry_pages :
+    assert property (entry_mask_ok[beam])
+    else
+      $error("ndb_snapshot_chk: queued event of beam %0d without its own page in its mask", beam);
+
+    a_desc_pages :
+    assert property (valid && event_valid[beam] |-> event_pages[beam][event_op[beam].page])
+    else
+      $error(
+          "ndb_snapshot_chk: descriptor of beam %0d has pages %b for an event on page %0d",
+          beam,
+          event_pages[beam],
+          event_op[beam].page
+      );
+
     for (genvar page = 0; page < 2; page++) begin : g_page
       a_queued_events :
       assert property (queued_events[beam][page] == entry_events[beam][page])
@@ -271,5 +311,8 @@ module ndb_snapshot_chk
 
   c_both_pages_pending :
   cover property (both_pages);
+
+  c_slot_merged_pages :
+  cover property (slot_merged);
 
 endmodule
