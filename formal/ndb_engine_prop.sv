@@ -23,6 +23,7 @@ module ndb_engine_prop
     input index_t                                                   snap_index,
     input logic       [  NumBeam-1:0]                               snap_event_valid,
     input ectl_t      [  NumBeam-1:0]                               snap_event_op,
+    input logic       [  NumBeam-1:0][        1:0]                  snap_event_pages,
     input logic       [          1:0][Entries-1:0][SampleWidth-1:0] snap_x,
     input logic       [  NumBeam-1:0][        1:0]                  pending_pages,
     input logic                                                     mem_req,
@@ -67,6 +68,7 @@ module ndb_engine_prop
   assign snap.index       = snap_index;
   assign snap.event_valid = snap_event_valid;
   assign snap.event_op    = snap_event_op;
+  assign snap.event_pages = snap_event_pages;
   assign snap.x           = snap_x;
 
   assign mem.req          = mem_req;
@@ -248,16 +250,18 @@ module ndb_engine_prop
   end
 
   // Descriptor held while not taken
-  logic                 started = 1'b0;
-  logic                 hold_q;
-  logic   [        1:0] desc_q;
-  logic                 desc_same;
-  index_t               index_q;
-  logic   [NumBeam-1:0] ev_valid_q;
-  ectl_t  [NumBeam-1:0] ev_op_q;
+  logic                      started = 1'b0;
+  logic                      hold_q;
+  logic   [        1:0]      desc_q;
+  logic                      desc_same;
+  index_t                    index_q;
+  logic   [NumBeam-1:0]      ev_valid_q;
+  ectl_t  [NumBeam-1:0]      ev_op_q;
+  logic   [NumBeam-1:0][1:0] ev_pages_q;
 
   assign desc_same = {snap_has_data, snap_buffer} == desc_q && snap_index == index_q
-      && snap_event_valid == ev_valid_q && snap_event_op == ev_op_q;
+      && snap_event_valid == ev_valid_q && snap_event_op == ev_op_q
+      && snap_event_pages == ev_pages_q;
 
   always_ff @(posedge clk) begin
     started    <= 1'b1;
@@ -266,6 +270,7 @@ module ndb_engine_prop
     index_q    <= snap_index;
     ev_valid_q <= snap_event_valid;
     ev_op_q    <= snap_event_op;
+    ev_pages_q <= snap_event_pages;
   end
 
   // Snapshots in the order they were taken from the former. Each accepted
@@ -307,6 +312,15 @@ module ndb_engine_prop
     end
     if (started && hold_q) begin
       assume (snap_valid && desc_same);
+    end
+  end
+
+  // Page mask of merged events, the op's page among them
+  for (genvar b = 0; b < NumBeam; b++) begin : g_event_pages
+    always_comb begin
+      if (snap_valid && snap_event_valid[b]) begin
+        assume (snap_event_pages[b][snap_event_op[b].page]);
+      end
     end
   end
 

@@ -26,6 +26,7 @@ module ndb_engine_sim
   index_t                                                   snap_index = '0;
   logic       [  NumBeam-1:0]                               snap_event_valid = '0;
   ectl_t      [  NumBeam-1:0]                               snap_event_op = '0;
+  logic       [  NumBeam-1:0][        1:0]                  snap_event_pages = '0;
   logic       [          1:0][Entries-1:0][SampleWidth-1:0] snap_x = '0;
   logic       [  NumBeam-1:0][        1:0]                  pending_pages = '0;
   logic                                                     pick = 1'b0;
@@ -48,6 +49,7 @@ module ndb_engine_sim
       .snap_index      (snap_index),
       .snap_event_valid(snap_event_valid),
       .snap_event_op   (snap_event_op),
+      .snap_event_pages(snap_event_pages),
       .snap_x          (snap_x),
       .pending_pages   (pending_pages),
       .mem_req         (mem_req),
@@ -75,11 +77,15 @@ module ndb_engine_sim
       snap_has_data <= $urandom_range(3) != 0;
       snap_buffer   <= 1'($urandom);
       snap_index    <= snap_index + index_t'($urandom_range(64));
+      // An event may stand for merged ones, so its mask can hold both pages
       for (int b = 0; b < NumBeam; b++) begin
+        logic page;
+        page = 1'($urandom);
         snap_event_valid[b]       <= $urandom_range(4) == 0;
         snap_event_op[b].run      <= run_e'($urandom_range(2));
         snap_event_op[b].clear_wa <= $urandom_range(3) == 0;
-        snap_event_op[b].page     <= 1'($urandom);
+        snap_event_op[b].page     <= page;
+        snap_event_pages[b]       <= 2'b01 << page | 2'($urandom_range(3) == 0 ? 3 : 0);
       end
     end
     for (int buffer = 0; buffer < 2; buffer++) begin

@@ -308,7 +308,10 @@ package ndb_chain_env_pkg;
           tb.snap_buffer[c] = d.buffer;
           tb.snap_index[c] = d.index;
           tb.snap_event_valid[c] = d.event_valid;
-          for (int b = 0; b < NumBeam; b++) tb.snap_event_op[c][b] = d.event_op[b];
+          for (int b = 0; b < NumBeam; b++) begin
+            tb.snap_event_op[c][b] = d.event_op[b];
+            tb.snap_event_pages[c][b] = d.event_valid[b] ? 2'b01 << d.event_op[b].page : 2'b00;
+          end
           offering[c] = 1'b1;
         end else if (!offering[c]) begin
           tb.snap_valid[c] = 1'b0;
@@ -921,6 +924,7 @@ package ndb_chain_env_pkg;
       tb.snap_buffer[c] = 1'b0;
       tb.snap_index[c] = '0;
       tb.snap_event_op[c] = '0;
+      tb.snap_event_pages[c] = '0;
       former_clear(c);
     endfunction
 

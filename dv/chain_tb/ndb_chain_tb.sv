@@ -29,6 +29,7 @@ module ndb_chain_tb;
     assign snap_bus.index = tb.snap_index[c];
     assign snap_bus.event_valid = tb.snap_event_valid[c];
     assign snap_bus.event_op = tb.snap_event_op[c];
+    assign snap_bus.event_pages = tb.snap_event_pages[c];
     assign snap_bus.x = tb.snap_x[c];
     assign tb.snap_ready[c] = snap_bus.ready;
     assign tb.snap_release[c] = snap_bus.release_buffer;

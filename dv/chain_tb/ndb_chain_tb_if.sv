@@ -41,6 +41,7 @@ interface ndb_chain_tb_if;
   index_t snap_index[Chips];
   logic [NumBeam-1:0] snap_event_valid[Chips];
   ectl_t [NumBeam-1:0] snap_event_op[Chips];
+  logic [NumBeam-1:0][1:0] snap_event_pages[Chips];
   logic [1:0][Entries-1:0][2*CalWidth-1:0] snap_x[Chips];
   logic [1:0] snap_release[Chips];
 

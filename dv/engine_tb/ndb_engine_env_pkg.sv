@@ -485,6 +485,7 @@ package ndb_engine_env_pkg;
       snap.index = '0;
       snap.event_valid = '0;
       snap.event_op = '0;
+      snap.event_pages = '0;
       snap.x = '0;
       mem.req = 1'b0;
       mem.write = 1'b0;
@@ -681,7 +682,10 @@ package ndb_engine_env_pkg;
       snap.buffer = chosen[0];
       snap.index = index_t'(index_next);
       snap.event_valid = event_valid;
-      for (int b = 0; b < NumBeam; b++) snap.event_op[b] = event_op[b];
+      for (int b = 0; b < NumBeam; b++) begin
+        snap.event_op[b] = event_op[b];
+        snap.event_pages[b] = event_valid[b] ? 2'b01 << event_op[b].page : 2'b00;
+      end
       index_next += 2 * SnapshotClocks;
       offer_index = longint'(tb.index);
 
