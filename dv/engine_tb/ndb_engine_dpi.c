@@ -87,6 +87,10 @@ int ndb_em_page_blocked(int beam, int page, int pending_pages) {
   return ndb_engine_model_page_blocked(model, beam, page, (unsigned)pending_pages);
 }
 
+int ndb_em_event_pending(int beam, int page, int oldest_open) {
+  return ndb_engine_model_event_pending(model, beam, page, (uint64_t)oldest_open);
+}
+
 int ndb_em_write_page(int beam, int page, int word, const int *re, const int *im,
                       int pending_pages) {
   int result =

@@ -3172,6 +3172,80 @@ package ndb_engine_env_pkg;
       check_status("end");
     endtask
 
+    // Two lone events of beam 0 for different pages reach the engine while it
+    // still runs the passes of two earlier snapshots, so its queue merges
+    // them. Each write is judged by the model after it completes, because the
+    // work of those snapshots can end while the write waits.
+    task test_pending_lock_merged();
+      int x_re[64];
+      int x_im[64];
+      int re[64];
+      int im[64];
+      setting_t s;
+      ectl_t ops[NumBeam];
+      int refused[2];
+      int page;
+      int word;
+      int blocked;
+      bit rejected;
+      int clocks;
+
+      reset_dut();
+      s = default_setting();
+      s.guard = -1;
+      for (int b = 0; b < NumBeam; b++) apply_setting(b, s);
+
+      // Every beam runs on page 1
+      stage_random(re, im);
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int w = 0; w < 64; w++) page_cmd_checked(b, 1, w, re, im, 1'b0, "setup");
+      end
+      send_all(RUN_THAW, 1'b1, 1'b1);
+      wait_idle(8);
+
+      // Work on two snapshots, then freeze on page 0 and freeze on page 1
+      for (int n = 0; n < 2; n++) begin
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+      end
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+      ops[0] = make_op(RUN_FREEZE, 1'b0, 1'b0);
+      send_events(NumBeam'(1), ops);
+      ops[0] = make_op(RUN_FREEZE, 1'b0, 1'b1);
+      send_events(NumBeam'(1), ops);
+      board.collect();
+
+      // Writes to both pages while the events wait
+      stage_random(re, im);
+      refused = '{0, 0};
+      for (int attempt = 0; attempt < 64; attempt++) begin
+        page = attempt % 2;
+        word = 1 + attempt % 63;
+        mem_write(AddrPageCmd, 32'(word) | (32'(page) << 8), rejected, clocks);
+        if (!rejected) void'(ndb_em_write_page(0, page, word, re, im, 0));
+        board.collect();
+        if (ndb_em_event_pending(0, page, board.oldest_open(ndb_em_snapshots())) == 0) break;
+        if (rejected) refused[page]++;
+        else board.error($sformatf("write %0d to page %0d of beam 0 taken while its event waits",
+                                   attempt, page));
+      end
+      if (refused[0] == 0 || refused[1] == 0) begin
+        board.error($sformatf("writes refused while the events waited: page 0 %0d, page 1 %0d",
+                              refused[0], refused[1]));
+      end
+      $display("writes refused while the events waited: page 0 %0d, page 1 %0d", refused[0],
+               refused[1]);
+
+      // Both pages free once the merged event is applied
+      wait_idle(64);
+      for (int p = 0; p < 2; p++) begin
+        blocked = ndb_em_page_blocked(0, p, int'(tb.pending_pages))
+            | ndb_em_event_pending(0, p, board.oldest_open(ndb_em_snapshots()));
+        page_cmd_checked(0, p, 0, re, im, blocked != 0, "after the merged event");
+      end
+      check_status("end");
+    endtask
+
     task run();
       void'($urandom(seed));
       if (ndb_em_init(NumElem, NumBeam) != 0) begin
@@ -3193,6 +3267,7 @@ package ndb_engine_env_pkg;
         "guard_soft_reset": test_guard_soft_reset();
         "held_page_release": test_held_page_release();
         "pending_lock_edge": test_pending_lock_edge();
+        "pending_lock_merged": test_pending_lock_merged();
         "cascade_loop": test_cascade_loop();
         "cascade_mark": test_cascade_mark();
         "cascade_first": test_cascade_first(ndb_cascade_pkg::RoleFirst);

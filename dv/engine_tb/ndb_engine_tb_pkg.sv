@@ -80,6 +80,11 @@ package ndb_engine_tb_pkg;
     input int page,
     input int pending_pages
   );
+  import "DPI-C" function int ndb_em_event_pending(
+    input int beam,
+    input int page,
+    input int oldest_open
+  );
   import "DPI-C" function int ndb_em_write_page(
     input int beam,
     input int page,
@@ -321,6 +326,20 @@ package ndb_engine_tb_pkg;
           return 0;
       end
       return 1;
+    endfunction
+
+    // Snapshot of the oldest expected record not yet seen, or none
+    function int oldest_open(int none);
+      int oldest = none;
+      for (int b = 0; b < TbBeams; b++) begin
+        if (update_queue[b].size() != 0 && update_queue[b][0].snapshot < oldest)
+          oldest = update_queue[b][0].snapshot;
+        if (commit_queue[b].size() != 0 && commit_queue[b][0].snapshot < oldest)
+          oldest = commit_queue[b][0].snapshot;
+        if (traj_queue[b].size() != 0 && traj_queue[b][0].snapshot < oldest)
+          oldest = traj_queue[b][0].snapshot;
+      end
+      return oldest;
     endfunction
 
     function int outstanding_commits(int beam);

@@ -45,6 +45,9 @@ struct ndb_engine_model {
   ndb_engine_queue queue;
   uint64_t snapshots;
   int traj_per_update;
+  /* per beam and page, the snapshots taken before the latest event selecting it */
+  int event_given[NDB_ENGINE_MAX_BEAMS][NDB_ENGINE_PAGES];
+  uint64_t event_after[NDB_ENGINE_MAX_BEAMS][NDB_ENGINE_PAGES];
 };
 
 /* Arithmetic pieces */
@@ -201,6 +204,7 @@ void ndb_engine_model_reset(ndb_engine_model *model) {
     beam->last_update = 0;
     beam->last_tripped = 0;
   }
+  memset(model->event_given, 0, sizeof model->event_given);
   ndb_engine_queue_clear(&model->queue);
 }
 
@@ -231,6 +235,7 @@ void ndb_engine_model_soft_reset_abort(ndb_engine_model *model, unsigned aborted
     beam->p = 0;
     beam->reload = 1;
   }
+  memset(model->event_given, 0, sizeof model->event_given);
 }
 
 /* Configuration and pages */
@@ -249,6 +254,18 @@ int ndb_engine_model_page_blocked(const ndb_engine_model *model, int beam, int p
   if (!state->frozen && state->page == page) return 1;
   if ((pending_pages >> (2 * beam + page)) & 1u) return 1;
   return 0;
+}
+
+/*
+ * The engine applies an event only once the work of every earlier snapshot is
+ * done, and the event is pending until then whether or not it is merged with
+ * another. With no record of a snapshot before oldest_open still to come from
+ * the engine, an event given after more snapshots than that is surely pending.
+ */
+int ndb_engine_model_event_pending(const ndb_engine_model *model, int beam, int page,
+                                   uint64_t oldest_open) {
+  if (beam < 0 || beam >= model->num_beam || page < 0 || page > 1) return 0;
+  return model->event_given[beam][page] && model->event_after[beam][page] > oldest_open;
 }
 
 int ndb_engine_model_write_page(ndb_engine_model *model, int beam, int page, int word,
@@ -275,6 +292,8 @@ void ndb_engine_model_read_page(const ndb_engine_model *model, int beam, int pag
 void ndb_engine_model_event(ndb_engine_model *model, int beam, int run, int clear, int page) {
   if (beam < 0 || beam >= model->num_beam) return;
   beam_state *state = &model->beam[beam];
+  model->event_given[beam][page & 1] = 1;
+  model->event_after[beam][page & 1] = model->snapshots;
   state->page = page & 1;
   if (clear) {
     clear_wa(state);

@@ -125,6 +125,9 @@ int ndb_engine_model_page_blocked(const ndb_engine_model *model, int beam, int p
                                   unsigned pending_pages);
 int ndb_engine_model_write_page(ndb_engine_model *model, int beam, int page, int word,
                                 const int32_t *re, const int32_t *im, unsigned pending_pages);
+/* oldest_open is the snapshot of the oldest record the engine has yet to give */
+int ndb_engine_model_event_pending(const ndb_engine_model *model, int beam, int page,
+                                   uint64_t oldest_open);
 void ndb_engine_model_read_page(const ndb_engine_model *model, int beam, int page, int word,
                                 int32_t *re, int32_t *im);
 
