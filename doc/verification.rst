@@ -660,6 +660,16 @@ Tests
        the clock before the RAM write (doc/architecture.rst) and taken
        otherwise
      - Page write protection
+   * - ``pending_lock_merged``
+     - Every beam runs on page 1. Two snapshots are sent, then two lone
+       events of beam 0 that freeze it on page 0 and on page 1, which the
+       engine's queue merges while it runs the passes. ``PAGE_CMD`` writes
+       to both pages of beam 0 alternate until the model no longer reports
+       an event pending. The model reports an event pending while a record
+       of an earlier snapshot is still to come from the engine. Each write
+       judged pending must be refused, each page at least once, and both
+       pages must be writable once the engine is idle
+     - Page write protection
    * - ``cascade_trip_pass_start``
      - First role, chip 0 of a chain of two, beams 0 to 2 at ``L = 1`` and
        beam 3 at ``L = 63``, the guard off. A stale ``TRIP`` for beam 3 (the
