@@ -66,8 +66,10 @@ Builds and environment
      - 1 element, 2 beams, NLMS tail cut out
      - Reset in the first clock. A descriptor stays valid and unchanged until
        the engine takes it, which the snapshot proof shows of the former.
-       Configuration, events, page-lock reports and the register window are
-       otherwise free. The cut tail obeys the contract given below.
+       An event's page mask (``event_pages``) holds at least the page of its
+       op, so masks of merged events occur. Configuration, events, page-lock
+       reports and the register window are otherwise free. The cut tail obeys
+       the contract given below.
 
 The ordering proof of the schedule lets the index start at any even value
 instead, so the carry between the 32-bit halves of the index compares is
@@ -82,11 +84,13 @@ follows it to its end. For the snapshot token the pick is made only when beam
 0 has no event in flight, and no soft reset arrives while it is tracked.
 Later beam 0 events may arrive. The checks of a single delivery (at most
 once, with its own operand) apply only to runs without a later event, and the
-page lock of the tracked event is checked in every run. When a later event
-meets the tracked one in the former's slot, the former merges the two, and
-the merged event carries the later page. The ``prove`` task therefore assumes
-that no such merge happens, and the ``merge`` task keeps these runs (see
-Gaps).
+page lock of the tracked event is checked in every run, merges included.
+When a later event meets the tracked one in the former's slot, the former
+merges the two, and the merged event keeps a mask of both pages
+(``event_pages``), so the tracked event's page stays locked until the engine
+takes the merged event. The ``order`` task adds one check to the ``prove``
+model, that the first beam 0 descriptor after the tracked event has the
+tracked page in its mask. It fails, and the failure is described under Gaps.
 
 What the engine proof cuts
 --------------------------
@@ -190,32 +194,32 @@ reset, counting the reset clock.
      - bmc
      - smtbmc bitwuzla
      - 20
-     - 333 s
-     - 331 s
-   * - ``ndb_snapshot`` ``merge``
+     - 342 s
+     - 286 s
+   * - ``ndb_snapshot`` ``order``
      - bmc
      - smtbmc bitwuzla
      - fails at step 5
      - 1 s
-     - 0 s
+     - 1 s
    * - ``ndb_snapshot`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 16
      - 4 s
-     - 2 s
+     - 3 s
    * - ``ndb_engine`` ``bmc``
      - bmc
      - abc bmc3
      - 32
-     - 73 s
-     - 35 s
+     - 23 s
+     - 18 s
    * - ``ndb_engine`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 22
-     - 82 s
-     - 69 s
+     - 73 s
+     - 79 s
    * - ``ndb_cascade_merge`` ``prove``
      - prove
      - smtbmc yices
@@ -235,9 +239,10 @@ at a load average of 20 to 23 on 8 cores, and are not part of the total
 above. That whole run took 307 s of wall time and 438 s of user CPU time.
 The invariants of the merge's harness are in its cover task's model too,
 and that task went from 2 s to 50 s of process time. The three
-``ndb_snapshot`` rows come from ``make -C formal ndb_snapshot`` after the
-harness let later beam 0 events arrive (load average 11 to 16, beside two
-layouts), and are not part of the total either.
+``ndb_snapshot`` rows and the two ``ndb_engine`` rows come from ``make -C
+formal ndb_snapshot`` and ``make -C formal ndb_engine`` after the harnesses
+took the page masks (load average 13 to 15, beside two layouts), and are not
+part of the total either.
 
 Properties
 ----------
@@ -335,10 +340,10 @@ Properties
        ``a_lone_event_sent``)
      - snapshot ``prove``
      - pass, bounded
-   * - The same, with runs in which the former merges a later beam 0 event
-       into the tracked one
-     - snapshot ``merge``
-     - fail, known (``a_event_pending`` at step 5)
+   * - The first beam 0 descriptor taken after the tracked event has the
+       tracked event's page in ``event_pages`` (``a_event_pages``)
+     - snapshot ``order``
+     - fail, known (step 5)
    * - No commit write of a pass that started before an engine-control event
        was applied, nor of the guard pass of a trip in such a pass, comes in
        the clock of the event or after it (``a_event_after_commits``)
@@ -371,12 +376,11 @@ asks for its own swap, a tracked command armed, fired and discarded as late,
 two queued commands, a head waiting on an armed slot of its target while the
 tracked command holds it, a tracked event sent alone, attached to a
 snapshot, carried by a dropped snapshot, delivered after a later beam 0 event,
-merged with one, and taken while a later one holds the other page, both pages
-of beam 0 pending, both snapshot buffers owned, a drop lost to a full queue,
-an applied event with a snapshot, a commit write of a new pass after the
-tracked event, a guard commit, and an event applied after a guard pass of an
-old trip. With the ``prove`` task's assumption in place, all snapshot covers
-except the merge are still reached (a cover run of that model by hand).
+merged with one, delivered with both pages in its mask, and taken while a
+later one holds the other page, both pages of beam 0 pending, both snapshot
+buffers owned, a drop lost to a full queue, an applied event with a snapshot,
+a commit write of a new pass after the tracked event, a guard commit, and an
+event applied after a guard pass of an old trip.
 
 Simulation of the SVA copies
 ----------------------------
@@ -386,8 +390,8 @@ environment rules kept by the stimulus. The engine simulation has the whole
 datapath, loads pages through the staging window and ``PAGE_CMD``, and sets
 small guard values so that beams trip. Figures are those of the ``make
 formal`` run above, each the number of times an antecedent was reached,
-except the snapshot row, which is from ``make -C formal sim`` after the
-harness let later beam 0 events arrive.
+except the snapshot and engine rows, which are from ``make -C formal sim``
+after the harnesses took the page masks.
 
 .. list-table::
    :header-rows: 1
@@ -407,16 +411,16 @@ harness let later beam 0 events arrive.
        clocks
    * - ``ndb_snapshot_sim``
      - 2,000,000
-     - tracked event with a snapshot 305, alone 283, with a dropped
-       snapshot 34, after a later beam 0 event that was not merged 153,
-       merged with one 10 (left out by ``a_event_pending_sva``), descriptor
-       held 306,396, both buffers owned 106,313, drops lost to a full queue
-       2,726 (both roles, the engine stalling now and then), both pages of
-       beam 0 pending in 64,155 clocks
+     - tracked event with a snapshot 339, alone 293, with a dropped
+       snapshot 40, after a later beam 0 event that was not merged 146,
+       merged with one 6, descriptor held 302,006, both buffers owned
+       94,254, drops lost to a full queue 2,385 (both roles, the engine
+       stalling now and then), both pages of beam 0 pending in 105,440
+       clocks
    * - ``ndb_engine_sim``
      - 1,000,000
-     - tracked events applied 469, later commit writes 9,547, guard writes
-       1,307, trips 1,314, events waiting on a pass 38,706
+     - tracked events applied 438, later commit writes 9,493, guard writes
+       1,293, trips 1,296, events waiting on a pass 39,420
    * - ``ndb_cascade_merge_sim``
      - 1,000,000
      - merged pairs 5,806, tracked own and upstream records out 390 and
@@ -477,6 +481,10 @@ part of ``make formal``, and the product RTL was not changed.
      - snapshot ``prove``
      - caught, ``a_event_pending`` fails at step 4, with the tracked event
        in the descriptor and a later one for the other page in the slot
+   * - Two events merged in the former's slot keep only the later page in
+       the slot's mask
+     - snapshot ``prove``
+     - caught, ``a_event_pending`` fails at step 5
 
 The head-arming bug needs a second command on a target whose first command is
 still armed. The push rule keeps a command at least one lookahead after the
@@ -491,10 +499,9 @@ change of ``SCHED_LOOKAHEAD`` in practice. The earlier harness held the
 lookahead constant and let the ingest fire late, which put the second arming
 past its depth of 12.
 
-The buffer 1 row of the snapshot harness was run on an earlier revision of
-that harness and not repeated, and the harness has since been changed to
-let later beam 0 events arrive. Every other row was run on the harnesses as
-they are now.
+The buffer 1 row and the row of the single reported page were run on
+earlier revisions of the snapshot harness and not repeated. Every other row
+was run on the harnesses as they are now.
 
 Existing checkers
 -----------------
@@ -534,9 +541,10 @@ proofs do not replace them, and the checkers do not replace the proofs.
    * - ``a_event_pending``
      - ``ndb_snapshot_chk.a_event_locks_page`` and ``a_lock_has_event``,
        which compare ``pending_pages`` with the events in the slot, the
-       queue entries and the descriptor, and ``a_queued_events`` for the
-       queue's per-page counts. A merged event counts with its own page
-       there, so the merge case is not seen by the checker.
+       queue entries and the descriptor by their page masks,
+       ``a_queued_events`` for the queue's per-page counts, and
+       ``a_slot_pages``, ``a_entry_pages`` and ``a_desc_pages``, which ask
+       every waiting event's mask to hold its own page
    * - ``a_dropped_cascade``, ``a_drop_owed``, ``a_drop_bound``
      - ``ndb_snapshot_chk.a_dropped_cascade``, ``a_drop_queued``,
        ``a_drop_lost_counted`` and the index shadow of ``a_dropped_in_order``
@@ -571,12 +579,18 @@ Gaps
 * The snapshot token is picked only when beam 0 is quiet, and delivery at
   most once with its own operand is checked only in runs without a later beam
   0 event, so events that the former combines are not checked for it.
-* A later event that the former merges into the tracked one takes the place
-  of its page, so from the clock after the merge the tracked event's page is
-  unlocked although the engine has not applied it. The ``merge`` task fails
-  on this and is listed in ``formal/known_fail.txt``. The engine's sequencer
-  merges lone events the same way (by our reading of ``ndb_adapt_seq``, not
-  checked), and no harness checks its ``page_held``.
+* The ``order`` task fails, and it is listed in ``formal/known_fail.txt``.
+  In a cascade role, when snapshots are turned off in the clock after a hit
+  that is dropped, the tracked event goes into the drop queue with that
+  snapshot, while a later beam 0 event on the second sample of the hit's beat
+  goes out alone in the same clock. The engine then gets the later event
+  first. The tracked event's page stays locked meanwhile. Because the first
+  beam 0 descriptor ends the tracking, ``a_event_pending`` checks nothing
+  after it in such a run.
+* The engine proof draws ``event_pages`` freely, with the op's page set, but
+  no property checks the sequencer's ``page_held``. The engine testbench test
+  ``pending_lock_merged`` checks it through ``PAGE_CMD`` for one merge of two
+  lone events.
 * A soft reset drops an engine event in flight in the former. The proof
   excludes it while an event is tracked, and the specification does not say
   whether such an event must survive.
@@ -586,7 +600,7 @@ Gaps
   holds a few snapshots with their passes.
 * The harnesses name internal signals of the sequencer ``ndb_adapt_seq``
   (the apply strobe, the issue and word registers, the queue head), the
-  tail ports in ``ndb_adapt`` and, for the merge assumption, the former's
+  tail ports in ``ndb_adapt`` and, for the merge cover, the former's
   slot, input register, capture and queue count. A change
   to those names stops the proof and the simulation build, and the engine
   proof's file list must follow any new file that the adaptation RTL reads.

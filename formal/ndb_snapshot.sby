@@ -1,13 +1,13 @@
 [tasks]
 prove
-merge
+order
 cover
 
 [options]
 prove: mode bmc
 prove: depth 20
-merge: mode bmc
-merge: depth 20
+order: mode bmc
+order: depth 20
 cover: mode cover
 cover: depth 16
 
@@ -15,8 +15,8 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -D UNMERGED --top ndb_snapshot_prop ndb_pkg.sv ndb_elem_if.sv ndb_snap_if.sv ndb_snapshot.sv ndb_snapshot_prop.sv
-merge: read_slang -D FORMAL --top ndb_snapshot_prop ndb_pkg.sv ndb_elem_if.sv ndb_snap_if.sv ndb_snapshot.sv ndb_snapshot_prop.sv
+prove: read_slang -D FORMAL --top ndb_snapshot_prop ndb_pkg.sv ndb_elem_if.sv ndb_snap_if.sv ndb_snapshot.sv ndb_snapshot_prop.sv
+order: read_slang -D FORMAL -D ORDER --top ndb_snapshot_prop ndb_pkg.sv ndb_elem_if.sv ndb_snap_if.sv ndb_snapshot.sv ndb_snapshot_prop.sv
 cover: read_slang -D FORMAL --top ndb_snapshot_prop ndb_pkg.sv ndb_elem_if.sv ndb_snap_if.sv ndb_snapshot.sv ndb_snapshot_prop.sv
 prep -top ndb_snapshot_prop
 

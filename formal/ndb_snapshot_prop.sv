@@ -78,7 +78,7 @@ module ndb_snapshot_prop
   );
 
   // Descriptor as one word
-  localparam int unsigned DescWidth = 3 + IndexWidth + NumBeam * (1 + $bits(ectl_t));
+  localparam int unsigned DescWidth = 3 + IndexWidth + NumBeam * (3 + $bits(ectl_t));
 
   logic [DescWidth-1:0] desc;
   logic                 take;
@@ -87,7 +87,13 @@ module ndb_snapshot_prop
   logic                 take_dropped;
 
   assign desc = {
-    snap.has_data, snap.dropped, snap.buffer, snap.index, snap.event_valid, snap.event_op
+    snap.has_data,
+    snap.dropped,
+    snap.buffer,
+    snap.index,
+    snap.event_valid,
+    snap.event_op,
+    snap.event_pages
   };
   assign take = snap.valid && ready;
   assign take_data = take && snap.has_data;
@@ -112,6 +118,7 @@ module ndb_snapshot_prop
   // Later beam 0 events may arrive while it is tracked. The former can merge
   // one into the tracked event, and a second delivery of beam 0 is then no
   // duplicate, so the checks of a single event skip runs with a later event.
+  // The page lock and the page mask of the delivery are checked in every run.
   logic         arrival;
   logic         arrival_q;
   logic         arrival_q2;
@@ -137,9 +144,9 @@ module ndb_snapshot_prop
   assign token_start = started && rst_n && !soft_rst && pick && !tracking && arrival && quiet;
   assign token_take  = tracking && take && snap.event_valid[0];
 
-  // A later event meets the tracked one in the slot and is not sent after it.
-  // Nothing older than the tracked event is pending, so it is in the slot
-  // while the queue and the descriptor have no beam 0 event.
+  // A later event meets the tracked one in the slot and is merged into it,
+  // for the covers. Nothing older than the tracked event is pending, so it is
+  // in the slot while the queue and the descriptor have no beam 0 event.
   logic tracked_in_slot;
   logic later_in;
 
@@ -253,9 +260,6 @@ module ndb_snapshot_prop
     assume (!(ev_engine[0][1] && ev_engine[1][1]));
     assume ((release_buffer & ~held) == '0);
     assume (!tracking || !soft_rst);
-`ifdef UNMERGED
-    assume (!merging);
-`endif
     // The role changes only in rst_n
     if (started && rst_n_q) begin
       assume (cascade == cascade_q);
@@ -283,6 +287,9 @@ module ndb_snapshot_prop
           && !snap.event_valid[0]) || snap.index < token_sample);
       a_event_pending :
       assert (!(in_slot && !delivered) || pending_pages[0][token_op.page] || token_take);
+`ifdef ORDER
+      a_event_pages : assert (!(token_take && !delivered) || snap.event_pages[0][token_op.page]);
+`endif
       a_lone_event_sent : assert (lone_wait < lone_bound);
     end
   end
@@ -297,6 +304,7 @@ module ndb_snapshot_prop
       c_token_newer : cover (token_take && newer);
       c_both_pages : cover (pending_pages[0] == 2'b11);
       c_token_merged : cover (token_take && merged);
+      c_token_merged_pages : cover (token_take && !delivered && snap.event_pages[0] == 2'b11);
       c_later_other_page :
       cover (in_slot && !delivered && !merged && pending_pages[0] == 2'b11 && token_take);
     end
@@ -353,14 +361,16 @@ module ndb_snapshot_prop
   assert property (drops_owed <= 6'(DropDepth + 2))
   else $error("ndb_snapshot_prop: %0d drops neither taken nor counted", drops_owed);
 
-  // Runs with a merge are left out here, as in the prove task
   a_event_pending_sva :
-  assert property (in_slot && !delivered && !token_take && !merged
-      |-> pending_pages[0][token_op.page])
+  assert property (in_slot && !delivered && !token_take |-> pending_pages[0][token_op.page])
   else
     $error(
         "ndb_snapshot_prop: page %0d of the tracked event unlocked before delivery", token_op.page
     );
+
+  a_event_pages_sva :
+  assert property (token_take && !delivered |-> snap.event_pages[0][token_op.page])
+  else $error("ndb_snapshot_prop: tracked event delivered without page %0d", token_op.page);
 `endif
 
 endmodule

@@ -140,8 +140,8 @@ module ndb_snapshot_sim
           "ndb_snapshot_sim: %0d clocks, tracked event with a snapshot %0d, alone %0d, with a dropped snapshot %0d, after an unmerged later event %0d, merged with one %0d, descriptor held %0d, both buffers owned %0d, drops lost %0d, both pages of beam 0 pending %0d",
           Clocks, attached, lone, with_dropped, after_newer, merged, held_waits, both_owned, lost,
           both_pages);
-      if (attached == 0 || lone == 0 || with_dropped == 0 || after_newer == 0 || held_waits == 0
-          || both_owned == 0 || lost == 0 || both_pages == 0) begin
+      if (attached == 0 || lone == 0 || with_dropped == 0 || after_newer == 0 || merged == 0
+          || held_waits == 0 || both_owned == 0 || lost == 0 || both_pages == 0) begin
         $fatal(1, "ndb_snapshot_sim: stimulus did not reach every antecedent");
       end
       $display("ndb_snapshot_sim: PASS");
