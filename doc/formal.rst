@@ -579,14 +579,11 @@ Gaps
 * The snapshot token is picked only when beam 0 is quiet, and delivery at
   most once with its own operand is checked only in runs without a later beam
   0 event, so events that the former combines are not checked for it.
-* The ``order`` task fails, and it is listed in ``formal/known_fail.txt``.
-  In a cascade role, when snapshots are turned off in the clock after a hit
-  that is dropped, the tracked event goes into the drop queue with that
-  snapshot, while a later beam 0 event on the second sample of the hit's beat
-  goes out alone in the same clock. The engine then gets the later event
-  first. The tracked event's page stays locked meanwhile. Because the first
-  beam 0 descriptor ends the tracking, ``a_event_pending`` checks nothing
-  after it in such a run.
+* The ``order`` task asks the first beam 0 descriptor after the tracked
+  event to carry the tracked event's page. It would fail if a later event
+  could go out alone in the clock in which the tracked one is queued with a
+  dropped snapshot. Because the first beam 0 descriptor ends the tracking,
+  ``a_event_pending`` checks nothing after it.
 * The engine proof draws ``event_pages`` freely, with the op's page set, but
   no property checks the sequencer's ``page_held``. The engine testbench test
   ``pending_lock_merged`` checks it through ``PAGE_CMD`` for one merge of two
