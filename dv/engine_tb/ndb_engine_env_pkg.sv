@@ -477,8 +477,7 @@ package ndb_engine_env_pkg;
       tb.ext_update_valid = 1'b0;
       tb.ext_update = '0;
       tb.ext_update_apply = '0;
-      tb.pending_valid = '0;
-      tb.pending_page = '0;
+      tb.pending_pages = '0;
       snap.valid = 1'b0;
       snap.has_data = 1'b0;
       snap.dropped = 1'b0;
@@ -486,6 +485,7 @@ package ndb_engine_env_pkg;
       snap.index = '0;
       snap.event_valid = '0;
       snap.event_op = '0;
+      snap.event_pages = '0;
       snap.x = '0;
       mem.req = 1'b0;
       mem.write = 1'b0;
@@ -593,7 +593,7 @@ package ndb_engine_env_pkg;
         if (error) board.error($sformatf("staging write %0d rejected", k));
         if (clocks > staging_max) staging_max = clocks;
       end
-      blocked = ndb_em_page_blocked(beam, page, int'(tb.pending_valid), int'(tb.pending_page));
+      blocked = ndb_em_page_blocked(beam, page, int'(tb.pending_pages));
       mem_write(AddrPageCmd, 32'(word) | (32'(page) << 8) | (32'(beam) << 12), rejected, clocks);
       if (clocks > page_cmd_max) page_cmd_max = clocks;
       if (clocks > PageCmdLimit) begin
@@ -609,7 +609,7 @@ package ndb_engine_env_pkg;
                     blocked
                     ));
       end
-      if (!rejected) void'(ndb_em_write_page(beam, page, word, re, im, 0, 0));
+      if (!rejected) void'(ndb_em_write_page(beam, page, word, re, im, 0));
     endtask
 
     task write_random_word(input int beam, input int page, input int word, input int bits,
@@ -682,7 +682,10 @@ package ndb_engine_env_pkg;
       snap.buffer = chosen[0];
       snap.index = index_t'(index_next);
       snap.event_valid = event_valid;
-      for (int b = 0; b < NumBeam; b++) snap.event_op[b] = event_op[b];
+      for (int b = 0; b < NumBeam; b++) begin
+        snap.event_op[b] = event_op[b];
+        snap.event_pages[b] = event_valid[b] ? 2'b01 << event_op[b].page : 2'b00;
+      end
       index_next += 2 * SnapshotClocks;
       offer_index = longint'(tb.index);
 
@@ -2700,13 +2703,11 @@ package ndb_engine_env_pkg;
       if (!rejected) board.error("write to the page of an unfrozen beam accepted");
       write_random_word(2, 1, 5, 14, 1'b1, rejected);
       if (rejected) board.error("write to the free page of a beam rejected");
-      tb.pending_valid = 4'b0010;
-      tb.pending_page  = 4'b0010;
+      tb.pending_pages[1][1] = 1'b1;
       tick(2);
       write_random_word(1, 1, 7, 14, 1'b1, rejected);
       if (!rejected) board.error("write to a page selected by a pending event accepted");
-      tb.pending_valid = '0;
-      tb.pending_page  = '0;
+      tb.pending_pages = '0;
       tick(2);
       write_random_word(1, 1, 7, 14, 1'b1, rejected);
       if (rejected) board.error("write rejected after the pending event went away");
@@ -3101,7 +3102,7 @@ package ndb_engine_env_pkg;
         board.error($sformatf("%s: page write beam %0d page %0d rejected %0d, expected %0d", where,
                               beam, page, rejected, expect_rejected));
       end
-      if (!rejected) void'(ndb_em_write_page(beam, page, word, re, im, 0, 0));
+      if (!rejected) void'(ndb_em_write_page(beam, page, word, re, im, 0));
     endtask
 
     // Once an event is applied, the pages held for it are free again while
@@ -3131,7 +3132,7 @@ package ndb_engine_env_pkg;
         random_snapshot(x_re, x_im);
         send(1'b1, x_re, x_im, 4'b0001, ops);
         tick(delay);
-        blocked = ndb_em_page_blocked(1, 0, int'(tb.pending_valid), int'(tb.pending_page));
+        blocked = ndb_em_page_blocked(1, 0, int'(tb.pending_pages));
         page_cmd_checked(1, 0, delay % 64, re, im, blocked != 0,
                          $sformatf("%0d clocks after the snapshot", delay));
         wait_idle(8);
@@ -3146,29 +3147,101 @@ package ndb_engine_env_pkg;
       int re[64];
       int im[64];
       int blocked;
-      bit pending_seen;
+      logic [NumBeam-1:0][1:0] seen_pages;
 
       reset_dut();
       for (int rise = 0; rise < 4; rise++) begin
         stage_random(re, im);
-        tb.pending_valid = '0;
-        tb.pending_page = '0;
+        tb.pending_pages = '0;
         fork
           begin
             tick(rise);
-            tb.pending_valid[1] = 1'b1;
-            tb.pending_page[1] = 1'b1;
+            tb.pending_pages[1][1] = 1'b1;
           end
           begin
-            pending_seen = rise <= 1;
-            blocked = ndb_em_page_blocked(1, 1, pending_seen ? 2 : 0, pending_seen ? 2 : 0);
+            seen_pages = '0;
+            seen_pages[1][1] = rise <= 1;
+            blocked = ndb_em_page_blocked(1, 1, int'(seen_pages));
             page_cmd_checked(1, 1, 7 + rise, re, im, blocked != 0,
                              $sformatf("event pending %0d clocks after the request", rise));
           end
         join
-        tb.pending_valid = '0;
-        tb.pending_page = '0;
+        tb.pending_pages = '0;
         tick(4);
+      end
+      check_status("end");
+    endtask
+
+    // Two lone events of beam 0 for different pages reach the engine while it
+    // still runs the passes of two earlier snapshots, so its queue merges
+    // them. Each write is judged by the model after it completes, because the
+    // work of those snapshots can end while the write waits.
+    task test_pending_lock_merged();
+      int x_re[64];
+      int x_im[64];
+      int re[64];
+      int im[64];
+      setting_t s;
+      ectl_t ops[NumBeam];
+      int refused[2];
+      int page;
+      int word;
+      int blocked;
+      bit rejected;
+      int clocks;
+
+      reset_dut();
+      s = default_setting();
+      s.guard = -1;
+      for (int b = 0; b < NumBeam; b++) apply_setting(b, s);
+
+      // Every beam runs on page 1
+      stage_random(re, im);
+      for (int b = 0; b < NumBeam; b++) begin
+        for (int w = 0; w < 64; w++) page_cmd_checked(b, 1, w, re, im, 1'b0, "setup");
+      end
+      send_all(RUN_THAW, 1'b1, 1'b1);
+      wait_idle(8);
+
+      // Work on two snapshots, then freeze on page 0 and freeze on page 1
+      for (int n = 0; n < 2; n++) begin
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+      end
+      for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+      ops[0] = make_op(RUN_FREEZE, 1'b0, 1'b0);
+      send_events(NumBeam'(1), ops);
+      ops[0] = make_op(RUN_FREEZE, 1'b0, 1'b1);
+      send_events(NumBeam'(1), ops);
+      board.collect();
+
+      // Writes to both pages while the events wait
+      stage_random(re, im);
+      refused = '{0, 0};
+      for (int attempt = 0; attempt < 64; attempt++) begin
+        page = attempt % 2;
+        word = 1 + attempt % 63;
+        mem_write(AddrPageCmd, 32'(word) | (32'(page) << 8), rejected, clocks);
+        if (!rejected) void'(ndb_em_write_page(0, page, word, re, im, 0));
+        board.collect();
+        if (ndb_em_event_pending(0, page, board.oldest_open(ndb_em_snapshots())) == 0) break;
+        if (rejected) refused[page]++;
+        else board.error($sformatf("write %0d to page %0d of beam 0 taken while its event waits",
+                                   attempt, page));
+      end
+      if (refused[0] == 0 || refused[1] == 0) begin
+        board.error($sformatf("writes refused while the events waited: page 0 %0d, page 1 %0d",
+                              refused[0], refused[1]));
+      end
+      $display("writes refused while the events waited: page 0 %0d, page 1 %0d", refused[0],
+               refused[1]);
+
+      // Both pages free once the merged event is applied
+      wait_idle(64);
+      for (int p = 0; p < 2; p++) begin
+        blocked = ndb_em_page_blocked(0, p, int'(tb.pending_pages))
+            | ndb_em_event_pending(0, p, board.oldest_open(ndb_em_snapshots()));
+        page_cmd_checked(0, p, 0, re, im, blocked != 0, "after the merged event");
       end
       check_status("end");
     endtask
@@ -3194,6 +3267,7 @@ package ndb_engine_env_pkg;
         "guard_soft_reset": test_guard_soft_reset();
         "held_page_release": test_held_page_release();
         "pending_lock_edge": test_pending_lock_edge();
+        "pending_lock_merged": test_pending_lock_merged();
         "cascade_loop": test_cascade_loop();
         "cascade_mark": test_cascade_mark();
         "cascade_first": test_cascade_first(ndb_cascade_pkg::RoleFirst);

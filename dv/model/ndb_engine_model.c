@@ -45,6 +45,9 @@ struct ndb_engine_model {
   ndb_engine_queue queue;
   uint64_t snapshots;
   int traj_per_update;
+  /* per beam and page, the snapshots taken before the latest event selecting it */
+  int event_given[NDB_ENGINE_MAX_BEAMS][NDB_ENGINE_PAGES];
+  uint64_t event_after[NDB_ENGINE_MAX_BEAMS][NDB_ENGINE_PAGES];
 };
 
 /* Arithmetic pieces */
@@ -201,6 +204,7 @@ void ndb_engine_model_reset(ndb_engine_model *model) {
     beam->last_update = 0;
     beam->last_tripped = 0;
   }
+  memset(model->event_given, 0, sizeof model->event_given);
   ndb_engine_queue_clear(&model->queue);
 }
 
@@ -231,6 +235,7 @@ void ndb_engine_model_soft_reset_abort(ndb_engine_model *model, unsigned aborted
     beam->p = 0;
     beam->reload = 1;
   }
+  memset(model->event_given, 0, sizeof model->event_given);
 }
 
 /* Configuration and pages */
@@ -244,19 +249,30 @@ void ndb_engine_model_set_traj_per_update(ndb_engine_model *model, int per_updat
 }
 
 int ndb_engine_model_page_blocked(const ndb_engine_model *model, int beam, int page,
-                                  unsigned pending_valid, unsigned pending_page) {
+                                  unsigned pending_pages) {
   const beam_state *state = &model->beam[beam];
   if (!state->frozen && state->page == page) return 1;
-  if (((pending_valid >> beam) & 1u) && (int)((pending_page >> beam) & 1u) == page) return 1;
+  if ((pending_pages >> (2 * beam + page)) & 1u) return 1;
   return 0;
 }
 
+/*
+ * The engine applies an event only once the work of every earlier snapshot is
+ * done, and the event is pending until then whether or not it is merged with
+ * another. With no record of a snapshot before oldest_open still to come from
+ * the engine, an event given after more snapshots than that is surely pending.
+ */
+int ndb_engine_model_event_pending(const ndb_engine_model *model, int beam, int page,
+                                   uint64_t oldest_open) {
+  if (beam < 0 || beam >= model->num_beam || page < 0 || page > 1) return 0;
+  return model->event_given[beam][page] && model->event_after[beam][page] > oldest_open;
+}
+
 int ndb_engine_model_write_page(ndb_engine_model *model, int beam, int page, int word,
-                                const int32_t *re, const int32_t *im, unsigned pending_valid,
-                                unsigned pending_page) {
+                                const int32_t *re, const int32_t *im, unsigned pending_pages) {
   if (beam < 0 || beam >= model->num_beam || page < 0 || page > 1 || word < 0 || word > 63)
     return -1;
-  if (ndb_engine_model_page_blocked(model, beam, page, pending_valid, pending_page)) return 1;
+  if (ndb_engine_model_page_blocked(model, beam, page, pending_pages)) return 1;
   for (int k = 0; k < model->entries; k++) {
     model->page_re[beam][page][word][k] = (int16_t)re[k];
     model->page_im[beam][page][word][k] = (int16_t)im[k];
@@ -276,6 +292,8 @@ void ndb_engine_model_read_page(const ndb_engine_model *model, int beam, int pag
 void ndb_engine_model_event(ndb_engine_model *model, int beam, int run, int clear, int page) {
   if (beam < 0 || beam >= model->num_beam) return;
   beam_state *state = &model->beam[beam];
+  model->event_given[beam][page & 1] = 1;
+  model->event_after[beam][page & 1] = model->snapshots;
   state->page = page & 1;
   if (clear) {
     clear_wa(state);
@@ -619,7 +637,7 @@ static int check_passes(int verbose) {
         re[k] = check_value(14);
         im[k] = check_value(14);
       }
-      ndb_engine_model_write_page(model, 0, 0, w, re, im, 0, 0);
+      ndb_engine_model_write_page(model, 0, 0, w, re, im, 0u);
     }
     ndb_engine_model_event(model, 0, NDB_RUN_THAW, 1, 0);
 

@@ -346,6 +346,7 @@ bind ndb_snapshot ndb_snapshot_chk #(
     .index         (snap.index),
     .event_valid   (snap.event_valid),
     .event_op      (snap.event_op),
+    .event_pages   (snap.event_pages),
     .release_buffer(snap.release_buffer),
     .busy          (busy),
     .capture       (capture),
@@ -356,7 +357,14 @@ bind ndb_snapshot ndb_snapshot_chk #(
     .drop_full     (drop_full),
     .drop_count    (drop_count),
     .drop_lost     (drop_lost),
-    .x             (snap.x)
+    .x             (snap.x),
+    .slot_valid    (slot_valid),
+    .slot_op       (slot_op),
+    .slot_pages    (slot_pages),
+    .drop_queue    (drop_queue),
+    .drop_read     (drop_read),
+    .queued_events (queued_events),
+    .pending_pages (pending_pages)
 );
 
 bind ndb_engine ndb_adapt_chk #(
