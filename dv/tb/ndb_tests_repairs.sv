@@ -1,4 +1,5 @@
-// Covariance source switch at a block result, engine events across a dropped snapshot
+// Covariance source switch at a block result, engine events across a dropped snapshot, page locks
+// of two pending events
 
 class ndb_tests_cov_switch extends ndb_tests_cal;
   localparam int Interval = 5;
@@ -122,6 +123,8 @@ class ndb_tests_cov_switch extends ndb_tests_cal;
 endclass
 
 
+typedef class ndb_tests_page_lock;
+
 // Engine-control events for one beam across a dropped snapshot. Beams 0 and
 // 1 adapt at L = 56, so one snapshot keeps the engine in page reads for at
 // least 2 * 57 clocks. With snapshots 32 clocks apart the first two find a
@@ -181,6 +184,11 @@ class ndb_tests_repairs extends ndb_tests_adapt;
         ndb_tests_repairs tests;
         tests = new(env);
         tests.event_compose_dropped();
+      end
+      "page_lock_two_events": begin : page_lock
+        ndb_tests_page_lock tests;
+        tests = new(env);
+        tests.page_lock_two_events();
       end
       default: found = 0;
     endcase
@@ -463,5 +471,350 @@ class ndb_tests_repairs extends ndb_tests_adapt;
     env.check_active_weights(4'b0011);
     ndb_log::info($sformatf("%s: beam 0 on page %0d, %s", what, page,
                             frozen ? "frozen until thawed" : "running"));
+  endtask
+endclass
+
+
+// Page locks of two engine-control events of one beam pending at once. Beam
+// 0 runs on page 0. An older event freezes it on page 1 and a newer one, 8 to
+// 40 clocks later, selects page 0 again, while the engine still works on an
+// earlier snapshot. The older event goes on alone when the newer one
+// arrives, with the engine on one snapshot or with a second one queued
+// behind it, rides with a snapshot the engine has not taken yet, or goes
+// alone with snapshots off. PAGE_CMD writes to page 1 follow the older event's
+// pending window, each one followed by an AD_STATUS read.
+
+class ndb_tests_page_lock extends ndb_tests_repairs;
+  localparam int KindAlone = 0;
+  localparam int KindSnapshot = 1;
+  localparam int KindOff = 2;
+  localparam int KindBehind = 3;
+  localparam int NumKinds = 4;
+  localparam int MinGap = 8;
+  localparam int MaxGap = 40;
+  localparam int NumOffsets = 9;
+  localparam int MaxProbes = 12;
+  localparam int Lead = 200;
+  // ENG_CTRL write of the snapshots-off rounds, and the older event, from the
+  // ingest clock of the last snapshot. The model wants 48 samples between a
+  // snapshot and a change of the snapshot settings.
+  localparam int StopAfter = 28;
+  localparam int OffDelay = 44;
+  // A snapshot 72 clocks before the one the older event rides with, or
+  // follows, keeps a one-beam engine busy. SNAP_INTERVAL goes short 100
+  // clocks before that snapshot and back 26 clocks after it.
+  localparam int ShortInterval = 72;
+  localparam int ShortBefore = 100;
+  localparam int LongAfter = 26;
+  localparam int StatusLimit = 4000;
+  localparam int StageAmplitude = 30000;
+
+  // Page 1 words: one for a write before the lock, two for writes that must
+  // be taken, and one per probe
+  localparam int EarlyWord = 1;
+  localparam int FreeWord = 2;
+  localparam int BothFreeWord = 3;
+  localparam int FirstProbeWord = 4;
+
+  // Interface specification, Pages: pending from c + 8 and checked in W - 3
+  localparam int LockFrom = 11;
+
+  // AD_STATUS FROZEN and PAGE of beam 0: running on page 0, frozen on page 1
+  // after the older event, frozen on page 0 after both
+  localparam logic [1:0] StateBefore = 2'b00;
+  localparam logic [1:0] StateOlder = 2'b11;
+  localparam logic [1:0] StateBoth = 2'b01;
+
+  int write_waits;
+  int refused_older[NumKinds];
+  int refused_both[NumKinds];
+  int taken_early[NumKinds];
+  int taken_open[NumKinds];
+  int refused_open[NumKinds];
+  int free_taken[NumKinds];
+
+  function new(ndb_env env);
+    super.new(env);
+  endfunction
+
+  function string kind_name(int kind);
+    case (kind)
+      KindAlone: return "alone";
+      KindSnapshot: return "with a snapshot";
+      KindBehind: return "alone behind two snapshots";
+      default: return "snapshots off";
+    endcase
+  endfunction
+
+  // Random staging words, mirrored for the model's page writes
+  task automatic stage_random();
+    for (int k = 0; k < 4 * env.num_elem; k++) begin
+      int unsigned value;
+      value = env.rng.word(StageAmplitude);
+      env.apb.wr(WinStagingBase + 18'(4 * k), value);
+      ndb_adapt_stage(k, int'(value));
+    end
+  endtask
+
+  task automatic write_taken(int word, string what);
+    bit err;
+    page_cmd(0, 1, word, 0, err);
+    if (err)
+      ndb_log::error($sformatf("%s: PAGE_CMD write to page 1 word %0d refused", what, word));
+    else if (ndb_adapt_model_staged(0, 1, word) != 0)
+      ndb_log::error($sformatf("%s: engine model refused the page write", what));
+  endtask
+
+  task automatic read_state(output logic [1:0] state, input string what);
+    logic [31:0] status;
+    env.apb.rd(AddrAdStatus, status);
+    state = status[1:0];
+    if (state != StateBefore && state != StateOlder && state != StateBoth)
+      ndb_log::error($sformatf("%s: AD_STATUS[0] 0x%08h, neither before, between nor after the events",
+                               what, status));
+  endtask
+
+  // Polls until FROZEN and PAGE equal wanted, or with leave set until they differ from it
+  task automatic wait_state(input logic [1:0] wanted, input bit leave, output logic [1:0] state,
+                            input string what);
+    longint last;
+    wait_state_from(wanted, leave, state, what, last);
+  endtask
+
+  // The same, giving the clock of the last read that still showed the old state
+  task automatic wait_state_from(input logic [1:0] wanted, input bit leave,
+                                 output logic [1:0] state, input string what, inout longint last);
+    longint start_cycle;
+    start_cycle = env.cycle;
+    do begin
+      read_state(state, what);
+      if ((state == wanted) == leave) last = env.apb.last_done;
+    end
+    while ((state == wanted) == leave && env.cycle - start_cycle < StatusLimit);
+    if ((state == wanted) == leave)
+      ndb_log::error($sformatf("%s: AD_STATUS[0] FROZEN and PAGE 0b%02b after %0d clocks, %s 0b%02b",
+                               what, state, StatusLimit, leave ? "still" : "expected", wanted));
+  endtask
+
+  // SNAP_INTERVAL written about the given clocks from a snapshot's ingest
+  // clock. The model reports a write that lands too close to a snapshot.
+  task automatic set_interval(longint snap, int from_snap, int clocks);
+    env.clocks(int'(env.sb.clock_of(snap) + from_snap - 2 - ndb_log::cycle));
+    env.apb.wr(AddrSnapInterval, 32'(clocks));
+    ndb_adapt_snap(env.sb.index_at(env.apb.last_done), 1, -1, clocks, 48);
+    interval = clocks;
+  endtask
+
+  task automatic page_lock_two_events();
+    engine_setup_t setup;
+    longint pulse;
+    longint start;
+    longint index;
+    int num_look;
+    int num_deriv;
+    int aux_other;
+    int number;
+    env.max_cycles = 1000000;
+    adapt_start();
+
+    // Every beam adapts on page 0. A small build has one beam, which then
+    // keeps the engine busy on its own at the largest L.
+    num_look = env.num_elem == 16 ? 4 : 1;
+    num_deriv = env.num_elem == 16 ? 4 : 0;
+    for (int b = 0; b < env.num_beam; b++) begin
+      build_page(b, -40.0 + 26.0 * b, num_look, num_deriv, 0, 56, aux_other);
+      if (b == 0) aux = aux_other;
+      else if (aux_other != aux) ndb_log::error($sformatf("pages of %0d and %0d columns", aux, aux_other));
+      load_page(b, 0, b, aux + 1);
+    end
+    setup = default_setup(aux);
+    for (int b = 0; b < env.num_beam; b++) configure(b, setup);
+
+    // page 1 of beam 0 holds known words, and an idle write gives the wait
+    for (int w = 0; w < FirstProbeWord + MaxProbes; w++) begin
+      stage_random();
+      write_taken(w, "page 1 set up");
+    end
+    write_waits = env.apb.last_waits;
+
+    uc1_scene(31, 10.0);
+    env.align(pulse);
+    env.wait_aligned(pulse);
+    env.swap_banks(env.all_beams(), index);
+    scene_drive(960000);
+    env.apb.wr(AddrSchedLookahead, 16);
+
+    future_slot(600, start);
+    snap_start(start, Interval);
+    thaw_all(env.all_beams(), 1);
+    wait_snapshots(4);
+
+    // every gap on every kind, the first write moved by one clock per round
+    number = 0;
+    for (int gap = MinGap; gap <= MaxGap; gap++)
+      for (int kind = 0; kind < NumKinds; kind++) begin
+        lock_round(number, kind, gap, number % NumOffsets);
+        number++;
+      end
+
+    for (int kind = 0; kind < NumKinds; kind++) begin
+      ndb_log::info($sformatf(
+                    "%s: %0d writes refused for the older event alone, %0d with both pending, %0d taken before the lock, %0d taken and %0d refused in the open clocks, %0d taken with page 1 free",
+                    kind_name(kind), refused_older[kind], refused_both[kind], taken_early[kind],
+                    taken_open[kind], refused_open[kind], free_taken[kind]));
+      ndb_log::hit($sformatf("page_lock_both_pending_%0d", kind), refused_both[kind]);
+      if (refused_older[kind] + refused_both[kind] == 0)
+        ndb_log::error($sformatf("%s: no write completed while the older event was pending",
+                                 kind_name(kind)));
+    end
+    if (refused_both.sum() == 0)
+      ndb_log::error("no write completed while both events were pending");
+
+    freeze_all(env.all_beams(), 0);
+    check_live(env.all_beams());
+    for (int b = 0; b < env.num_beam; b++) check_engine(b, "at the end");
+    env.check_active_weights(env.all_beams());
+    check_counters("at the end");
+    finish_stream(20000);
+  endtask
+
+  task automatic lock_round(int number, int kind, int gap, int offset);
+    event_t older;
+    event_t newer;
+    longint now;
+    longint snap;
+    longint older_at;
+    longint newer_at;
+    longint older_clock;
+    longint newer_clock;
+    longint stop_index;
+    longint previous;
+    longint last_before;
+    longint changed;
+    longint plan;
+    longint written;
+    longint index;
+    int after;
+    int word;
+    int checked[$];
+    logic [1:0] state;
+    bit err;
+    string what;
+
+    older = make_event(1, env.rng.chance(30), RunFreeze);
+    newer = make_event(0, env.rng.chance(30), env.rng.chance(50) ? RunFreeze : RunKeep);
+    what = $sformatf("round %0d (%s, %s then %s %0d clocks later)", number, kind_name(kind),
+                     event_name(older), event_name(newer), gap);
+    read_state(state, what);
+    if (state != StateBefore) ndb_log::error($sformatf("%s: beam 0 not running on page 0", what));
+    stage_random();
+
+    // placement from the next snapshot far enough ahead
+    index_now(now);
+    snap = snap_after(now + 2 * Lead);
+    if (kind == KindSnapshot || kind == KindBehind) begin
+      previous = snap;
+      snap = previous + 2 * ShortInterval;
+    end
+    after = 1 + number % 4;
+    case (kind)
+      KindAlone, KindBehind: older_at = snap + 2 * after;
+      KindSnapshot: older_at = snap - 2 * (gap - after);
+      default: older_at = snap + 2 * OffDelay;
+    endcase
+    newer_at = older_at + 2 * gap;
+    engine_at(older_at, 0, older.page, older.clear, older.run);
+    engine_at(newer_at, 0, newer.page, newer.clear, newer.run);
+    older_clock = env.sb.clock_of(older_at);
+    newer_clock = env.sb.clock_of(newer_at);
+
+    if (kind == KindSnapshot || kind == KindBehind) begin
+      set_interval(previous, -ShortBefore, ShortInterval);
+      set_interval(previous, LongAfter, Interval);
+      first_snap = snap;
+    end
+    if (kind == KindOff) begin
+      env.clocks(int'(env.sb.clock_of(snap) + StopAfter - ndb_log::cycle));
+      snap_stop(stop_index);
+      if (env.apb.last_done >= older_clock - 4)
+        ndb_log::error($sformatf("%s: snapshots stopped in clock %0d, the older event at %0d",
+                                 what, env.apb.last_done, older_clock));
+    end
+
+    // Writes from c + 9 on. AD_STATUS read in clock R shows the older event
+    // not yet applied, so it was pending through R - 1 and every write before
+    // that read that checked its lock from c + 8 on must be refused. The
+    // write just before the read that shows it applied may come after the
+    // apply clock, which the specification leaves open, so it is only counted.
+    plan = older_clock + LockFrom - 2 + offset;
+    if (plan - 1 - write_waits < ndb_log::cycle)
+      ndb_log::info($sformatf("%s: first write planned at c + %0d starts late", what,
+                              plan - older_clock));
+    env.clocks(int'(plan - 1 - write_waits - ndb_log::cycle));
+    state = StateBefore;
+    last_before = -1;
+    for (int probe = 0; probe < MaxProbes && state == StateBefore; probe++) begin
+      word = ndb_log::cycle + 1 + write_waits < older_clock + LockFrom ? EarlyWord :
+          FirstProbeWord + probe;
+      page_cmd(0, 1, word, 0, err);
+      written = env.apb.last_done;
+      read_state(state, what);
+      if (state == StateBefore) last_before = env.apb.last_done;
+      checked.push_back(word);
+
+      if (written < older_clock + LockFrom) begin
+        if (err)
+          ndb_log::error($sformatf("%s: PAGE_CMD write to page 1 refused at c + %0d, before the lock",
+                                   what, written - older_clock));
+        else begin
+          void'(ndb_adapt_model_staged(0, 1, word));
+          taken_early[kind]++;
+        end
+      end else if (state == StateBefore) begin
+        if (!err)
+          ndb_log::error($sformatf(
+                         "%s: PAGE_CMD write to page 1 taken at c + %0d of the older event and c + %0d of the newer, the older one still pending",
+                         what, written - older_clock, written - newer_clock));
+        else if (written >= newer_clock + LockFrom) refused_both[kind]++;
+        else refused_older[kind]++;
+      end else begin
+        if (err) refused_open[kind]++;
+        else begin
+          void'(ndb_adapt_model_staged(0, 1, word));
+          taken_open[kind]++;
+        end
+      end
+      ndb_log::info($sformatf("%s: write to word %0d at c + %0d, %s, AD_STATUS 0b%02b", what, word,
+                              written - older_clock, err ? "refused" : "taken", state));
+    end
+
+    // page 1 is free once the older event is applied, and so after both
+    if (state == StateBefore) wait_state_from(StateBefore, 1, state, what, last_before);
+    changed = env.apb.last_done;
+    if (last_before >= 0)
+      ndb_log::info($sformatf("%s: older event applied in c + %0d to c + %0d, newer event at c + %0d",
+                              what, last_before - 1 - older_clock, changed - 2 - older_clock,
+                              newer_clock - older_clock));
+    write_taken(FreeWord, {what, ", older event applied"});
+    if (state == StateOlder) free_taken[kind]++;
+    wait_state(StateBoth, 0, state, what);
+    write_taken(BothFreeWord, {what, ", both applied"});
+    free_taken[kind]++;
+    checked.push_back(FreeWord);
+    checked.push_back(BothFreeWord);
+
+    // refused words unchanged and taken ones written, against the model
+    foreach (checked[i]) check_page_word(0, 1, checked[i], what);
+    index_now(now);
+    wait_model(now);
+    check_engine(0, what);
+
+    // beam 0 back to running on page 0
+    engine_now(0, 0, 0, RunThaw, index);
+    if (kind == KindOff) begin
+      future_slot(300, index);
+      snap_start(index, Interval);
+    end
+    wait_state(StateBefore, 0, state, {what, ", thawed"});
   endtask
 endclass
