@@ -30,13 +30,11 @@ Release checks
        setup or hold slack at WC and BC
      - open
      - under the constraints of this revision (2,712 ps clock, 100 ps setup
-       and 20 ps hold uncertainty, hold repaired at both corners) beam_out,
-       equalizer, engine_recip, the cascade's link path, cascade_records,
-       engine_seq, engine_contrib, engine_hold and engine_commit_hold close. Every other unit closed,
-       if at all, only under the earlier constraints (2,713 ps, no
-       uncertainty), and covariance, the snapshot former and the engine
-       run engine_update have changed RTL
-       since (README, known issues)
+       and 20 ps hold uncertainty, hold repaired at both corners) every
+       unit closes but schedule, regs, capture, ingest, weight_bank,
+       engine_decide and engine_cstore, which closed only under the earlier
+       constraints (2,713 ps, no uncertainty), regs and capture with RTL
+       that has changed since (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
      - the last whole run, under the earlier constraints (2,713 ps, no
@@ -512,12 +510,10 @@ limit of the specification, if there is one.
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - met under this revision's constraints by beam_out, equalizer,
-       engine_recip, cascade, cascade_records, engine_seq, engine_contrib,
-       engine_hold and engine_commit_hold.
-       The other runs met it, where they did, only under the earlier
-       constraints (2,713 ps, no uncertainty), some with RTL that has
-       changed since (the README's known issues say where each stands)
+     - met under this revision's constraints by every unit but schedule,
+       regs, capture, ingest, weight_bank, engine_decide and engine_cstore,
+       whose runs were under the earlier constraints (the README's known
+       issues say where each stands)
      - ``make pnr`` (syn/pnr_results.rst)
    * - Synthesized netlist against the model, one top-level test
      - passes

@@ -148,6 +148,23 @@ Tests
        registers, banks and ``INDEX`` are at reset and a new alignment is
        bit-exact
      - Reset rules, an access in the first clock after reset
+   * - ``reset_rst_frame_phase``
+     - One-element build, standalone, frame pulses and lane markers every 64
+       clocks. ``rst_n`` falls at each of the 48 edges from the one that
+       takes a frame-marked lane word, at a quarter, half and three quarters
+       of a period and 1 ps before the next edge (192 cases), for 2 to 5
+       clocks. After each: no bound assertion, an ``INDEX_LO`` read set up in
+       the first clock after the release returns ``2(W − 1)``, the lanes
+       realign on the first pulse after clock 15, and the beams are
+       bit-exact at 20 clocks of latency
+     - Reset rules, checkers on every legal input
+   * - ``page_lock_two_events``
+     - Two engine-control events of one beam with different pages, close
+       enough that both wait at once. Every ``PAGE_CMD`` write to the older
+       event's page that completes while it is pending must end in PSLVERR
+       and leave the page as it was, and writes are taken again once both
+       events are applied
+     - Pages, page locks
    * - ``reset_soft``
      - ``CTRL.SOFT_RESET`` in mid traffic with one beam holding a beat. The
        beat stays valid through the soft reset and is then delivered.
@@ -2785,14 +2802,14 @@ was tested. A first version of the test took the snapshot before a reset
 at a marked beat on ``cas_in`` as void, and chips 0, 2 and 3 then counted
 one ``AD_UPDATE_CNT`` more than the model in each of those cases, which
 shows that the split is checked. The whole list took 5 minutes 17
-seconds. The test is listed in ``known_fail.txt`` for this failure.
+seconds.
 
-With the cascade checkers of commits ``21d2cc5`` and ``29e4d4f`` merged onto
-the same revision (``a_early_frame`` and ``a_first_follows`` held off while
-the block reset is asserted), ``make -C dv/tb_cascade test
-TESTS=cas_rst_phase.small`` passed: all 194 cases, no failed assertion and no
-error, in 5 minutes 32 seconds. Once those checkers are on main, the entry in
-``known_fail.txt`` goes.
+With the mended cascade checkers (``a_early_frame``, ``a_first_follows``
+and ``a_incomplete_role`` held off while the block reset is asserted, and
+``a_update_received`` keyed on the role of the clock before), ``make -C
+dv/tb_cascade test TESTS=cas_rst_phase.small`` passed: all 194 cases, no
+failed assertion and no error, in 5 minutes 32 seconds, and again on the
+merged tree of ``e74d31e``.
 
 Results of the page lock test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -54,9 +54,12 @@ that measured it.
   tracking settings, Newton-refined reciprocal, divergence guard that
   completes through a soft reset, per-beam freeze, commits every K updates in
   auto-swap or scheduled-swap mode, and `AD_SWAP_INDEX`, the sample from which
-  an engine commit is live (`bitexact_wa`, `uc1_converge`, `update_rate`,
-  `guard_trip`, `guard_soft_reset`, `thaw_resume`, `adapt_autoswap`,
-  `distortionless`, `snap_drop`, `snap_drop_event`, and `make formal`).
+  an engine commit is live. Every engine-control event that waits, merged
+  or not, locks its page until the engine applies it (`bitexact_wa`,
+  `uc1_converge`, `update_rate`, `guard_trip`, `guard_soft_reset`,
+  `thaw_resume`, `adapt_autoswap`, `distortionless`, `snap_drop`,
+  `snap_drop_event`, `page_lock_two_events`, `cas_page_lock_queued`, engine
+  testbench `pending_lock_merged`, and `make formal`).
 - Covariance estimator (16 × 16 Hermitian, block or exponential averaging)
   and a 1 Mbit capture buffer (elements, beams or weight trajectories) with
   drain and fill over AXI4 and playback into the ingest (`cov_block`,
@@ -72,7 +75,8 @@ that measured it.
   latency checks of `ndb_top_chk`). The cascade unit takes the assertion of
   `rst_n` on clock edges, so its link outputs change only on clock edges
   and are zero from the third edge after it (`cas_link_rst_async`,
-  `ndb_cascade_reset_chk`).
+  `ndb_cascade_reset_chk`, and `reset_rst_frame_phase` and `cas_rst_phase`,
+  which assert `rst_n` at every clock of a frame-marked beat's path).
 - Multi-chip cascade, full-rate half: roles (standalone, first, middle, last),
   partial-sum links of 24-bit samples with 4 guard bits and the full 64-bit
   index on every beat, alignment to the frame marker with a learned
@@ -198,28 +202,15 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Layout of engine_recip (side width 55 bits, 23,288 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +53 ps, BC setup +1,611 ps, hold +19 ps, 58 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of cascade (link path at 1 beam, 20,624 cells, 2 register-file macros) under this revision's constraints, revision `9bc0eef`, whose link-path RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +84 ps (the lag setting through the receive's same-clock sort to `aligned_now`, a port-to-port path of this run whose port delays take part of the period), hold +55 ps, BC setup +573 ps, hold +9 ps, 170 minutes, 7.2 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of cascade_records (the record path's receive, transmit and return at 1 beam, 8,084 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +323 ps, hold +31 ps, BC setup +684 ps, hold +23 ps, 27 minutes, 3.8 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of engine_seq (the pass sequencer at 1 element and 1 beam, 5,253 cells, 10% utilization for its port bits) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +581 ps, hold +34 ps, BC setup +802 ps, hold +22 ps, 15 minutes, 4.3 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout under this revision's constraints of every unit whose RTL changed since its last closed run or that had none: covariance (2 elements, 38,057 cells, 25% utilization), snapshot (4 elements, 1 beam, 21,823 cells with the 24-entry drop queue, 20%), engine_seq (5,205 cells, 10%), engine_mac (2 lanes, 17,236 cells), engine_sums (20,915 cells), engine_norm (8,999 cells), engine_step (29,274 cells), engine_update (14,167 cells), engine_update_mul (22,461 cells), engine_commit (1 lane, 14,679 cells), engine_lock (4 beams, 1,504 cells, 20%), cascade_merge (8 records, 25,813 cells, 30%) and combiner (1 tap, 21,182 cells), at 1 element and 1 beam where the size allows | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all 13; worst WC setup +139 ps (engine_sums) and +158 ps (engine_step), worst WC hold +36 ps (engine_seq), worst BC hold +12 ps (engine_update); 3 to 45 minutes each, at most 12.8 GB (covariance). Each unit's revision is in the results file, and the RTL of every unit is that of this revision | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_contrib (1 beam, 5,535 cells), engine_hold (1 beam, 2,496 cells) and engine_commit_hold (1 element, 1 beam, 1,101 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all three; WC setup/hold +818/+37, +814/+26 and +600/+31 ps; BC +909/+31, +905/+28 and +791/+38 ps; 26, 13 and 5 minutes, at most 2.7 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of snapshot (4 elements, 1 beam, 9,784 cells), revision `ad478d6`, before the drop queue of the cascade role was added | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,169 ps, hold +20 ps, BC setup +1,529 ps, hold +21 ps, 178 minutes, 4.6 GB; run directory not kept | `make pnr` |
-| Layout of equalizer (1 element, 1 beam, 2 taps, 26,512 cells), revision `ad478d6`, whose equalizer RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +688 ps, hold +45 ps, BC setup +1,433 ps, hold +28 ps, 215 minutes, 8.0 GB; run directory not kept | `make pnr` |
-| Layout of combiner (1 element, 1 beam, 1 tap, 20,210 cells), revision `1e5dbe2`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +971 ps, hold +38 ps, BC setup +1,652 ps, hold +20 ps, 129 minutes; run directory not kept | `make pnr` |
-| Layout of combiner again (1 element, 1 beam, 1 tap, 20,347 cells), revision `9d61583`, whose combiner RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +968 ps, hold +49 ps, BC setup +1,654 ps, hold +20 ps, 33 minutes, 6.5 GB; run directory kept on the machine that ran it, not in `syn/pnr_results.rst` | `make pnr` (`UNITS=combiner`) |
-| Layout of engine_mac (2 lanes at 1 element, 16,945 cells) and engine_update_mul (1 element, 22,091 cells), revision `9d61583`, before the cascade changes to both modules | routed, no DRC, no negative slack at WC and BC | engine_mac WC setup +472 ps, hold +55 ps, BC setup +1,221 ps, hold +28 ps, 44 minutes, 5.2 GB; engine_update_mul WC +526/+51 ps, BC +1,239/+26 ps, 54 minutes, 6.6 GB; both 0 DRC, 0 unrouted | `make pnr` (`UNITS=engine_mac`, `UNITS=engine_update_mul`) |
-| Layout of cascade_records (the record path's receive, transmit and return at 1 beam, 8,056 cells), revision `228b3c9` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +475 ps, hold +44 ps, BC setup +810 ps, hold +44 ps, 16 minutes, 3.2 GB | `make pnr` (`UNITS=cascade_records`) |
-| Layout of the engine's new cascade modules at 1 beam: engine_hold (2,365 cells), engine_decide (3,819 cells, 20% utilization for its port bits), engine_contrib (5,512 cells), engine_commit_hold (1 element, 1,085 cells), revision `bebd395`, whose engine RTL is that of this revision (engine_commit_hold with the wrapper of `3abd9fb`) | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all four; WC setup/hold +1,317/+27, +281/+66, +886/+42 and +659/+42 ps; BC +1,628/+52, +719/+47, +996/+51 and +880/+52 ps; 5 to 19 minutes, at most 2.3 GB | `make pnr` (`UNITS="engine_hold engine_decide engine_contrib engine_commit_hold"`) |
-| Layout of beam_out (4 beams, 1,724 cells), revision `adef413` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +957 ps, hold +34 ps, BC setup +1,025 ps, hold +46 ps, 6 minutes, 1.7 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of engine_decide (1 beam, 3,819 cells, 20% utilization for its port bits), revision `bebd395`, whose engine_decide RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +281 ps, hold +66 ps, BC setup +719 ps, hold +47 ps | `make pnr` (`UNITS=engine_decide`) |
 | Layout of weight_bank (4 elements, 1 beam, 10,891 cells), revision `5093142` (50 ps hold margin) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +396 ps, hold +65 ps, BC setup +715 ps, hold +57 ps, 30 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of engine_lock (page locks, reset stage, trajectory select and status decode at 4 beams, 1,512 cells), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +533 ps, hold +64 ps, BC setup +851 ps, hold +67 ps, 5 minutes, 1.6 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of ingest (2 elements, 1 beam, 13,130 cells), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +709 ps, hold +46 ps, BC setup +915 ps, hold +42 ps, 32 minutes, 6.6 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of capture (1 element, 1 beam, 16 rows, 1 column and macro, 16,752 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +815 ps, hold +10 ps, BC setup +961 ps, hold +27 ps, 111 minutes, 6.5 GB (second attempt, see known issues) | `make pnr` (syn/pnr_results.rst) |
 | Layout of schedule (4 elements, 1 beam, 23,906 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +884 ps, hold +55 ps, BC setup +1,418 ps, hold +30 ps, 98 minutes, 7.6 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of regs (4 elements, 1 beam, 17,043 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +47 ps, BC setup +1,005 ps, hold +50 ps, 31 minutes, 6.2 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of covariance (1 element, 17,696 cells, 30% utilization), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +800 ps, hold +41 ps, BC setup +1,411 ps, hold +25 ps, 31 minutes, 6.3 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of engine_seq (the pass sequencer at 1 element and 1 beam, 4,806 cells, 10% utilization for its port bits), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +758 ps, hold +52 ps, BC setup +942 ps, hold +30 ps, 17 minutes, 4.0 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of engine_update (the update stage without its products at 1 element and 1 beam, 13,319 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,040 ps, hold +49 ps, BC setup +1,541 ps, hold +24 ps, 26 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of engine_recip (the reciprocal at the side width of 55 bits, 22,233 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,034 ps, hold +55 ps, BC setup +1,714 ps, hold +28 ps, 28 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_cstore (the constraint store at 1 element and 1 beam, 2,536 cells, one RAM macro), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,376 ps, hold +46 ps, BC setup +1,561 ps, hold +10 ps, 10 minutes, 2.7 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of cascade (1 beam, 21,225 cells, 2 register-file macros), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +534 ps, hold +54 ps, BC setup +819 ps, hold +2 ps, 61 minutes, 7.5 GB (third start, see known issues) | `make pnr` (syn/pnr_results.rst) |
 | Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (341,884 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `5510632`; the engine, cascade, covariance, registers, snapshot former and capture drain have changed since, and the checks were not run again) | `make gates` (doc/verification.rst) |
 | Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `5510632`) | `make gates` (doc/verification.rst) |
 
@@ -260,28 +251,14 @@ weakness found, with its reason.
 
 - Layout under the constraints of this revision (`syn/pnr/ndb_pnr.sdc`:
   2,712 ps clock, 100 ps setup and 20 ps hold uncertainty, hold repaired at
-  both corners) has so far closed for beam_out, equalizer, engine_recip, the
-  cascade's link path, cascade_records, engine_seq, engine_contrib,
-  engine_hold and engine_commit_hold (`syn/pnr_results.rst`). The link path closes with +84 ps of setup slack
-  at WC, on a port-to-port path of its run through the receive's same-clock
-  sort. cascade_merge ran out of memory in detailed routing at its full depth
-  of 16 records (13.9 GB beside other runs), and its second attempt, at 8
-  records and 30% utilization, has not run yet. engine_step was stopped
-  twice to free the machine, in global routing and then in detailed routing
-  (4,812 violations after its first detailed-routing pass, 135 minutes in
-  at a load of up to 25 on 8 cores), so it has no figure. Every other layout
-  figure in Measured results is of the earlier constraints (2,713 ps, no
-  uncertainty), which were too easy, so those units are not signed off. Of
-  these, covariance, the snapshot former and engine_update have also changed
-  RTL since their runs, engine_mac and
-  engine_update_mul closed only before their cascade changes, and
-  engine_sums, engine_commit, engine_norm and cascade_merge have no closed
-  run at all. At one element a covariance pass
-  is one row, so the operand copy and the rotating register always hold the
-  same value and synthesis merges them into a squaring, and the `NumElem=1`
-  covariance run no longer represents the lane's multiplier (two elements
-  congested in routing before). The snapshot former's drop queue (24
-  entries) has not been laid out or synthesized yet.
+  both corners) closes for every unit but schedule, regs, capture, ingest,
+  weight_bank, engine_decide and engine_cstore, which closed only under the
+  earlier constraints (2,713 ps, no uncertainty) and have not been laid out
+  again, and regs and capture have changed RTL since. The link path closes
+  with +84 ps of setup slack at WC, on a port-to-port path of its run through
+  the receive's same-clock sort. cascade_merge is laid out at 8 of its 16
+  records, because at full depth detailed routing ran out of memory. No
+  layout needed an ECO or a metal change, so the tree has no such scripts.
 - Full-size `make synth` (`syn/results.rst`) was last run under the earlier
   constraints (2,713 ps, no uncertainty), with the netlists of most units
   from `6796e76` and the cascade and capture units from `1e5dbe2`. It has
@@ -348,7 +325,9 @@ weakness found, with its reason.
   rule allows. A soft reset between an early beat's sort and the clock its
   local beat passes sorts against a local beat that the soft reset then
   clears. The receive relies on the combiner's 8-clock latency for its early
-  frame flag, which the checker `ndb_cascade_rx_chk` asserts in every run.
+  frame flag, which the checker `ndb_cascade_rx_chk` asserts in every run
+  outside the two edges by which `rst_n` reaches the cascade after the
+  combiner.
   `cas_null` measures 3 frequencies against 33 in the study, and the tests
   accept any start of the incomplete run within 64 beats of one chip's reset,
   which the specification leaves open. The tests take the last clock of a
@@ -447,9 +426,11 @@ weakness found, with its reason.
   event ordering are bounded (14, 20 and 32 clocks). The engine proof cuts out
   the NLMS tail under a contract that only the formal simulation checks
   against the real tail. How long a late command can wait behind others with
-  the same index is not proved. The snapshot proof now takes both roles with
-  a drop queue of 3, and its bounded proof took 495 s under load, against
-  34 s before (`make -C formal ndb_snapshot`).
+  the same index is not proved. The snapshot proof takes both roles with a
+  drop queue of 3, and its bounded proof took 342 s under load, against 34 s
+  before the drop queue (`make -C formal ndb_snapshot`). No property checks
+  the engine's own page holds, which `pending_lock_merged` checks for one
+  merge of two lone events.
 - `guard_trip_soft_reset` tells an aborted trip from a completed one by
   `AD_UPDATE_CNT`, not by the clock of the count, and polls `FROZEN` for up to
   40 clocks.
@@ -496,9 +477,9 @@ weakness found, with its reason.
   gets no records and counts in `CAS_REC_DROP_CNT`, which only the formal
   proof reaches (with a queue of 3). While a drop waits, the next snapshot is
   dropped too, even with a buffer free, so a chip that starts dropping keeps
-  dropping until the queue has drained. The queue adds about
-  1,700 flops to the snapshot unit at one beam (2,000 at four), which no
-  layout or synthesis has seen yet.
+  dropping until the queue has drained. The queue and the page masks take
+  the snapshot unit's layout at 4 elements and 1 beam to 21,823 cells, and
+  no full-size synthesis has seen them yet.
 - Multi-chip tests, weaknesses: before the edge at which the link outputs
   go to zero a chip in `rst_n` can still send a cut record or an odd beat
   (on a clock edge), which the next chip counts as a link error, so
