@@ -493,7 +493,12 @@ weakness found, with its reason.
   partner of its own kind, and the specification does not fix which
   snapshots a chip drops for want of a buffer, so a testbench that plays
   the chips around it cannot send that partner. No test runs two chips
-  that drop. Each new multi-chip test runs with one seed.
+  that drop. Each new multi-chip test runs with one seed. `cas_rst_phase`
+  resets one chip at a time, so the hold-off of `a_incomplete_role` for a
+  middle or last chip that takes `rst_n` while the chip before it is in
+  reset was reached only by a probe that is not in the suite. The delay
+  line's checker is held off through `rst_n` only because `CAS_CTRL.ROLE`
+  resets to standalone at the first edge.
 - Covariance at a restart: a block's result pass can end up to
   `NumElem/2 + 11` clocks later than `t + NumElem/2 + 13` after a restart,
   as the specification now allows. The top-level tests reach 15 clocks of
