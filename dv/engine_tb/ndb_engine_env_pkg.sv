@@ -684,7 +684,9 @@ package ndb_engine_env_pkg;
       snap.event_valid = event_valid;
       for (int b = 0; b < NumBeam; b++) begin
         snap.event_op[b] = event_op[b];
-        snap.event_pages[b] = event_valid[b] ? 2'b01 << event_op[b].page : 2'b00;
+        // A beam without an event gets a stale mask, as the former can leave one
+        snap.event_pages[b] = event_valid[b] ? 2'b01 << event_op[b].page :
+            2'($urandom_range(3, 1));
       end
       index_next += 2 * SnapshotClocks;
       offer_index = longint'(tb.index);
