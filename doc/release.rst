@@ -463,11 +463,11 @@ limit of the specification, if there is one.
    * - Line coverage of the shipped RTL, top-level, engine, record-path and
        small multi-chip testbenches
      - at least 90%
-     - 99.8% (2,162 of 2,167)
+     - 99.8% (2,172 of 2,177)
      - ``make coverage``
    * - Branch coverage of the shipped RTL
      - at least 90%
-     - 98.3% (1,114 of 1,133), a lower bound
+     - 98.3% (1,116 of 1,135), a lower bound
      - ``make coverage``
    * - Test-plan cover points
      - every cover point of the test plan
@@ -481,13 +481,14 @@ limit of the specification, if there is one.
    * - Formal proofs
      - swap atomicity, queue ordering and progress, snapshot and commit
        hand-over, a bounded proof stating its depth
-     - 11 of 11 tasks (4 unbounded, the record merge's by k-induction, 3
-       bounded at 14, 20 and 32 clocks, 4 cover), and the Verilator run of
-       every SVA copy
+     - 12 of 12 tasks (4 unbounded, the record merge's by k-induction, 4
+       bounded at 14, 20, 20 and 32 clocks, 4 cover), and the Verilator run
+       of every SVA copy
      - ``make formal``
    * - CI wall time, 8 cores
      - aims at half an hour
-     - 2,180 s at ``6f722e9``, measured with two layouts beside it
+     - 1,785 s at ``9bc34b7``, measured with two layouts beside it (its
+       mutant step then failed on two rows, which passed after ``bfa7ede``)
      - ``bash .ci/run``
    * - CI wall time, pinned to 2 cores
      - none

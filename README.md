@@ -176,12 +176,12 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Two full-size chips adapting through the real links, last chip's beam output | every beat bit-exact, every commit live on the same instant on both chips | 59,445 and 59,460 beats bit-exact, 43, 22, 15 and 11 commits on beams 0 to 3 (K = 1 to 4), each live on the same instant on both chips | `make test` (`dv/tb_cascade` `cas_adapt`, full) |
 | Record path of one chip against the specification and the model's record arithmetic | every test passes | 31 of 31 at 4 and at 2 beams | `make test` (`dv/records_tb`) |
 | Null depth of the cascade in the finite-precision study, W = 24, G = 4 | at least 50 dB | 74.6 dB at 2 chips, 81.5 dB at 4 chips | `make -C dv/model precision` |
-| Line coverage of the shipped RTL, top-level, engine, record-path and small multi-chip testbenches | at least 90% | 99.8% (2,162 of 2,167) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.3% (1,114 of 1,133) | `make coverage` |
+| Line coverage of the shipped RTL, top-level, engine, record-path and small multi-chip testbenches | at least 90% | 99.8% (2,172 of 2,177) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.3% (1,116 of 1,135) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows (4 of the cascade drawn later, of which M032 left with its line, then 4 of the record path and 4 of the engine's cascade mode): 39 killed, 2 waived (M026, M034), 0 survived, in 730 s in the 8-core CI run below | `make mutants-ci` |
-| Formal proofs | every task passes | 11 of 11 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover) and the record merge's proof, now unbounded by k-induction with 21 invariants of its harness, with its cover task; and the Verilator run of every SVA copy | `make formal` |
-| CI wall time, 8 cores | under 30 minutes | 2,180 s (36 minutes) from a clean clone of `6f722e9` with an empty HOME, two layouts running beside it (load up to 18): lint 67 s, elab 403 s, test and coverage 1,276 s, X-initialization 173 s, formal 1,005 s (beside the tests), mutants 730 s | `bash .ci/run` |
+| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows (4 of the cascade drawn later, of which M032 left with its line, then 4 of the record path and 4 of the engine's cascade mode): 39 killed, 2 waived (M026, M034), 0 survived, in 288 s on 8 cores beside two layouts, run again after the CI run below | `make mutants-ci` |
+| Formal proofs | every task passes | 12 of 12 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), the snapshot former's event order task (bounded at 20 clocks) and the record merge's proof, unbounded by k-induction with 21 invariants of its harness, with its cover task; and the Verilator run of every SVA copy | `make formal` |
+| CI wall time, 8 cores | under 30 minutes | 1,785 s (30 minutes) from a clean clone of `9bc34b7` with an empty HOME, two layouts running beside it: lint 35 s, elab 176 s, test and coverage 1,199 s, X-initialization 134 s, formal 858 s (beside the tests), mutants 449 s. The mutant step failed there on two rows whose lines the page masks had moved or made ambiguous (M018, M020); after the mend of `bfa7ede` (M018 following its line, stale page masks in the engine testbench) `make mutants-ci` passed alone in 288 s | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.61 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement; cascade and capture of `1e5dbe2`, the other units of `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
@@ -344,8 +344,8 @@ weakness found, with its reason.
   RTL of the readers, not proved. The k-induction proof that once backed M026
   was of the earlier row packer and was not rerun. The beam output unit has
   no row.
-- CI took 2,180 s on 8 cores at this revision beside two layouts, over the
-  half-hour aim, and on two cores it stays far over it. The record merge's
+- CI took 1,785 s on 8 cores beside two layouts, just inside the half-hour
+  aim, and on two cores it stays far over it. The record merge's
   proof no longer sets it.
   `make formal` pinned to two cores (`taskset -c 6,7 make -j2 formal`) took
   307 s of wall time and 438 s of user CPU time at a load of 20 to 23 on 8
