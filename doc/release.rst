@@ -31,10 +31,9 @@ Release checks
      - open
      - under the constraints of this revision (2,712 ps clock, 100 ps setup
        and 20 ps hold uncertainty, hold repaired at both corners) every
-       unit closes but capture, ingest, weight_bank, engine_decide and
-       engine_cstore, which closed only under the earlier constraints
-       (2,713 ps, no uncertainty), capture with RTL that has changed since
-       (README, known issues)
+       unit closes but weight_bank, engine_decide and engine_cstore, which
+       closed only under the earlier constraints (2,713 ps, no uncertainty),
+       with the RTL of this revision (README, known issues)
    * - ``make synth``: the full-size design synthesized and timed
      - open
      - the last whole run, under the earlier constraints (2,713 ps, no
@@ -511,8 +510,8 @@ limit of the specification, if there is one.
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - met under this revision's constraints by every unit but capture,
-       ingest, weight_bank, engine_decide and engine_cstore,
+     - met under this revision's constraints by every unit but
+       weight_bank, engine_decide and engine_cstore,
        whose runs were under the earlier constraints (the README's known
        issues say where each stands)
      - ``make pnr`` (syn/pnr_results.rst)

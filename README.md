@@ -202,12 +202,10 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Layout of engine_recip (side width 55 bits, 23,288 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +928 ps, hold +53 ps, BC setup +1,611 ps, hold +19 ps, 58 minutes, 7.1 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of cascade (link path at 1 beam, 20,624 cells, 2 register-file macros) under this revision's constraints, revision `9bc0eef`, whose link-path RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +84 ps (the lag setting through the receive's same-clock sort to `aligned_now`, a port-to-port path of this run whose port delays take part of the period), hold +55 ps, BC setup +573 ps, hold +9 ps, 170 minutes, 7.2 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of cascade_records (the record path's receive, transmit and return at 1 beam, 8,084 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +323 ps, hold +31 ps, BC setup +684 ps, hold +23 ps, 27 minutes, 3.8 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout under this revision's constraints of every unit whose RTL changed since its last closed run or that had none: covariance (2 elements, 38,057 cells, 25% utilization), snapshot (4 elements, 1 beam, 21,823 cells with the 24-entry drop queue, 20%), engine_seq (5,205 cells, 10%), engine_mac (2 lanes, 17,236 cells), engine_sums (20,915 cells), engine_norm (8,999 cells), engine_step (29,274 cells), engine_update (14,167 cells), engine_update_mul (22,461 cells), engine_commit (1 lane, 14,679 cells), engine_lock (4 beams, 1,504 cells, 20%), cascade_merge (8 records, 25,813 cells, 30%), combiner (1 tap, 21,182 cells), schedule (4 elements, 24,165 cells) and regs (4 elements, 19,631 cells), at 1 element and 1 beam where the size allows | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all 15; worst WC setup +139 ps (engine_sums) and +158 ps (engine_step), worst WC hold +36 ps (engine_seq), worst BC hold +12 ps (engine_update); 3 to 45 minutes each, at most 12.8 GB (covariance). Each unit's revision is in the results file, and the RTL of every unit is that of this revision | `make pnr` (syn/pnr_results.rst) |
+| Layout under this revision's constraints of every unit whose RTL changed since its last closed run or that had none: covariance (2 elements, 38,057 cells, 25% utilization), snapshot (4 elements, 1 beam, 21,823 cells with the 24-entry drop queue, 20%), engine_seq (5,205 cells, 10%), engine_mac (2 lanes, 17,236 cells), engine_sums (20,915 cells), engine_norm (8,999 cells), engine_step (29,274 cells), engine_update (14,167 cells), engine_update_mul (22,461 cells), engine_commit (1 lane, 14,679 cells), engine_lock (4 beams, 1,504 cells, 20%), cascade_merge (8 records, 25,813 cells, 30%), combiner (1 tap, 21,182 cells), schedule (4 elements, 24,165 cells), regs (4 elements, 19,631 cells), ingest (2 elements, 13,350 cells) and capture (16 rows, 1 column and RAM macro, 16,785 cells), at 1 element and 1 beam where the size allows | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all 17; worst WC setup +139 ps (engine_sums) and +158 ps (engine_step), worst WC hold +11 ps and BC hold +9 ps (capture); 3 to 45 minutes each, at most 12.8 GB (covariance). Each unit's revision is in the results file, and the RTL of every unit is that of this revision | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_contrib (1 beam, 5,535 cells), engine_hold (1 beam, 2,496 cells) and engine_commit_hold (1 element, 1 beam, 1,101 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all three; WC setup/hold +818/+37, +814/+26 and +600/+31 ps; BC +909/+31, +905/+28 and +791/+38 ps; 26, 13 and 5 minutes, at most 2.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_decide (1 beam, 3,819 cells, 20% utilization for its port bits), revision `bebd395`, whose engine_decide RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +281 ps, hold +66 ps, BC setup +719 ps, hold +47 ps | `make pnr` (`UNITS=engine_decide`) |
 | Layout of weight_bank (4 elements, 1 beam, 10,891 cells), revision `5093142` (50 ps hold margin) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +396 ps, hold +65 ps, BC setup +715 ps, hold +57 ps, 30 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of ingest (2 elements, 1 beam, 13,130 cells), revision `b08bb86` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +709 ps, hold +46 ps, BC setup +915 ps, hold +42 ps, 32 minutes, 6.6 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of capture (1 element, 1 beam, 16 rows, 1 column and macro, 16,752 cells), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +815 ps, hold +10 ps, BC setup +961 ps, hold +27 ps, 111 minutes, 6.5 GB (second attempt, see known issues) | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_cstore (the constraint store at 1 element and 1 beam, 2,536 cells, one RAM macro), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,376 ps, hold +46 ps, BC setup +1,561 ps, hold +10 ps, 10 minutes, 2.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (341,884 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `5510632`; the engine, cascade, covariance, registers, snapshot former and capture drain have changed since, and the checks were not run again) | `make gates` (doc/verification.rst) |
 | Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `5510632`) | `make gates` (doc/verification.rst) |
@@ -249,10 +247,10 @@ weakness found, with its reason.
 
 - Layout under the constraints of this revision (`syn/pnr/ndb_pnr.sdc`:
   2,712 ps clock, 100 ps setup and 20 ps hold uncertainty, hold repaired at
-  both corners) closes for every unit but capture, ingest, weight_bank,
-  engine_decide and engine_cstore, which closed only under the earlier
-  constraints (2,713 ps, no uncertainty) and have not been laid out again,
-  and capture has changed RTL since. The link path closes
+  both corners) closes for every unit but weight_bank, engine_decide and
+  engine_cstore, whose RTL is unchanged since they closed under the earlier
+  constraints (2,713 ps, no uncertainty). Their runs under these
+  constraints had not finished when this revision was written. The link path closes
   with +84 ps of setup slack at WC, on a port-to-port path of its run through
   the receive's same-clock sort. cascade_merge is laid out at 8 of its 16
   records, because at full depth detailed routing ran out of memory. No
