@@ -54,11 +54,11 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     return index;
   endfunction
 
-  // The next snapshot instant at or after u
-  function longint snap_after(longint u);
+  // The next snapshot instant at or after u, at a phase of the frame
+  function longint snap_after(longint u, longint phase = SnapPhase);
     longint frame;
     frame = u / FramePeriod * FramePeriod;
-    return frame + SnapPhase >= u ? frame + SnapPhase : frame + FramePeriod + SnapPhase;
+    return frame + phase >= u ? frame + phase : frame + FramePeriod + phase;
   endfunction
 
   task automatic learn_offsets();
@@ -193,7 +193,7 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
   endtask
 
   // Bring-up, pages, random start weights, offsets, snapshots and the common thaw
-  task automatic adapt_start();
+  task automatic adapt_start(longint phase = SnapPhase);
     longint swap;
     longint thaw_u;
     look_deg = real'(env.rng.range(-300, 300)) / 10.0;
@@ -212,7 +212,7 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     swap = 0;
     env.load_weights(swap);
     thaw_u = swap + 200;
-    snap_u = snap_after(thaw_u + 100);
+    snap_u = snap_after(thaw_u + 100, phase);
     snap_start(all_chips(), snap_u);
     ndb_casad_snap(2 * snap_u, Interval);
     common_thaw(thaw_u);

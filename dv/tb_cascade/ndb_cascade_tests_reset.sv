@@ -50,9 +50,7 @@ class ndb_cas_reset_tests extends ndb_cas_hop_tests;
   // Snapshot instants
 
   function longint quiet_snap_after(longint u);
-    longint frame;
-    frame = u / FramePeriod * FramePeriod;
-    return frame + QuietPhase >= u ? frame + QuietPhase : frame + FramePeriod + QuietPhase;
+    return snap_after(u, QuietPhase);
   endfunction
 
   function longint quiet_snap_before(longint u);
@@ -69,34 +67,6 @@ class ndb_cas_reset_tests extends ndb_cas_hop_tests;
   task automatic quiet_settle();
     quiet();
     ndb_casad_run(2 * (env.cycle - 300));
-  endtask
-
-  // As adapt_start, with the snapshots at the quiet phase
-  task automatic quiet_adapt_start();
-    longint swap;
-    longint thaw_u;
-    look_deg = real'(env.rng.range(-300, 300)) / 10.0;
-    num_aux = env.num_elem == 16 ? FullAux : 4 * env.num_elem - 1;
-    if (ndb_casad_init(env.num_chips, env.num_elem, env.num_beam) != 0)
-      ndb_log::error("adaptation model not built");
-    if (ndb_casad_page(look_deg, num_aux) != num_aux) ndb_log::error("pages not built");
-    start(-1);
-    check_links();
-    for (int c = 0; c < env.num_chips; c++) begin
-      env.clear_cascade(c);
-      env.chips[c].apb.wr(AddrIrqEnable, 32'(1) << IrqStatusCasFaultLsb);
-    end
-    learn_offsets();
-    setup_engines(all_chips());
-    swap = 0;
-    env.load_weights(swap);
-    thaw_u = swap + 200;
-    snap_u = quiet_snap_after(thaw_u + 100);
-    snap_start(all_chips(), snap_u);
-    ndb_casad_snap(2 * snap_u, Interval);
-    common_thaw(thaw_u);
-    ndb_log::info($sformatf("look %0.1f deg, %0d aux, thaw at %0d, first snapshot at %0d", look_deg, num_aux,
-                            thaw_u, snap_u));
   endtask
 
   // Case list
@@ -506,7 +476,7 @@ class ndb_cas_reset_tests extends ndb_cas_hop_tests;
     for (int c = 0; c < env.num_chips; c++)
       env.cas_timeout[c] = {16'(SpecHoldTimeout + 48 * env.num_chips),
                             16'(SpecMergeTimeout + 48 * (c > 0 ? c - 1 : 0))};
-    quiet_adapt_start();
+    adapt_start(QuietPhase);
     env.wait_u(snap_u + 4 * Interval);
 
     @(posedge env.chips[0].link_vif.clk);
