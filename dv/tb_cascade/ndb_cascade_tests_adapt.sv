@@ -493,13 +493,10 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
       env.check(ndb_casad_trip_snapshots() > 0, $sformatf("%s: the model saw no tripping snapshot", when));
   endtask
 
-  // rst_n of chip r while the others adapt. Firmware brings it back in a soft
-  // reset with its role, lag, engine registers and pages, and starts its
-  // snapshots on the chain's instants once the hops have learnt its offset.
+  // rst_n of chip r while the others adapt, and its rejoin
   task automatic reset_hard(int r);
     ndb_cas_chip chip;
     longint rejoin;
-    longint frame_index;
     longint reset_u;
     longint first_snap;
     chip = env.chips[r];
@@ -516,6 +513,18 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     // rst_n leaves every beam frozen on page 0 with wa cleared
     for (int b = 0; b < env.num_beam; b++) ndb_casad_event(2 * reset_u, 1 << r, b, RunFreeze, 1, 0);
     env.clocks(100);
+    rejoin_chip(r, SnapPhase, rejoin, first_snap);
+    ndb_log::info($sformatf("chip %0d: rst_n at %0d, rejoined at %0d, first snapshot at %0d", r, reset_u,
+                            rejoin, first_snap));
+  endtask
+
+  // Firmware brings chip r back from rst_n in a soft reset with its role,
+  // lag, engine registers and pages, and starts its snapshots at the given
+  // phase of the chain's frames once the hops have learnt its offset
+  task automatic rejoin_chip(int r, longint phase, output longint rejoin, output longint first_snap);
+    ndb_cas_chip chip;
+    longint frame_index;
+    chip = env.chips[r];
     chip.lane_vif.rst_n = 1'b1;
     chip.release_cycle = env.cycle;
     env.clocks(4);
@@ -532,11 +541,9 @@ class ndb_cas_adapt_tests extends ndb_cas_tests;
     chip.index_known = 1;
     learn_offsets();
 
-    first_snap = snap_after(env.cycle + 200);
+    first_snap = snap_after(env.cycle + 200, phase);
     snap_start(1 << r, first_snap);
     ndb_casad_void_end(2 * first_snap);
-    ndb_log::info($sformatf("chip %0d: rst_n at %0d, rejoined at %0d, first snapshot at %0d", r, reset_u,
-                            rejoin, first_snap));
   endtask
 
   // Reset values, read-back, counters, interrupt bit and counter clear of the

@@ -727,7 +727,6 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     longint first_u;
     longint realign_at;
     longint frame;
-    logic [31:0] status;
     env.max_cycles = 200000;
     drop_start(DropHold, 1, thaw_u);
 
@@ -767,8 +766,14 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
               "110-clock interval: %0d snapshots dropped, %0d of them on invalid beats", drop_dropped - dropped_before,
               drop_must.size()));
 
-    // counts, interrupt and the engine against the model
-    env.clocks(2 * DropLead + 400);
+    drop_finish();
+  endtask
+
+  // Counts, interrupt and the engine of the first chip against the model,
+  // once the last update has been applied
+  task automatic drop_finish();
+    logic [31:0] status;
+    env.clocks(2 * drop_lead + 400);
     env.expect_counter(0, AddrSnapDropCnt, drop_dropped + drop_missing, "SNAP_DROP_CNT");
     env.chips[0].apb.rd(AddrIrqStatus, status);
     env.check(status[IrqStatusSnapDropLsb] == 1'b1, "IRQ_STATUS.SNAP_DROP not set after dropped snapshots");

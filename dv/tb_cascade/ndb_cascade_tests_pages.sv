@@ -306,12 +306,6 @@ class ndb_cas_page_tests extends ndb_cas_reset_tests;
                 "case %0d: AD_STATUS 0x%0h at the end, beam 0 should run on page 0", i, status));
     end
 
-    env.clocks(2 * LockLead + 400);
-    env.expect_counter(0, AddrSnapDropCnt, drop_dropped + drop_missing, "SNAP_DROP_CNT");
-    expect_counts(0, no_counts(), "of the first chip");
-    env.expect_counter(0, AddrCasRetSeqErrCnt, 0, "CAS_RET_SEQ_ERR_CNT");
-    check_chip_engine(0, "after the run", 1);
-    ndb_log::info($sformatf("%0d records, %0d snapshots taken, %0d dropped, %0d without a record", drop_records,
-                            drop_taken, drop_dropped, drop_missing));
+    drop_finish();
   endtask
 endclass

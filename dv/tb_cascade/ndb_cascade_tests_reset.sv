@@ -306,31 +306,6 @@ class ndb_cas_reset_tests extends ndb_cas_hop_tests;
     for (int b = 0; b < env.num_beam; b++) ndb_casad_event(2 * reset_u, 1 << r, b, RunFreeze, 1, 0);
   endtask
 
-  // As reset_hard from the release on: firmware brings chip r back in a soft
-  // reset and starts its snapshots on the chain's instants
-  task automatic quiet_rejoin(int r, output longint rejoin, output longint first_snap);
-    ndb_cas_chip chip;
-    longint frame_index;
-    chip = env.chips[r];
-    chip.lane_vif.rst_n = 1'b1;
-    chip.release_cycle = env.cycle;
-    env.clocks(4);
-    env.configure(r, chip.lag);
-    chip.apb.wr(AddrIrqEnable, 32'(1) << IrqStatusCasFaultLsb);
-    setup_engines(1 << r, 0);
-    env.release_all(1 << r, 0);
-    rejoin = chip.ranges[$].start;
-    while (env.cycle < rejoin + 64) env.clocks(1);
-    chip.apb.rd64(AddrFrameIndexLo, frame_index);
-    chip.index_offset = frame_index - 2 * rejoin;
-    chip.fed_u = rejoin - 1;
-    chip.index_known = 1;
-    learn_offsets();
-    first_snap = quiet_snap_after(env.cycle + 200);
-    snap_start(1 << r, first_snap);
-    ndb_casad_void_end(2 * first_snap);
-  endtask
-
   // Link counts of the chips after r: one run of incomplete beats from the
   // reset to the rejoin, and the index error and realignment on the next chip
   task automatic check_partials(string name, int r, longint reset_u, longint rejoin);
@@ -432,7 +407,7 @@ class ndb_cas_reset_tests extends ndb_cas_hop_tests;
     model_reset(number, reset_u);
 
     env.clocks(100 + number * 13 % 41);
-    quiet_rejoin(r, rejoin, first_snap);
+    rejoin_chip(r, QuietPhase, rejoin, first_snap);
     ndb_log::info($sformatf("%s: rejoined at %0d, first snapshot at %0d", name, rejoin, first_snap));
     wait_status(all_chips(), StatusFrozen | StatusTripped, 12000, {name, ": every beam tripped"});
     env.wait_u(env.cycle + 600);
