@@ -82,15 +82,13 @@ one accepted push (schedule), one engine event of beam 0 (snapshot) or one
 applied engine-control event (engine) through a free ``pick`` input and
 follows it to its end. For the snapshot token the pick is made only when beam
 0 has no event in flight, and no soft reset arrives while it is tracked.
-Later beam 0 events may arrive. The checks of a single delivery (at most
-once, with its own operand) apply only to runs without a later event, and the
-page lock of the tracked event is checked in every run, merges included.
-When a later event meets the tracked one in the former's slot, the former
-merges the two, and the merged event keeps a mask of both pages
-(``event_pages``), so the tracked event's page stays locked until the engine
-takes the merged event. The ``order`` task adds one check to the ``prove``
-model, that the first beam 0 descriptor after the tracked event has the
-tracked page in its mask. It fails, and the failure is described under Gaps.
+Later beam 0 events may arrive and may be merged into the tracked one, which
+then travels in the page mask of the merged event (doc/architecture.rst,
+Cascade). The page lock of the tracked event is checked in every run, merges
+included, and the checks of a single delivery only in runs without a later
+event (see Gaps). The ``order`` task adds one check to the ``prove`` model,
+that the first beam 0 descriptor after the tracked event has the tracked page
+in its mask.
 
 What the engine proof cuts
 --------------------------
@@ -199,9 +197,9 @@ reset, counting the reset clock.
    * - ``ndb_snapshot`` ``order``
      - bmc
      - smtbmc bitwuzla
-     - fails at step 5
-     - 1 s
-     - 1 s
+     - 20
+     - 553 s
+     - 348 s
    * - ``ndb_snapshot`` ``cover``
      - cover
      - smtbmc bitwuzla
@@ -238,11 +236,13 @@ pinned to two cores (``taskset -c 6,7``) beside two layouts and other builds,
 at a load average of 20 to 23 on 8 cores, and are not part of the total
 above. That whole run took 307 s of wall time and 438 s of user CPU time.
 The invariants of the merge's harness are in its cover task's model too,
-and that task went from 2 s to 50 s of process time. The three
-``ndb_snapshot`` rows and the two ``ndb_engine`` rows come from ``make -C
-formal ndb_snapshot`` and ``make -C formal ndb_engine`` after the harnesses
-took the page masks (load average 13 to 15, beside two layouts), and are not
-part of the total either.
+and that task took 50 s of process time. The ``ndb_snapshot``
+``prove`` and ``cover`` rows and the two ``ndb_engine`` rows come from ``make
+-C formal ndb_snapshot`` and ``make -C formal ndb_engine`` at ``52b7189``
+(load average 13 to 15, beside two layouts). The ``order`` row comes from
+that task of ``make -C formal ndb_snapshot`` run alone (``sby -f
+ndb_snapshot.sby order`` in ``formal``) at ``a2ad004``, at a load average
+of 10 to 18 beside other builds. None of these rows is part of the total.
 
 Properties
 ----------
@@ -343,7 +343,7 @@ Properties
    * - The first beam 0 descriptor taken after the tracked event has the
        tracked event's page in ``event_pages`` (``a_event_pages``)
      - snapshot ``order``
-     - fail, known (step 5)
+     - pass, bounded
    * - No commit write of a pass that started before an engine-control event
        was applied, nor of the guard pass of a trip in such a pass, comes in
        the clock of the event or after it (``a_event_after_commits``)
@@ -391,7 +391,7 @@ datapath, loads pages through the staging window and ``PAGE_CMD``, and sets
 small guard values so that beams trip. Figures are those of the ``make
 formal`` run above, each the number of times an antecedent was reached,
 except the snapshot and engine rows, which are from ``make -C formal sim``
-after the harnesses took the page masks.
+at ``52b7189``.
 
 .. list-table::
    :header-rows: 1
@@ -485,6 +485,10 @@ part of ``make formal``, and the product RTL was not changed.
        the slot's mask
      - snapshot ``prove``
      - caught, ``a_event_pending`` fails at step 5
+   * - A lone event goes out in the clock in which a drop is pushed
+       (``!drop_push`` left out of ``lone_free`` in ``ndb_snapshot.sv``)
+     - snapshot ``order``
+     - caught, ``a_event_pages`` fails at step 5
 
 The head-arming bug needs a second command on a target whose first command is
 still armed. The push rule keeps a command at least one lookahead after the
@@ -579,11 +583,9 @@ Gaps
 * The snapshot token is picked only when beam 0 is quiet, and delivery at
   most once with its own operand is checked only in runs without a later beam
   0 event, so events that the former combines are not checked for it.
-* The ``order`` task asks the first beam 0 descriptor after the tracked
-  event to carry the tracked event's page. It would fail if a later event
-  could go out alone in the clock in which the tracked one is queued with a
-  dropped snapshot. Because the first beam 0 descriptor ends the tracking,
-  ``a_event_pending`` checks nothing after it.
+* The first beam 0 descriptor ends the tracking, so ``a_event_pending``
+  checks nothing after it, and the ``order`` task checks only that this
+  descriptor carries the tracked event's page.
 * The engine proof draws ``event_pages`` freely, with the op's page set, but
   no property checks the sequencer's ``page_held``. The engine testbench test
   ``pending_lock_merged`` checks it through ``PAGE_CMD`` for one merge of two
