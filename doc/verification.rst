@@ -681,8 +681,8 @@ Tests
      - Every beam runs on page 1. Two snapshots are sent, then two lone
        events of beam 0 that freeze it on page 0 and on page 1, which the
        engine's queue merges while it runs the passes. ``PAGE_CMD`` writes
-       to both pages of beam 0 alternate until the model no longer reports
-       an event pending. The model reports an event pending while a record
+       to both pages of beam 0 alternate until the model reports no event
+       pending. The model reports an event pending while a record
        of an earlier snapshot is still to come from the engine. Each write
        judged pending must be refused, each page at least once, and both
        pages must be writable once the engine is idle
@@ -1519,6 +1519,12 @@ on the reduced build (``NumElem=4 NumBeam=1``), on which both tests pass.
    * - Capture expected from one beat after the event
      - ``capture_full_buffer``
      - caught, 263 errors
+   * - One bit of the last word of row 255 flipped in the expectation
+     - ``capture_full_buffer``
+     - caught, row 255 of the drain
+   * - Row 255 of the fill expected inverted
+     - ``capture_full_buffer``
+     - caught, row 255 of the read-back
 
 ``snap_drop_event`` was also run once on copies of the RTL under ``build/``
 with a row of ``dv/mutants.tsv`` applied, on the RTL before the cascade
@@ -1527,12 +1533,6 @@ former inverted) it stopped at the snapshot checker's ``a_desc_not_empty``
 about 950 clocks before the ``CMD.REALIGN``, just after the first snapshot
 that followed the lone thaws of the set-up, so that run does not show a
 fault of the dropped-snapshot path itself being caught. M022, which ``event_with_snapshot`` kills, survived it.
-   * - One bit of the last word of row 255 flipped in the expectation
-     - ``capture_full_buffer``
-     - caught, row 255 of the drain
-   * - Row 255 of the fill expected inverted
-     - ``capture_full_buffer``
-     - caught, row 255 of the read-back
 
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2192,7 +2192,8 @@ cascade section of the specification without reading the RTL.
        also run single snapshots, taken or dropped, and read each chip's
        record words and the update record of the last one
    * - ``ndb_cascade_tests.sv``, ``ndb_cascade_tests_adapt.sv``,
-       ``ndb_cascade_tests_hops.sv``
+       ``ndb_cascade_tests_hops.sv``, ``ndb_cascade_tests_reset.sv``,
+       ``ndb_cascade_tests_pages.sv``
      - The tests below
 
 ``make -C dv/tb_cascade test`` (part of ``make test``) builds both sizes and
@@ -2786,49 +2787,85 @@ chip 0 or 1 after word 2 of an update record on its ``ret_in`` takes no more
 words, so that chip and those before it miss the update and the chips after
 it apply it. For the last chip the test looks for a whole update record at
 chip 2, because the specification lets its link outputs run for two more
-edges. In the runs below none arrived whole.
+edges. In the runs below none arrived whole, and the in-flight update
+records were real updates with ``COMMIT`` set, so the split between the
+chips that applied them and those that did not was tested.
 
-``cas_rst_phase`` was run with seed 1 on the small build of main
-(``362eeba``), hop latencies 7, 5 and 6. Its default run stops at case 32:
-chip 0 with ``rst_n`` 1 ps before the rising edge that ends clock 16 after
-the marked lane word, where ``a_early_frame`` of ``ndb_cascade_rx_chk``
-fired at the second rising edge after the assertion. Run on with
-``+verilator+error+limit+1000``, the same assertion fired in cases 86
-(chip 1) and 156 (chip 3), the same clock and offset, and in no other case.
-All 194 cases met every testbench check, cases 32, 86 and 156 included, and
-the in-flight update records were real updates with ``COMMIT`` set, so the
-model's split between the chips that applied them and those that did not
-was tested. A first version of the test took the snapshot before a reset
-at a marked beat on ``cas_in`` as void, and chips 0, 2 and 3 then counted
-one ``AD_UPDATE_CNT`` more than the model in each of those cases, which
-shows that the split is checked. The whole list took 5 minutes 17
-seconds.
+Every run was on the small build with seed 1 (hop latencies 7, 5 and 6).
+``make -C dv/tb_cascade run TEST=cas_rst_phase SIZE=small`` runs the test
+alone, and ``make -C dv/tb_cascade test TESTS=cas_rst_phase.small`` as in
+``make test``.
 
-With the mended cascade checkers (``a_early_frame``, ``a_first_follows``
-and ``a_incomplete_role`` held off while the block reset is asserted, and
-``a_update_received`` keyed on the role of the clock before), ``make -C
-dv/tb_cascade test TESTS=cas_rst_phase.small`` passed: all 194 cases, no
-failed assertion and no error, in 5 minutes 32 seconds, and again on the
-merged tree of ``e74d31e``.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Run
+     - Revision
+     - Result
+   * - default options
+     - ``362eeba``
+     - stops at case 32 (chip 0, ``rst_n`` 1 ps before the rising edge
+       that ends clock 16 after the marked lane word), where
+       ``a_early_frame`` of ``ndb_cascade_rx_chk`` fails at the second
+       rising edge after the assertion
+   * - the simulator run on with ``+verilator+error+limit+1000``
+     - ``362eeba``
+     - ``a_early_frame`` fails in cases 32, 86 (chip 1) and 156 (chip 3),
+       at the same clock and offset, and in no other case. All 194 cases
+       meet every testbench check. 5 minutes 17 seconds
+   * - a version of the test that took the snapshot before a reset at a
+       marked beat on ``cas_in`` as void
+     - not recorded
+     - chips 0, 2 and 3 count one ``AD_UPDATE_CNT`` more than the model
+       in each of those cases, so the split is checked
+   * - ``make -C dv/tb_cascade test TESTS=cas_rst_phase.small``, with
+       ``a_early_frame``, ``a_first_follows`` and ``a_incomplete_role``
+       held off while the block reset is asserted and
+       ``a_update_received`` keyed on the role of the clock before
+     - not recorded
+     - passes, 194 of 194 cases, no failed assertion, 5 minutes 32 seconds
+   * - the same
+     - ``e74d31e``
+     - passes, 194 of 194 cases, no failed assertion
 
 Results of the page lock test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cas_page_lock_queued`` was run on the small build with seeds 1 to 6 and on
-the full build with seed 1. On the RTL of commit ``362eeba`` it fails on the
-small build with 16 to 19 errors. With seed 1, in every case the write
-planned after E2 was taken and read back written while page 1 was still
-locked, for example at ``c2 + 45`` in case 0 (clock 4203, page 1 locked
-through at least clock 5058), and in cases 0, 1 and 4 the next write too.
-The first marked write after E1 was refused in every case. On the full build
-it fails with 9 errors, because the write planned after E2 was taken in
-cases 0, 1 and 4 (in case 0 at ``c2 + 104``, clock 136391, with page 1
-locked through at least clock 136840). With the page locks that see every
-pending event (commit ``bc4113f``) it passes for all six seeds on the small
-build and for seed 1 on the full build. With seed 1 on the small build the
-unchanged word at ``c1 + 10`` was taken, and those at ``c1 + 11`` and
-``c1 + 12`` were refused. In case 2 the unchanged word completed only at
-``c1 + 21``, behind the engine's page reads, and was refused.
+The rows are runs of ``cas_page_lock_queued`` on the build and seeds given.
+``make -C dv/tb_cascade run TEST=cas_page_lock_queued SIZE=small SEED=2``
+runs one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Build and seeds
+     - Revision
+     - Result
+   * - small, seeds 1 to 6
+     - ``362eeba``
+     - fails with 16 to 19 errors
+   * - full, seed 1
+     - ``362eeba``
+     - fails with 9 errors
+   * - small, seeds 1 to 6
+     - ``bc4113f``
+     - passes
+   * - full, seed 1
+     - ``bc4113f``
+     - passes
+
+At ``362eeba`` the write planned after E2 was taken and read back written
+while page 1 was still locked, on the small build with seed 1 in every case
+(at ``c2 + 45`` in case 0, clock 4203, page 1 locked through at least clock
+5058) and in cases 0, 1 and 4 the next write too, and on the full build in
+cases 0, 1 and 4 (in case 0 at ``c2 + 104``, clock 136391, page 1 locked
+through at least clock 136840). The first marked write after E1 was refused
+in every case. At ``bc4113f``, with seed 1 on the small build, the unchanged
+word at ``c1 + 10`` was taken and those at ``c1 + 11`` and ``c1 + 12`` were
+refused. In case 2 the unchanged word completed only at ``c1 + 21``, behind
+the engine's page reads, and was refused.
 
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3593,8 +3630,8 @@ merges its data files as the suite ``dv/records_tb``.
        an earlier key merges
    * - ``rst_role_decision``
      - ``rst_n`` on a last chip around the clock of a decision. In
-       ``ndb_top`` the register file resets the role to standalone at the
-       first edge and the cascade's own reset follows two edges later, so the
+       ``ndb_top`` the register file resets the role at the first edge and
+       the cascade two edges later (doc/architecture.rst, Reset), so the
        test turns the role standalone at an edge and lowers ``rst_n`` after
        the next, one clock before, at and after the decision's edge. The
        update record leaves in the clock after the decision exactly when that
