@@ -2828,6 +2828,9 @@ alone, and ``make -C dv/tb_cascade test TESTS=cas_rst_phase.small`` as in
    * - the same
      - ``e74d31e``
      - passes, 194 of 194 cases, no failed assertion
+   * - the same
+     - ``e64ec05``
+     - passes, 194 of 194 cases, no failed assertion
 
 Results of the page lock test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2855,6 +2858,9 @@ runs one of them.
    * - full, seed 1
      - ``bc4113f``
      - passes
+   * - small, seed 1
+     - ``e64ec05``
+     - passes, 30 snapshots taken and 132 dropped
 
 At ``362eeba`` the write planned after E2 was taken and read back written
 while page 1 was still locked, on the small build with seed 1 in every case
@@ -3649,6 +3655,10 @@ forwards nothing, as it should, but counts neither in ``rec_drop``, while the
 Hops rule counts every record that cannot cross a hop. Both builds and both
 runs of ``make -C dv/records_tb test`` took 18 to 39 seconds with two jobs on
 the development machine.
+
+At commit ``8b956f5``, whose RTL and record path testbench are those of
+``a2ad004``, ``make -C dv/records_tb test`` passes all 33 tests at
+``NumBeam = 4`` and at ``NumBeam = 2``, and ``known_fail.txt`` lists none.
 
 Open points of the record path tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
