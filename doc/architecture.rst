@@ -375,8 +375,8 @@ The snapshot former hands a dropped snapshot to the engine as a descriptor
 without data, with the events that it leaves attached in the same way as to
 a taken snapshot. The engine's queue holds two descriptors, so while it works
 on a snapshot whose passes wait for their updates, the dropped ones behind
-it wait in the former, in a ring of 24 entries in flops (index and events,
-84 bits each at four beams) with a count. The descriptor register takes the
+it wait in the former, in a ring of 24 entries in flops (index, events and
+page masks, 92 bits each at four beams) with a count. The descriptor register takes the
 head whenever the channel is free, and a capture or a lone event goes only
 when the ring is empty, which keeps the descriptors in sample order. The
 former reports to the page locks every page that a waiting event of a beam
@@ -384,8 +384,8 @@ selects, in the slot, the ring or the descriptor register, and keeps a count
 of queued events per beam and page for the ring. Two events of a beam that
 are merged into one, in the former or in the engine's queue, keep a mask of
 both pages, so the earlier event's page stays locked until the engine
-applies the merged event. The depth is argued in doc/interface.rst (Record protocol, Dropped
-snapshots).
+applies the merged event. The depth is argued in doc/interface.rst (Record
+protocol, Dropped snapshots).
 
 A trip in the clock of ``A`` reaches every pass of its beam that has started
 by then. A pass whose record is still queued, or is pushed in that clock or
