@@ -376,9 +376,10 @@ without data, with the events that it leaves attached in the same way as to
 a taken snapshot. The engine's queue holds two descriptors, so while it works
 on a snapshot whose passes wait for their updates, the dropped ones behind
 it wait in the former, in a ring of 24 entries in flops (index, events and
-page masks, 92 bits each at four beams) with a count. The descriptor register takes the
-head whenever the channel is free, and a capture or a lone event goes only
-when the ring is empty, which keeps the descriptors in sample order. The
+page masks, 92 bits each at four beams) with a count. The descriptor
+register takes the head whenever the channel is free, and a capture or a
+lone event goes only when the ring is empty. A lone event also waits for a
+drop pushed in its own clock. This keeps the descriptors in sample order. The
 former reports to the page locks every page that a waiting event of a beam
 selects, in the slot, the ring or the descriptor register, and keeps a count
 of queued events per beam and page for the ring. Two events of a beam that
