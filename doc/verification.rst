@@ -2787,9 +2787,9 @@ chip 0 or 1 after word 2 of an update record on its ``ret_in`` takes no more
 words, so that chip and those before it miss the update and the chips after
 it apply it. For the last chip the test looks for a whole update record at
 chip 2, because the specification lets its link outputs run for two more
-edges. In the runs below none arrived whole, and the in-flight update
-records were real updates with ``COMMIT`` set, so the split between the
-chips that applied them and those that did not was tested.
+edges. In the runs at ``362eeba`` below none arrived whole, and the
+in-flight update records were real updates with ``COMMIT`` set, so the split
+between the chips that applied them and those that did not was tested.
 
 Every run was on the small build with seed 1 (hop latencies 7, 5 and 6).
 ``make -C dv/tb_cascade run TEST=cas_rst_phase SIZE=small`` runs the test
