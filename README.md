@@ -101,7 +101,7 @@ that measured it.
   trips and a common thaw. New registers `CAS_APPLY_LEAD`, `CAS_TIMEOUT` and
   seven record counters. Record protocol model-checked in Murphi
   (`make model`), arithmetic in the chained C model (`make -C dv/model
-  test`), the record path in its own testbench (`dv/records_tb`, 31 tests),
+  test`), the record path in its own testbench (`dv/records_tb`, 33 tests),
   the chain of one and two and four engines with their record paths on link
   models in `dv/chain_tb`, and two full-size and four reduced chips at the top
   (`cas_adapt`, `cas_adapt_reset`, `cas_adapt_regs`, `cas_records`), all in
@@ -130,7 +130,7 @@ for the tools, installs what is missing, and runs the make targets below.
 | `make xinit` | tests of `dv/tb/xinit_tests.txt` with three X-initialization seeds each, output and stimulus digests compared (CI runs it at full size on the test build) |
 | `make elab` | Yosys reads the same builds as `make lint` and fails on a latch, a loop, an undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs at small sizes, and a Verilator run of every property's SVA copy |
-| `make mutants-ci` | the mutant table (deliberate test bugs, each applied to a copy) of the units in `dv/mutants_ci.txt`, which now lists every unit with rows |
+| `make mutants-ci` | the mutant table (deliberate test bugs, each applied to a copy) of the units in `dv/mutants_ci.txt`, which lists every unit with rows |
 | `make synth`, `make synth-reduced` | synthesis and slow-corner timing, outside CI |
 | `make model` | the Murphi models of the cascade record protocol (Debian package rumur), outside CI |
 | `make pnr` | layout of each unit at a reduced size, outside CI |
@@ -174,13 +174,13 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Distributed adaptation, four chips of 16 elements on 16-clock hops, use case 1 over 64 elements | as above | longest gap 363 clocks and every chip bit-exact, but the beams end 3.8 to 4.0 dB below the 21.78 dB optimum after 4,096 updates (missed, known issues) | `make test` (`chain4_uc1`) |
 | Four chips, snapshots every 64 clocks (review finding CR-1) | drops the same on every chip, no merge void | 657 of 800 snapshots dropped, each on every chip at once, no merge time-out, no trip, bit-exact | `make test` (`chain4_snap64`) |
 | Two full-size chips adapting through the real links, last chip's beam output | every beat bit-exact, every commit live on the same instant on both chips | 59,445 and 59,460 beats bit-exact, 43, 22, 15 and 11 commits on beams 0 to 3 (K = 1 to 4), each live on the same instant on both chips | `make test` (`dv/tb_cascade` `cas_adapt`, full) |
-| Record path of one chip against the specification and the model's record arithmetic | every test passes | 31 of 31 at 4 and at 2 beams | `make test` (`dv/records_tb`) |
+| Record path of one chip against the specification and the model's record arithmetic | every test passes | 33 of 33 at 4 and at 2 beams | `make test` (`dv/records_tb`) |
 | Null depth of the cascade in the finite-precision study, W = 24, G = 4 | at least 50 dB | 74.6 dB at 2 chips, 81.5 dB at 4 chips | `make -C dv/model precision` |
 | Line coverage of the shipped RTL, top-level, engine, record-path and small multi-chip testbenches | at least 90% | 99.8% (2,172 of 2,177) | `make coverage` |
 | Branch coverage of the shipped RTL | at least 90% | 98.3% (1,116 of 1,135) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows (4 of the cascade drawn later, of which M032 left with its line, then 4 of the record path and 4 of the engine's cascade mode): 39 killed, 2 waived (M026, M034), 0 survived, in 288 s on 8 cores beside two layouts, run again after the CI run below | `make mutants-ci` |
-| Formal proofs | every task passes | 12 of 12 tasks: the nine earlier ones (3 unbounded, 3 bounded at 14, 20 and 32 clocks, 3 cover), the snapshot former's event order task (bounded at 20 clocks) and the record merge's proof, unbounded by k-induction with 21 invariants of its harness, with its cover task; and the Verilator run of every SVA copy | `make formal` |
+| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows: 39 killed, 2 waived (M026, M034), 0 survived, in 288 s on 8 cores beside two layouts, in a run after the CI run below | `make mutants-ci` |
+| Formal proofs | every task passes | 12 of 12 tasks: 4 unbounded (the record merge's by k-induction with 21 invariants of its harness), 4 bounded at 14, 20, 20 and 32 clocks, 4 cover, and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | 1,785 s (30 minutes) from a clean clone of `9bc34b7` with an empty HOME, two layouts running beside it: lint 35 s, elab 176 s, test and coverage 1,199 s, X-initialization 134 s, formal 858 s (beside the tests), mutants 449 s. The mutant step failed there on two rows whose lines the page masks had moved or made ambiguous (M018, M020); after the mend of `bfa7ede` (M018 following its line, stale page masks in the engine testbench) `make mutants-ci` passed alone in 288 s | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
@@ -343,8 +343,7 @@ weakness found, with its reason.
   was of the earlier row packer and was not rerun. The beam output unit has
   no row.
 - CI took 1,785 s on 8 cores beside two layouts, just inside the half-hour
-  aim, and on two cores it stays far over it. The record merge's
-  proof no longer sets it.
+  aim, and on two cores it stays far over it.
   `make formal` pinned to two cores (`taskset -c 6,7 make -j2 formal`) took
   307 s of wall time and 438 s of user CPU time at a load of 20 to 23 on 8
   cores, with the merge proved by k-induction in 46 s of process time. The
@@ -414,17 +413,12 @@ weakness found, with its reason.
   discards a held pass is covered only by the checkers. The engine testbench
   does not see the swap index at the engine's ports, so "live from `A − 10`"
   is checked there as the clock of each commit write.
-- Until this revision the engine model reloaded the commit countdown at a
-  guard commit, against the specification, and no test thawed a tripped beam
-  without clear-wa at K > 1. The RTL followed the specification.
-  `guard_thaw_commit` now checks it, and the model is fixed.
 - The formal proofs of the schedule, the snapshot former and the engine's
   event ordering are bounded (14, 20 and 32 clocks). The engine proof cuts out
   the NLMS tail under a contract that only the formal simulation checks
   against the real tail. How long a late command can wait behind others with
   the same index is not proved. The snapshot proof takes both roles with a
-  drop queue of 3, and its bounded proof took 342 s under load, against 34 s
-  before the drop queue (`make -C formal ndb_snapshot`). No property checks
+  drop queue of 3, and its bounded proof took 342 s under load (`make -C formal ndb_snapshot`). No property checks
   the engine's own page holds, which `pending_lock_merged` checks for one
   merge of two lone events.
 - `guard_trip_soft_reset` tells an aborted trip from a completed one by
@@ -497,7 +491,7 @@ weakness found, with its reason.
   resets to standalone at the first edge.
 - Covariance at a restart: a block's result pass can end up to
   `NumElem/2 + 11` clocks later than `t + NumElem/2 + 13` after a restart,
-  as the specification now allows. The top-level tests reach 15 clocks of
+  as the specification allows. The top-level tests reach 15 clocks of
   that (the switch to the calibrated source in `cov_restart_block`). The
   bound itself (19 clocks at full size) and the hold-off of new snapshots by
   a kept block were reached only in a unit-level probe of random restarts,
