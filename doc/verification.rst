@@ -4297,11 +4297,13 @@ time-out of a run, is a ``FAIL``.
 Results
 ~~~~~~~
 
-Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Six revisions
-were run, the last ``5510632``, whose RTL is that of this revision, with the
-engine's update stage, page locks and status decode in submodules. The
-earlier ``1e5dbe2`` had the capture unit's column access, the cascade receive
-that sorts at arrival and the engine's sequencer and tail in submodules. The first runs took the pieces of ``make gates`` one at a time on
+Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Seven revisions
+were run, the last ``a2ad004``, whose RTL is that of this revision, with the
+snapshot former's drop queue and page masks and the engine's page holds.
+``5510632`` had the engine's update stage, page locks and status decode in
+submodules, and ``1e5dbe2`` the capture unit's column access, the cascade
+receive that sorts at arrival and the engine's sequencer and tail in
+submodules. The first runs took the pieces of ``make gates`` one at a time on
 the RTL of ``001fcb3``, with ``NUM_ELEM`` and the build folder set on the
 command line. Then ``make gates`` ran whole on ``4eb2935`` (the RTL of
 ``8185c45``, and ``-dirty`` only for this page) and on ``5dcc164``, whose RTL
@@ -4315,6 +4317,27 @@ is that of ``a33e91b`` with the registered reset stages of every unit.
      - Result
      - Wall time
      - Peak memory
+   * - ``a2ad004``, netlist
+     - 405,262 cells in the design hierarchy, in 100 modules. ``check
+       -assert`` found no problem.
+     - 836 s
+     - 1.3 GB
+   * - ``a2ad004``, ``gates-reset``
+     - ``PASS``, 13 control outputs known in every clock, 4 clocks in reset
+       and 64 after. Icarus build 50 s at 4.3 GB, then the run.
+     - 39 s
+     - 1.7 GB
+   * - ``a2ad004``, ``gates-tb``
+     - ``PASS``, 2,059 beats checked with ``+UC2_CLOCKS=600`` in 3,102
+       clocks. 42 cell types written as functions, and the 40 combinational
+       ones each proved equal to their Liberty view. The Verilator build, C++ included,
+       took 1,287 s at 3.3 GB beside a full-size synthesis and two layouts.
+     - 35 s
+     - 42 MB
+   * - ``a2ad004``, whole ``make gates``
+     - Both ``PASS``
+     - 2,256 s
+     - 4.3 GB
    * - ``5510632``, netlist
      - 341,884 cells in the design hierarchy. ``check -assert`` found no
        problem.

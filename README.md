@@ -207,8 +207,8 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Layout of engine_decide (1 beam, 3,819 cells, 20% utilization for its port bits), revision `bebd395`, whose engine_decide RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +281 ps, hold +66 ps, BC setup +719 ps, hold +47 ps | `make pnr` (`UNITS=engine_decide`) |
 | Layout of weight_bank (4 elements, 1 beam, 10,891 cells), revision `5093142` (50 ps hold margin) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +396 ps, hold +65 ps, BC setup +715 ps, hold +57 ps, 30 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_cstore (the constraint store at 1 element and 1 beam, 2,536 cells, one RAM macro), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,376 ps, hold +46 ps, BC setup +1,561 ps, hold +10 ps, 10 minutes, 2.7 GB | `make pnr` (syn/pnr_results.rst) |
-| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (341,884 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `5510632`; the engine, cascade, covariance, registers, snapshot former and capture drain have changed since, and the checks were not run again) | `make gates` (doc/verification.rst) |
-| Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `5510632`) | `make gates` (doc/verification.rst) |
+| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (405,262 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `a2ad004`, whose RTL is that of this revision) | `make gates` (doc/verification.rst) |
+| Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `a2ad004`) | `make gates` (doc/verification.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
 interferer angular rate in degrees per update against the tracking step
@@ -258,8 +258,7 @@ weakness found, with its reason.
 - Full-size `make synth` (`syn/results.rst`) was last run under the earlier
   constraints (2,713 ps, no uncertainty), with the netlists of most units
   from `6796e76` and the cascade and capture units from `1e5dbe2`. It has
-  not been run at this revision, whose engine alone took 193 minutes there,
-  and neither have the gate-level checks (`make gates`).
+  not been run at this revision, whose engine alone took 193 minutes there.
 - Distributed adaptation, listed test failures: `chain4_uc1` (four chips,
   use case 1) is bit-exact and keeps the update gap at 363 clocks, but from
   its random start the beams end 3.8 to 4.0 dB below the whole-array optimum
