@@ -44,11 +44,10 @@ Release checks
        revision or under its constraints (README)
    * - Gate-level: the synthesized netlist passes one top-level test, and
        started from X in Icarus leaves reset with every control output known
-     - open
+     - passing
      - both checks passed on a netlist of one element and one beam of
-       ``5510632`` (``make gates``, doc/verification.rst). The engine,
-       cascade, covariance, registers, snapshot former and capture drain
-       have changed since, and the checks were not run again
+       ``a2ad004``, whose RTL is that of this revision (``make gates``,
+       doc/verification.rst)
    * - Every feature of the requirements built, no known data corruption or
        hang
      - open
@@ -518,12 +517,12 @@ limit of the specification, if there is one.
    * - Synthesized netlist against the model, one top-level test
      - passes
      - ``uc2_bitexact_small`` passes on the ``NumElem=1 NumBeam=1`` netlist,
-       2,059 beats bit-exact (revision ``5510632``)
+       2,059 beats bit-exact (revision ``a2ad004``)
      - ``make gates``
    * - Netlist started from X in Icarus, control outputs after reset
      - every control output known
      - 13 of 13 known in every clock, on the PDK's cell models (revision
-       ``5510632``)
+       ``a2ad004``)
      - ``make gates``
 
 Not tested or not measured
