@@ -28,20 +28,16 @@ Release checks
      - ``bash .ci/run`` from a clean clone, see the README for the figures
    * - ``make pnr``: every unit routed, no router DRC violation, no negative
        setup or hold slack at WC and BC
-     - open
+     - passing
      - under the constraints of this revision (2,712 ps clock, 100 ps setup
-       and 20 ps hold uncertainty, hold repaired at both corners) every
-       unit closes but weight_bank, engine_decide and engine_cstore, which
-       closed only under the earlier constraints (2,713 ps, no uncertainty),
-       with the RTL of this revision (README, known issues)
+       and 20 ps hold uncertainty, hold repaired at both corners) all 28
+       runs close at their reduced sizes, each with the RTL of this revision
+       (syn/pnr_results.rst)
    * - ``make synth``: the full-size design synthesized and timed
-     - open
-     - the last whole run, under the earlier constraints (2,713 ps, no
-       uncertainty), has the cascade and capture units of ``1e5dbe2`` and
-       the other units' netlists of ``6796e76``. The cascade unit and the
-       engine were later synthesized alone at full size, before this
-       revision's repairs of both. Nothing has been synthesized at this
-       revision or under its constraints (README)
+     - passing
+     - every unit and the whole block in one timing run at ``a2ad004``, whose
+       RTL is that of this revision, with no negative setup slack at the slow
+       corner (syn/results.rst)
    * - Gate-level: the synthesized netlist passes one top-level test, and
        started from X in Icarus leaves reset with every control output known
      - passing
@@ -501,18 +497,15 @@ limit of the specification, if there is one.
    * - Synthesis and timing of the full-size design, whole block in one
        timing run, before placement
      - synthesized and timed, failing paths fixed in the RTL
-     - 5.63 million cells at revision ``6796e76``, +838 ps worst setup at
+     - 5.75 million cells at revision ``a2ad004``, +208 ps worst setup at
        the slow corner, total negative slack 0, no failing path, resets timed
-       as ordinary paths, every unit positive on its own (+479 ps to
-       +1,330 ps)
+       as ordinary paths, every unit positive on its own (+206 ps to
+       +1,179 ps)
      - ``make synth`` (syn/results.rst)
    * - Layout of each unit at its reduced size
      - every net routed, no router DRC violation, no negative setup or hold
        slack at the slow and fast corners
-     - met under this revision's constraints by every unit but
-       weight_bank, engine_decide and engine_cstore,
-       whose runs were under the earlier constraints (the README's known
-       issues say where each stands)
+     - met under this revision's constraints by all 28 runs
      - ``make pnr`` (syn/pnr_results.rst)
    * - Synthesized netlist against the model, one top-level test
      - passes
@@ -533,7 +526,8 @@ measurement, or only part of one at this revision.
 
 * Hold and the fast corner are checked only in the layout runs, after
   clock tree synthesis, so only for the units laid out.
-* Layout does not yet close for every unit (README, known issues).
+* No unit is laid out at full size, only at the reduced sizes of
+  syn/pnr/units.txt (README, known issues).
 * ``snap_drop`` takes which snapshots were used from the block's own
   trajectory records, because the specification does not fix when the engine
   frees a snapshot buffer. Engine-control events on dropped snapshots are

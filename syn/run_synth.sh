@@ -256,6 +256,6 @@ for name in fir_whole fir_composed; do
 done
 
 # Report
-python3 syn/synth_report.py "$BUILD" "$REPORT" "${UNITS[*]}" "${skipped[*]}" "${failed[*]}" \
+SYNTH_BACKGROUND_UNITS="${BACKGROUND_UNITS[*]}" python3 syn/synth_report.py "$BUILD" "$REPORT" "${UNITS[*]}" "${skipped[*]}" "${failed[*]}" \
   "${SYNTH_REVISION:-$(git describe --always --dirty 2>/dev/null || echo unknown)}" \
   "$TOP_PARAMS"

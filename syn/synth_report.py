@@ -187,8 +187,13 @@ def main():
             failed.append("top")
         else:
             top = {"cells": cells, "flops": flops, "area": area, "worst": figures["worst_slack"],
-                   "tns": figures["tns"], "paths": paths[:PATH_COUNT]}
+                   "tns": figures["tns"], "hold": figures["worst_hold_slack"],
+                   "paths": paths[:PATH_COUNT]}
             late += ["top"] if top["worst"] < 0 else []
+
+    names = os.environ.get("SYNTH_BACKGROUND_UNITS", "engine").split()
+    background = "The " + (names[0] if len(names) == 1 else
+                           ", ".join(names[:-1]) + " and " + names[-1])
 
     # Introduction
     title = "Synthesis results, reduced build" if top_params else "Synthesis results"
@@ -214,8 +219,8 @@ def main():
         f"and {sum(results[unit]['area'] for unit in measured):,.0f} µm². The top level's own "
         "glue is given below. The tool steps took "
         f"{sum(seconds for seconds, _ in costs.values()) / 60:.0f} minutes in all, and no step "
-        f"needed more than {max(kb for _, kb in costs.values()) * 1024 / 1e9:.1f} GB. The "
-        "engine runs beside the other units, which run one at a time.")
+        f"needed more than {max(kb for _, kb in costs.values()) * 1024 / 1e9:.1f} GB. "
+        f"{background} ran beside the other units, which ran one at a time.")
     composed = [unit for unit in measured if results[unit]["notes"]]
     if composed:
         out += ["The composed units contain these blocks:", ""]
@@ -230,7 +235,9 @@ def main():
             f"The glue of ndb_top maps to {top['cells']:,} cells ({top['flops']:,} flops, "
             f"{top['area']:,.0f} µm²) around {len(measured)} units. The worst setup slack of "
             f"the whole block is {top['worst']:.0f} ps, and the total negative slack is "
-            f"{top['tns']:.0f} ps. These are the ten worst setup paths of that run, named by "
+            f"{top['tns']:.0f} ps. The worst hold slack is {top['hold']:.0f} ps, with ideal "
+            "clocks and no hold buffers, so it only shows what the layout must repair. "
+            "These are the ten worst setup paths of that run, named by "
             "their instance paths in ndb_top. The multipliers and adder trees are models here "
             "as in the unit runs, so their internal paths are only in the unit tables.")
         out += path_table(top["paths"])

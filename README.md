@@ -12,9 +12,10 @@ is the multi-chip cascade, the first of the later features: partial-sum links
 and the distributed adaptation, in which every chip's engine sends its share
 of the error and power down the chain, the last chip decides the joint
 update, and every chip applies it at one common sample. The block is not yet
-a release, because release checks are still open: layout of every unit at
-one revision, a full-size synthesis of that revision, the gate-level checks
-on its netlist, and the known issues below.
+a release, because one release check is still open: the known issues below
+include listed test failures of the distributed adaptation. Layout of every
+unit, the full-size synthesis and the gate-level checks have been run on the
+RTL of this revision.
 `doc/release.rst` lists every release check with its state, every feature
 with the tests that check it, and every measured figure with the make target
 that measured it.
@@ -184,10 +185,8 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | CI wall time, 8 cores | under 30 minutes | 1,785 s (30 minutes) from a clean clone of `9bc34b7` with an empty HOME, two layouts running beside it: lint 35 s, elab 176 s, test and coverage 1,199 s, X-initialization 134 s, formal 858 s (beside the tests), mutants 449 s. The mutant step failed there on two rows whose lines the page masks had moved or made ambiguous (M018, M020); after the mend of `bfa7ede` (M018 following its line, stale page masks in the engine testbench) `make mutants-ci` passed alone in 288 s | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
-| Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.61 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement; cascade and capture of `1e5dbe2`, the other units of `6796e76` | no negative slack | +838 ps (engine reciprocal to tail), total negative slack 0, worst hold +48 ps | `make synth` (syn/results.rst) |
-| Worst setup slack at the slow corner, per unit at full size with 30% port budgets | no negative slack | +479 ps (covariance) to +1,330 ps (combiner), every unit positive; cascade +819 ps and capture +636 ps at `1e5dbe2` | `make synth` (syn/results.rst) |
-| Worst setup slack at the slow corner, the engine with its cascade mode alone at full size, revision `ec74e82`, whose engine RTL is that of this revision, before placement | no negative slack | +491.5 ps (merged record into the step stage), hold +55.1 ps, 1,281,199 cells, 46 minutes; the top level was not timed again with it | `make synth` (`SYNTH_ONLY_UNITS=engine`; results not in syn/results.rst) |
-| Worst setup slack at the slow corner, the cascade unit with its record path alone at full size, revision `fc42f67`, whose RTL is that of this revision, before placement | no negative slack | +664.8 ps (CAS_CTRL role into the record path's drop count), hold +48 ps, 85,262 cells | `make synth` (`SYNTH_ONLY_UNITS=cascade`; results not in syn/results.rst) |
+| Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.75 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement, revision `a2ad004` | no negative slack | +208 ps (cascade receive's expected index to the record path's drop count), total negative slack 0. Hold −22 ps with ideal clocks and the synthesis SDC's 70 ps hold margin, on flops into the write data of the cascade's alignment RAM macro; synthesis inserts no hold buffers, and the layout runs repair hold | `make synth` (syn/results.rst) |
+| Worst setup slack at the slow corner, per unit at full size with 30% port budgets, revision `a2ad004` | no negative slack | +206 ps (cascade) to +1,179 ps (combiner), every unit positive | `make synth` (syn/results.rst) |
 | Covariance result of a raw block when `COV_CFG` switches to the calibrated source 1 to 16 clocks after its last snapshot | the exact raw block (specification) | all 272 words exact for every case | `make test` (`cov_source_switch`) |
 | Complete calibrated block kept over a second restart while it waits for its pass, second write 9 to 20 clocks after the raw block's last snapshot `t0`, and its end `F = t0 + 42` after a switch 1 to 5 clocks after `t0` | the exact block, from `F + 1` on (specification) | 7 of 7 cases: a read acting in `F + 1` holds the exact calibrated block, one acting in `F` holds the raw block and misses it | `make test` (`cov_restart_block`) |
 | Exponential latch request at a restart | dropped unless its pass has started by the restart clock, kept ones exact (specification) | 6 of 6 cases, among them restarts 1 clock before and in the latch pass's start clock, and a second latch behind a running one | `make test` (`cov_restart_latch`) |
@@ -204,9 +203,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Layout of cascade_records (the record path's receive, transmit and return at 1 beam, 8,084 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +323 ps, hold +31 ps, BC setup +684 ps, hold +23 ps, 27 minutes, 3.8 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout under this revision's constraints of every unit whose RTL changed since its last closed run or that had none: covariance (2 elements, 38,057 cells, 25% utilization), snapshot (4 elements, 1 beam, 21,823 cells with the 24-entry drop queue, 20%), engine_seq (5,205 cells, 10%), engine_mac (2 lanes, 17,236 cells), engine_sums (20,915 cells), engine_norm (8,999 cells), engine_step (29,274 cells), engine_update (14,167 cells), engine_update_mul (22,461 cells), engine_commit (1 lane, 14,679 cells), engine_lock (4 beams, 1,504 cells, 20%), cascade_merge (8 records, 25,813 cells, 30%), combiner (1 tap, 21,182 cells), schedule (4 elements, 24,165 cells), regs (4 elements, 19,631 cells), ingest (2 elements, 13,350 cells) and capture (16 rows, 1 column and RAM macro, 16,785 cells), at 1 element and 1 beam where the size allows | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all 17; worst WC setup +139 ps (engine_sums) and +158 ps (engine_step), worst WC hold +11 ps and BC hold +9 ps (capture); 3 to 45 minutes each, at most 12.8 GB (covariance). Each unit's revision is in the results file, and the RTL of every unit is that of this revision | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_contrib (1 beam, 5,535 cells), engine_hold (1 beam, 2,496 cells) and engine_commit_hold (1 element, 1 beam, 1,101 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all three; WC setup/hold +818/+37, +814/+26 and +600/+31 ps; BC +909/+31, +905/+28 and +791/+38 ps; 26, 13 and 5 minutes, at most 2.7 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of engine_decide (1 beam, 3,819 cells, 20% utilization for its port bits), revision `bebd395`, whose engine_decide RTL is that of this revision | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +281 ps, hold +66 ps, BC setup +719 ps, hold +47 ps | `make pnr` (`UNITS=engine_decide`) |
-| Layout of weight_bank (4 elements, 1 beam, 10,891 cells), revision `5093142` (50 ps hold margin) | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +396 ps, hold +65 ps, BC setup +715 ps, hold +57 ps, 30 minutes, 4.9 GB | `make pnr` (syn/pnr_results.rst) |
-| Layout of engine_cstore (the constraint store at 1 element and 1 beam, 2,536 cells, one RAM macro), revision `5510632` | routed, no DRC, no negative slack at WC and BC | 0 DRC, 0 unrouted, WC setup +1,376 ps, hold +46 ps, BC setup +1,561 ps, hold +10 ps, 10 minutes, 2.7 GB | `make pnr` (syn/pnr_results.rst) |
+| Layout of engine_decide (1 beam, 3,824 cells, 20% utilization for its port bits), weight_bank (4 elements, 1 beam, 10,674 cells, 20%) and engine_cstore (the constraint store at 1 element and 1 beam, 2,655 cells, one RAM macro, 30%) under this revision's constraints, revision `a2ad004` | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all three; WC setup/hold +192/+43, +385/+38 and +1,217/+31 ps; BC +624/+27, +661/+38 and +1,461/+9 ps; 17, 47 and 25 minutes, at most 4.6 GB | `make pnr` (syn/pnr_results.rst) |
 | Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (405,262 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `a2ad004`, whose RTL is that of this revision) | `make gates` (doc/verification.rst) |
 | Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `a2ad004`) | `make gates` (doc/verification.rst) |
 
@@ -247,18 +244,18 @@ weakness found, with its reason.
 
 - Layout under the constraints of this revision (`syn/pnr/ndb_pnr.sdc`:
   2,712 ps clock, 100 ps setup and 20 ps hold uncertainty, hold repaired at
-  both corners) closes for every unit but weight_bank, engine_decide and
-  engine_cstore, whose RTL is unchanged since they closed under the earlier
-  constraints (2,713 ps, no uncertainty). Their runs under these
-  constraints had not finished when this revision was written. The link path closes
-  with +84 ps of setup slack at WC, on a port-to-port path of its run through
-  the receive's same-clock sort. cascade_merge is laid out at 8 of its 16
+  both corners) closes for all 28 runs, but only at the reduced sizes of
+  `syn/pnr/units.txt`, so no unit is laid out at full size. The link path
+  closes with +84 ps of setup slack at WC, on a port-to-port path of its run
+  through the receive's same-clock sort. cascade_merge is laid out at 8 of its 16
   records, because at full depth detailed routing ran out of memory. No
   layout needed an ECO or a metal change, so the tree has no such scripts.
-- Full-size `make synth` (`syn/results.rst`) was last run under the earlier
-  constraints (2,713 ps, no uncertainty), with the netlists of most units
-  from `6796e76` and the cascade and capture units from `1e5dbe2`. It has
-  not been run at this revision, whose engine alone took 193 minutes there.
+- Full-size `make synth` (`syn/results.rst`, revision `a2ad004`) times
+  ideal clocks and inserts no hold buffers, so its worst hold slack of
+  −22 ps (flops into the write data of the cascade's alignment RAM macro,
+  against the synthesis SDC's 70 ps hold margin) is left to the layout's hold
+  repair. The cascade link path, which holds these flops and the macro,
+  closes hold at both corners in its layout run.
 - Distributed adaptation, listed test failures: `chain4_uc1` (four chips,
   use case 1) is bit-exact and keeps the update gap at 363 clocks, but from
   its random start the beams end 3.8 to 4.0 dB below the whole-array optimum
