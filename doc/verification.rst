@@ -2461,6 +2461,43 @@ reading.
        and model are cleared before each case, so a case that fails does not
        fail the ones after it. ``+RST_FIRST`` and ``+RST_LAST`` run part of the
        list, and each case is logged with its number
+   * - ``cas_rst_pair``
+     - The chain of ``cas_rst_phase``, with ``rst_n`` of a middle chip and
+       then of the chip after it, for chips 1 and 2 and for chips 2 and 3.
+       The first assertion falls in the first 24 clocks after a frame-marked
+       lane word, and the second 0 to 4 clocks after it, 0 to 4 clocks after
+       the first chip's last link words reach the second (hop latency plus
+       three edges), 12 clocks after that, and 40 and 200 clocks after it.
+       The two assertions fall at 1/4, 1/2 (4 ps before the falling edge),
+       3/4 of the period or 1 ps before an edge. The releases come in
+       either order 30 clocks apart or in one clock, and in five more cases
+       the later chip gets a pulse of 1 to 3 clocks. One case per pair
+       asserts ``rst_n`` after word 3 of a contribution record on the first
+       chip's ``cas_in_rec`` and one two clocks after a record's last word
+       reached its merge, 40 cases in all. Every link output bit of both
+       chips must keep its value from the edge before the assertion to the
+       next edge, change only at rising edges, and be zero from the third
+       edge after the assertion (the fourth for an assertion 10 ps or less
+       before an edge) until the chip's soft reset ends. ``START`` words put
+       on the later chip's ``cas_in_rec`` every fourth clock while it is in
+       ``rst_n`` and in the three clocks after its release must leave no
+       trace: after the releases both chips must read ``CAS_CTRL``,
+       ``CAS_LAG``, ``CAS_STATUS``, ``CAS_OFFSET`` and every cascade counter
+       as zero, with no cascade interrupt. Firmware then sets both roles in
+       a soft reset and the chips rejoin together or one frame apart in
+       either order. Each must put out its first beam beat at its rejoin.
+       The earlier chip must align once with nothing incomplete or missing.
+       The later chip must align once, flag exactly the beats from its
+       rejoin to the earlier chip's rejoin as incomplete with no missing
+       beat, and before its ``rst_n`` one run from the first reset to its
+       last beat out. The chip after the pair must count one index error,
+       one alignment, and one run of missing and incomplete beats from the
+       first reset to the later rejoin, with ``CAS_LINK_ERR``. The last
+       chip must flag no beat from the later rejoin on, and a last chip that
+       ran through must have scored every stream position once. Trips, fault
+       and disagreement counts, time-outs and the thaw are checked as in
+       ``cas_rst_phase``, and every chip must be clean on the links after
+       the thaw. ``+PAIR_FIRST`` and ``+PAIR_LAST`` run part of the list
    * - ``cas_page_lock_queued``
      - Chip 0 in the first role with the chips after it played as in
        ``cas_snap_drop_first``, but with ``A`` 400 clocks after each decision
