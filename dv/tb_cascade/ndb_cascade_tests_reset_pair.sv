@@ -35,6 +35,7 @@ class ndb_cas_reset_pair_tests extends ndb_cas_page_tests;
   bit asserted[MaxChips];
   longint asserted_u[MaxChips];
   int watch_errors[MaxChips];
+  int busy_edge[MaxChips];
 
   // Record words put on the later chip's cas_in_rec while it is in rst_n
   bit injecting;
@@ -160,6 +161,7 @@ class ndb_cas_reset_pair_tests extends ndb_cas_page_tests;
     if (now !== held) watch_error(c, name, "link outputs changed between the edge and the assertion");
     env.chips[c].lane_vif.rst_n = 1'b0;
     asserted_u[c] = env.cycle;
+    if (held !== '0) busy_edge[c] = 0;
     env.stop_chip(c);
     asserted[c] = 1;
     if (period - delay > 2) begin
@@ -177,6 +179,7 @@ class ndb_cas_reset_pair_tests extends ndb_cas_page_tests;
       edge_count++;
       #1;
       held = link_bits(c);
+      if (held !== '0) busy_edge[c] = edge_count;
       if (edge_count >= first_zero && held !== '0)
         watch_error(c, name, $sformatf("link outputs not zero after rising edge %0d from the assertion",
                                        edge_count));
@@ -298,6 +301,7 @@ class ndb_cas_reset_pair_tests extends ndb_cas_page_tests;
       watching[c] = 1;
       asserted[c] = 0;
       watch_errors[c] = 0;
+      busy_edge[c] = -1;
     end
     fork
       assert_and_watch(k, 0, item.delay[0], name);
@@ -365,8 +369,10 @@ class ndb_cas_reset_pair_tests extends ndb_cas_page_tests;
     while (env.cycle < later_release + 3) env.clocks(1);
     injecting = 0;
     while (!soft_set[k] || !soft_set[k+1]) env.clocks(1);
-    ndb_log::info($sformatf("%s: rst_n in clocks %0d and %0d, released in %0d and %0d, %0d words on cas_in_rec",
-                            name, asserted_u[k], asserted_u[k+1], first_release, later_release, injected));
+    ndb_log::info($sformatf(
+                  "%s: rst_n in clocks %0d and %0d, released in %0d and %0d, %0d words on cas_in_rec, link outputs last busy at edge %0d and %0d",
+                  name, asserted_u[k], asserted_u[k+1], first_release, later_release, injected, busy_edge[k],
+                  busy_edge[k+1]));
     expect_cleared(k, name);
     expect_cleared(k + 1, name);
   endtask
