@@ -2903,6 +2903,23 @@ Open points of these tests
   fell while the chip was away), for the reason given for
   ``cas_adapt_reset``, and it does not check the reset chip's own record
   counters after the rejoin. It runs on the small build with seed 1 only.
+* ``cas_rst_pair`` can see a word that a chip takes from its links in
+  ``rst_n`` or in the synchronizer's two clocks after it only where the
+  word leaves a trace in a register, a count or a later record. A chip is
+  standalone after ``rst_n``, so a word taken there and cleared with the
+  rest of the cascade state shows at no port. Its ``START`` words go on the
+  later chip's ``cas_in_rec``, and on its ``ret_in`` only when it is the
+  last chip, because the running chip after a middle chip drives that port.
+* When the later chip of ``cas_rst_pair`` is the last chip, its link
+  outputs carried nothing at the assertion in every case, because a last
+  chip drives only ``ret_out`` and no update record was leaving then. The
+  zero rule is met there on an idle port. ``cas_rst_pair`` allows the
+  fourth edge for an assertion 10 ps or less before an edge, as the
+  specification does for the setup window of the first edge, whose width
+  it does not give. The later chip's incomplete beats before its own
+  ``rst_n`` are checked against the testbench's flags only, since
+  ``rst_n`` clears the counters that counted them. It runs on the small
+  build with seed 1 only, with one set of hop latencies.
 * ``cas_adapt_regs`` clears by write only the counters that it makes count
   (``CAS_FAULT_CNT``, ``CAS_MERGE_TIMEOUT_CNT``, ``CAS_REC_DROP_CNT``), and
   ``CAS_STALE_CNT``, ``CAS_DISAGREE_CNT``, ``CAS_LATE_UPDATE_CNT`` and

@@ -195,8 +195,9 @@ class ndb_cas_reset_pair_tests extends ndb_cas_page_tests;
   endtask
 
   // START words on chip c's cas_in_rec every fourth clock from `from` on,
-  // while injecting is set. The chip before is in rst_n or standalone
-  // then, so nothing else drives that port.
+  // while injecting is set, and on its ret_in when it is the last chip. The
+  // chip before is in rst_n or standalone then, and nothing drives the last
+  // chip's ret_in, so the words meet no other traffic.
   task automatic inject_words(int c, longint from);
     int seq;
     seq = 0;
@@ -206,6 +207,7 @@ class ndb_cas_reset_pair_tests extends ndb_cas_page_tests;
       at = env.cycle + 1;
       if (at >= from && at % 4 == 0) begin
         env.links[c].rec_at[at] = {3'(seq), 1'b1, 28'(env.rng.next())};
+        if (c == env.num_chips - 1) env.ret_inject[at] = {3'(seq), 1'b1, 28'(env.rng.next())};
         seq++;
         injected++;
       end
@@ -370,7 +372,7 @@ class ndb_cas_reset_pair_tests extends ndb_cas_page_tests;
     injecting = 0;
     while (!soft_set[k] || !soft_set[k+1]) env.clocks(1);
     ndb_log::info($sformatf(
-                  "%s: rst_n in clocks %0d and %0d, released in %0d and %0d, %0d words on cas_in_rec, link outputs last busy at edge %0d and %0d",
+                  "%s: rst_n in clocks %0d and %0d, released in %0d and %0d, %0d START words on its link inputs, link outputs last busy at edge %0d and %0d",
                   name, asserted_u[k], asserted_u[k+1], first_release, later_release, injected, busy_edge[k],
                   busy_edge[k+1]));
     expect_cleared(k, name);
