@@ -2867,6 +2867,22 @@ unchanged word at ``c1 + 10`` was taken, and those at ``c1 + 11`` and
 ``c1 + 12`` were refused. In case 2 the unchanged word completed only at
 ``c1 + 21``, behind the engine's page reads, and was refused.
 
+Results of the reset pair test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cas_rst_pair`` was run with seed 1 on the small build of the RTL of commit
+``a2ad004`` (``make -C dv/tb_cascade run TEST=cas_rst_pair SIZE=small``),
+hop latencies 7, 5 and 6. All 40 cases passed with no failed assertion and
+no error, in 69 seconds. The reset middle chip's link outputs were not zero
+after the first edge that followed the assertion and were zero from the
+second edge on in every case, the later chip's likewise when it was chip 2,
+and chip 3 had nothing on its link outputs at the assertion. Between 14 and 32 ``START`` words reached
+the later chip's inputs in each case.
+
+To see that the link watch can fail, a copy of the test in which every link
+output had to be zero from the first edge after the assertion was run on
+cases 0 to 3. It reported each of the eight assertions, and nothing else.
+
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
