@@ -2462,6 +2462,43 @@ reading.
        and model are cleared before each case, so a case that fails does not
        fail the ones after it. ``+RST_FIRST`` and ``+RST_LAST`` run part of the
        list, and each case is logged with its number
+   * - ``cas_rst_pair``
+     - The chain of ``cas_rst_phase``, with ``rst_n`` of a middle chip and
+       then of the chip after it, for chips 1 and 2 and for chips 2 and 3.
+       The first assertion falls in the first 24 clocks after a frame-marked
+       lane word, and the second 0 to 4 clocks after it, 0 to 4 clocks after
+       the first chip's last link words reach the second (hop latency plus
+       three edges), 12 clocks after that, and 40 and 200 clocks after it.
+       The two assertions fall at 1/4, 1/2 (4 ps before the falling edge),
+       3/4 of the period or 1 ps before an edge. The releases come in
+       either order 30 clocks apart or in one clock, and in five more cases
+       the later chip gets a pulse of 1 to 3 clocks. One case per pair
+       asserts ``rst_n`` after word 3 of a contribution record on the first
+       chip's ``cas_in_rec`` and one two clocks after a record's last word
+       reached its merge, 40 cases in all. Every link output bit of both
+       chips must keep its value from the edge before the assertion to the
+       next edge, change only at rising edges, and be zero from the third
+       edge after the assertion (the fourth for an assertion 10 ps or less
+       before an edge) until the chip's soft reset ends. ``START`` words put
+       on the later chip's ``cas_in_rec`` every fourth clock while it is in
+       ``rst_n`` and in the three clocks after its release must leave no
+       trace: after the releases both chips must read ``CAS_CTRL``,
+       ``CAS_LAG``, ``CAS_STATUS``, ``CAS_OFFSET`` and every cascade counter
+       as zero, with no cascade interrupt. Firmware then sets both roles in
+       a soft reset and the chips rejoin together or one frame apart in
+       either order. Each must put out its first beam beat at its rejoin.
+       The earlier chip must align once with nothing incomplete or missing.
+       The later chip must align once, flag exactly the beats from its
+       rejoin to the earlier chip's rejoin as incomplete with no missing
+       beat, and before its ``rst_n`` one run from the first reset to its
+       last beat out. The chip after the pair must count one index error,
+       one alignment, and one run of missing and incomplete beats from the
+       first reset to the later rejoin, with ``CAS_LINK_ERR``. The last
+       chip must flag no beat from the later rejoin on, and a last chip that
+       ran through must have scored every stream position once. Trips, fault
+       and disagreement counts, time-outs and the thaw are checked as in
+       ``cas_rst_phase``, and every chip must be clean on the links after
+       the thaw. ``+PAIR_FIRST`` and ``+PAIR_LAST`` run part of the list
    * - ``cas_page_lock_queued``
      - Chip 0 in the first role with the chips after it played as in
        ``cas_snap_drop_first``, but with ``A`` 400 clocks after each decision
@@ -2873,6 +2910,22 @@ word at ``c1 + 10`` was taken and those at ``c1 + 11`` and ``c1 + 12`` were
 refused. In case 2 the unchanged word completed only at ``c1 + 21``, behind
 the engine's page reads, and was refused.
 
+Results of the reset pair test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cas_rst_pair`` was run with seed 1 on the small build of the RTL of commit
+``a2ad004`` (``make -C dv/tb_cascade run TEST=cas_rst_pair SIZE=small``),
+hop latencies 7, 5 and 6. All 40 cases passed with no failed assertion and
+no error, in 69 seconds. The reset middle chip's link outputs were not zero
+after the first edge that followed the assertion and were zero from the
+second edge on in every case, the later chip's likewise when it was chip 2,
+and chip 3 had nothing on its link outputs at the assertion. Between 14 and 32 ``START`` words reached
+the later chip's inputs in each case.
+
+To see that the link watch can fail, a copy of the test in which every link
+output had to be zero from the first edge after the assertion was run on
+cases 0 to 3. It reported each of the eight assertions, and nothing else.
+
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2909,6 +2962,23 @@ Open points of these tests
   fell while the chip was away), for the reason given for
   ``cas_adapt_reset``, and it does not check the reset chip's own record
   counters after the rejoin. It runs on the small build with seed 1 only.
+* ``cas_rst_pair`` can see a word that a chip takes from its links in
+  ``rst_n`` or in the synchronizer's two clocks after it only where the
+  word leaves a trace in a register, a count or a later record. A chip is
+  standalone after ``rst_n``, so a word taken there and cleared with the
+  rest of the cascade state shows at no port. Its ``START`` words go on the
+  later chip's ``cas_in_rec``, and on its ``ret_in`` only when it is the
+  last chip, because the running chip after a middle chip drives that port.
+* When the later chip of ``cas_rst_pair`` is the last chip, its link
+  outputs carried nothing at the assertion in every case, because a last
+  chip drives only ``ret_out`` and no update record was leaving then. The
+  zero rule is met there on an idle port. ``cas_rst_pair`` allows the
+  fourth edge for an assertion 10 ps or less before an edge, as the
+  specification does for the setup window of the first edge, whose width
+  it does not give. The later chip's incomplete beats before its own
+  ``rst_n`` are checked against the testbench's flags only, since
+  ``rst_n`` clears the counters that counted them. It runs on the small
+  build with seed 1 only, with one set of hop latencies.
 * ``cas_adapt_regs`` clears by write only the counters that it makes count
   (``CAS_FAULT_CNT``, ``CAS_MERGE_TIMEOUT_CNT``, ``CAS_REC_DROP_CNT``), and
   ``CAS_STALE_CNT``, ``CAS_DISAGREE_CNT``, ``CAS_LATE_UPDATE_CNT`` and
