@@ -246,5 +246,6 @@ package ndb_cascade_tb_pkg;
   `include "ndb_cascade_tests_hops.sv"
   `include "ndb_cascade_tests_reset.sv"
   `include "ndb_cascade_tests_pages.sv"
+  `include "ndb_cascade_tests_page_random.sv"
 
 endpackage

@@ -223,7 +223,7 @@ module ndb_cascade_tb_top #(
   end
 
   ndb_cas_env   env;
-  ndb_cas_page_tests tests;
+  ndb_cas_page_random_tests tests;
 
   always @(negedge clk) if (env != null && !env.finished) env.tick();
 
