@@ -2489,6 +2489,41 @@ reading.
        read-back. Both snapshots must have been dropped, beam 0 must run on
        page 0 after each case, and the record counters, ``SNAP_DROP_CNT``,
        ``AD_*`` counters and the active bank must match the model
+   * - ``cas_page_lock_random``
+     - The set-up of ``cas_page_lock_queued`` with both pages of every beam
+       written, and a random stream of engine-control events (random
+       ``PAGE``, ``RUN`` 0 to 2 and ``CLEAR_WA``, for beam 0 on the small
+       build and random beams on the full build) placed through
+       ``IMM_EVENT`` or the schedule on random samples, so that some go with
+       taken snapshots, most with dropped ones, and up to three of one beam
+       are pending at once. Between them come ``PAGE_CMD`` writes and reads
+       to random words, leaning towards the pages of events in flight and
+       the page in use. ``AD_STATUS`` of the beam is read just before and
+       after each write, so each event's apply clock ``a`` is bounded from
+       both sides (a read completing in ``R`` shows every event with
+       ``a ≤ R − 2``). To make that possible each event is drawn so that the
+       page and freeze state it leaves differ from those of every event of
+       its beam not yet seen applied, and an event that would change nothing
+       visible is never placed. Each write is judged by the lock of its page
+       in ``W − 3``: locked when the beam runs on that page, or an event for
+       it is pending (from ``c + 8`` through ``a``), free when neither can
+       hold, and open when a bound leaves it undecided. A locked write must
+       get PSLVERR and leave the word, a free one must be taken. Marked
+       writes (entry 0 complemented) are read back with ``READ = 1`` and
+       undone, and are issued only once every event's lock has begun, so
+       that no lock can start before the undo. Half the events get a plain
+       write of the unchanged word to their page timed near ``c + 8`` to
+       ``c + 14``, judged by PSLVERR alone. Open writes must only agree with
+       their read-back, every ``PAGE_CMD`` read must return the page as
+       written, and every event must show applied no earlier than
+       ``c + 8``. The run fails unless it has at least 10 writes locked only
+       by the page in use, 10 only by one pending event, 4 only by an event
+       behind a newer pending event of its beam, 20 free writes, 3 free
+       writes by ``c + 10`` and 3 locked ones from ``c + 11`` to ``c + 14``
+       near an event, 8 events with a dropped snapshot, 3 with a taken one,
+       and two events of one beam pending at once. The record counters,
+       ``SNAP_DROP_CNT``, ``AD_*`` counters and the active bank must match
+       the model at the end
    * - ``cas_protocol_window``
      - A protocol checker whose inputs only the test drives: ``tvalid``,
        ``pready``, ``awvalid`` or ``rready`` high in clock 1, 2 or 3 after
