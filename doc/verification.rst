@@ -2865,6 +2865,18 @@ unchanged word at ``c1 + 10`` was taken, and those at ``c1 + 11`` and
 ``c1 + 12`` were refused. In case 2 the unchanged word completed only at
 ``c1 + 21``, behind the engine's page reads, and was refused.
 
+``cas_page_lock_random`` passed on the small build for seeds 1 to 6 (``make
+-C dv/tb_cascade run TEST=cas_page_lock_random SIZE=small SEED=n``). With
+seed 1 it made 365 writes: 302 locked (41 by the page in use alone, 40 by
+one pending event, 99 by an event behind a newer pending event of the same
+beam and 122 for several reasons), 59 free and 4 open, with 86 events, 56 of
+them with a dropped snapshot and 27 with a taken one, and up to three pending
+at once. The other seeds gave similar counts. To see that the test can fail,
+we built it against the RTL of commit ``362eeba``, from before every pending
+event locked its own page. There it failed with 6 errors for seed 1 and 4 for
+seed 2, every one a write taken while its page was locked only by an event
+behind a newer pending one.
+
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2936,6 +2948,19 @@ Open points of these tests
   model's ``disagreement_trip`` and ``void_updates`` cover them in the
   model alone.
 
+* ``cas_page_lock_random`` bounds each apply clock by ``AD_STATUS`` reads,
+  which take at least three clocks, so a write whose ``W − 3`` falls between
+  the two reads around an apply is open and checked only against its
+  read-back. For the same reason it does not decide whether the old page
+  still counts as in use in the apply clock itself. Events that would leave
+  ``AD_STATUS`` as it is (``RUN = 0`` on the page in use, or a state that an
+  earlier unapplied event of the beam also leaves) are never placed, so the
+  lock of a frozen beam's own page by such an event is not tested. Marked
+  writes start only once every event's lock has begun, so writes near
+  ``c + 8`` carry the unchanged word and are judged by PSLVERR alone. Only
+  a first chip is tested, a soft reset that clears pending events is not,
+  and a second event of a beam is placed only after the first has left its
+  slot.
 * ``cas_page_lock_queued`` does not know the clock in which the engine
   applies E1 or E2, because the specification gives only the order. It
   checks the writes that fall before the latest apply clock of an earlier
