@@ -1,7 +1,7 @@
 // Multi-chip test of page locks under random engine-control events that queue behind held passes
 class ndb_cas_page_random_tests extends ndb_cas_page_tests;
   localparam int OpsSmall = 420;
-  localparam int OpsFull = 160;
+  localparam int OpsFull = 300;
   localparam int EventPercent = 35;
   localparam int ReadPercent = 8;
   localparam int MarkedPercent = 70;
