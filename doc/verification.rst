@@ -2870,17 +2870,18 @@ unchanged word at ``c1 + 10`` was taken, and those at ``c1 + 11`` and
 seed 1 it made 365 writes: 302 locked (41 by the page in use alone, 40 by
 one pending event, 99 by an event behind a newer pending event of the same
 beam and 122 for several reasons), 59 free and 4 open, with 86 events, 56 of
-them with a dropped snapshot and 27 with a taken one, and up to three pending
-at once. The other seeds gave similar counts. On the full build it passed
-for seeds 1 and 2 in about 35 seconds each. With seed 1 it made 239 writes:
-161 locked (42 by the page in use alone, 81 by one pending event, 16 by an
-event behind a newer one and 22 for several reasons), 76 free and 2 open,
-with 85 events, 81 of them with a dropped snapshot and only 4 with a taken
-one, because four running beams keep the buffers owned. To see that the test can fail,
-we built it against the RTL of commit ``362eeba``, from before every pending
-event locked its own page. There it failed with 6 errors for seed 1 and 4 for
-seed 2, every one a write taken while its page was locked only by an event
-behind a newer pending one.
+them with a dropped snapshot and 27 with a taken one, and up to three
+pending at once. The other seeds gave similar counts. On the full build it
+passed for seeds 1 and 2 in about 35 seconds each. With seed 1 it made 239
+writes: 161 locked (42 by the page in use alone, 81 by one pending event, 16
+by an event behind a newer one and 22 for several reasons), 76 free and 2
+open, with 85 events, 81 of them with a dropped snapshot and only 4 with a
+taken one. To see that
+the test can fail, we built it against the RTL of commit ``362eeba``, from
+before every pending event locked its own page. There it failed on three
+writes for seed 1 (6 errors) and three for seed 2 (4 errors), every one a
+write taken while its page was locked only by an event behind a newer
+pending one.
 
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
