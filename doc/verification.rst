@@ -2527,6 +2527,41 @@ reading.
        read-back. Both snapshots must have been dropped, beam 0 must run on
        page 0 after each case, and the record counters, ``SNAP_DROP_CNT``,
        ``AD_*`` counters and the active bank must match the model
+   * - ``cas_page_lock_random``
+     - The set-up of ``cas_page_lock_queued`` with both pages of every beam
+       written, and a random stream of engine-control events (random
+       ``PAGE``, ``RUN`` 0 to 2 and ``CLEAR_WA``, for beam 0 on the small
+       build and random beams on the full build) placed through
+       ``IMM_EVENT`` or the schedule on random samples, so that some go with
+       taken snapshots, most with dropped ones, and up to three of one beam
+       are pending at once. Between them come ``PAGE_CMD`` writes and reads
+       to random words, leaning towards the pages of events in flight and
+       the page in use. ``AD_STATUS`` of the beam is read just before and
+       after each write, so each event's apply clock ``a`` is bounded from
+       both sides (a read completing in ``R`` shows every event with
+       ``a ≤ R − 2``). To make that possible each event is drawn so that the
+       page and freeze state it leaves differ from those of every event of
+       its beam not yet seen applied, and an event that would change nothing
+       visible is never placed. Each write is judged by the lock of its page
+       in ``W − 3``: locked when the beam runs on that page, or an event for
+       it is pending (from ``c + 8`` through ``a``), free when neither can
+       hold, and open when a bound leaves it undecided. A locked write must
+       get PSLVERR and leave the word, a free one must be taken. Marked
+       writes (entry 0 complemented) are read back with ``READ = 1`` and
+       undone, and are issued only once every event's lock has begun, so
+       that no lock can start before the undo. Half the events get a plain
+       write of the unchanged word to their page timed near ``c + 8`` to
+       ``c + 14``, judged by PSLVERR alone. Open writes must only agree with
+       their read-back, every ``PAGE_CMD`` read must return the page as
+       written, and every event must show applied no earlier than
+       ``c + 8``. The run fails unless it has at least 10 writes locked only
+       by the page in use, 10 only by one pending event, 4 only by an event
+       behind a newer pending event of its beam, 20 free writes, 3 free
+       writes by ``c + 10`` and 3 locked ones from ``c + 11`` to ``c + 14``
+       near an event, 8 events with a dropped snapshot, 3 with a taken one,
+       and two events of one beam pending at once. The record counters,
+       ``SNAP_DROP_CNT``, ``AD_*`` counters and the active bank must match
+       the model at the end
    * - ``cas_protocol_window``
      - A protocol checker whose inputs only the test drives: ``tvalid``,
        ``pready``, ``awvalid`` or ``rready`` high in clock 1, 2 or 3 after
@@ -2926,6 +2961,24 @@ To see that the link watch can fail, a copy of the test in which every link
 output had to be zero from the first edge after the assertion was run on
 cases 0 to 3. It reported each of the eight assertions, and nothing else.
 
+``cas_page_lock_random`` passed on the small build for seeds 1 to 6 (``make
+-C dv/tb_cascade run TEST=cas_page_lock_random SIZE=small SEED=n``). With
+seed 1 it made 365 writes: 302 locked (41 by the page in use alone, 40 by
+one pending event, 99 by an event behind a newer pending event of the same
+beam and 122 for several reasons), 59 free and 4 open, with 86 events, 56 of
+them with a dropped snapshot and 27 with a taken one, and up to three
+pending at once. The other seeds gave similar counts. On the full build it
+passed for seeds 1 and 2 in about 35 seconds each. With seed 1 it made 239
+writes: 161 locked (42 by the page in use alone, 81 by one pending event, 16
+by an event behind a newer one and 22 for several reasons), 76 free and 2
+open, with 85 events, 81 of them with a dropped snapshot and only 4 with a
+taken one. To see that
+the test can fail, we built it against the RTL of commit ``362eeba``, from
+before every pending event locked its own page. There it failed on three
+writes for seed 1 (6 errors) and three for seed 2 (4 errors), every one a
+write taken while its page was locked only by an event behind a newer
+pending one.
+
 Open points of these tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3014,6 +3067,19 @@ Open points of these tests
   model's ``disagreement_trip`` and ``void_updates`` cover them in the
   model alone.
 
+* ``cas_page_lock_random`` bounds each apply clock by ``AD_STATUS`` reads,
+  which take at least three clocks, so a write whose ``W − 3`` falls between
+  the two reads around an apply is open and checked only against its
+  read-back. For the same reason it does not decide whether the old page
+  still counts as in use in the apply clock itself. Events that would leave
+  ``AD_STATUS`` as it is (``RUN = 0`` on the page in use, or a state that an
+  earlier unapplied event of the beam also leaves) are never placed, so the
+  lock of a frozen beam's own page by such an event is not tested. Marked
+  writes start only once every event's lock has begun, so writes near
+  ``c + 8`` carry the unchanged word and are judged by PSLVERR alone. Only
+  a first chip is tested, a soft reset that clears pending events is not,
+  and a second event of a beam is placed only after the first has left its
+  slot.
 * ``cas_page_lock_queued`` does not know the clock in which the engine
   applies E1 or E2, because the specification gives only the order. It
   checks the writes that fall before the latest apply clock of an earlier
