@@ -2506,6 +2506,63 @@ package ndb_records_env_pkg;
       end
     endtask
 
+    // rst_n on a last chip while a merged record waits for the engine. At the
+    // top level rst_n clears the synchronizer at once, the register file and
+    // the engine on the first edge and the unit on the third, so here
+    // block_rst_n falls, the role turns standalone at the next edge and the
+    // unit's rst_n falls after the one after. The engine in reset takes
+    // nothing, and the unit takes a new pair once it is back.
+    task automatic test_rst_merged_held();
+      rec_index_t base = 28'h0C00000;
+      contrib_t expected[$];
+      contrib_t own;
+      contrib_t up;
+      longint t;
+      start(RoleLast);
+      in_seq = 0;
+      ready_percent = 0;
+      auto_decide = 1'b0;
+      t = cycle + 4;
+      own = own_at(t, 0, base);
+      up = random_pass(key_beam(0), key_snap(base, 0), 33);
+      void'(put_up(t + 1, up));
+      run_until(t + 40);
+      if (!merged_waiting || !tb.merged_valid || tb.merged_ready) begin
+        error("no merged record waiting for the engine before rst_n");
+      end
+
+      // rst_n, the role and the unit's own reset on consecutive edges
+      @(posedge tb.clk);
+      #0.1;
+      tb.block_rst_n = 1'b0;
+      step();
+      @(posedge tb.clk);
+      #0.1;
+      tb.role = RoleStandalone;
+      merged_waiting = 1'b0;
+      step();
+      @(posedge tb.clk);
+      #0.1;
+      tb.rst_n = 1'b0;
+      run_clocks(4);
+      if (taken.size() != 0) error($sformatf("%0d merged records taken by the engine in reset", taken.size()));
+
+      // release, rejoin and one more pair
+      tb.block_rst_n = 1'b1;
+      ready_percent = 100;
+      start(RoleLast);
+      in_seq = 0;
+      t = cycle + 4;
+      own = own_at(t, 1, base);
+      up = random_pass(key_beam(1), key_snap(base, 1), 33);
+      void'(put_up(t + 1, up));
+      expected.push_back(model_merge(up, own));
+      run_until(t + 60);
+      expect_taken(expected, "pair after rst_n");
+      expect_counts("pair after rst_n");
+      $display("merged record held at rst_n, %0d taken after the rejoin", taken.size());
+    endtask
+
     task automatic run_test();
       case (test_name)
         "first_words": test_first_words();
@@ -2541,6 +2598,7 @@ package ndb_records_env_pkg;
         "random_last": test_random_slots(RoleLast, 200);
         "random_middle": test_random_slots(RoleMiddle, 200);
         "rst_role_decision": test_rst_role_decision();
+        "rst_merged_held": test_rst_merged_held();
         default: error($sformatf("unknown test %s", test_name));
       endcase
     endtask

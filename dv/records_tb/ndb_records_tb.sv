@@ -7,6 +7,15 @@ module ndb_records_tb;
 
   ndb_records_tb_if tb ();
 
+  // The top's block reset synchronizer, which the record checker takes by
+  // name. block_rst_n stands for the top's rst_n and falls two edges before
+  // the unit's own reset.
+  ndb_reset_sync u_reset_sync (
+      .clk       (tb.clk),
+      .rst_n     (tb.block_rst_n),
+      .rst_sync_n()
+  );
+
   ndb_cascade_records #(
       .NumBeam(NumBeam)
   ) dut (
@@ -51,6 +60,7 @@ module ndb_records_tb;
   );
 
   initial begin
+    tb.block_rst_n = 1'b1;
     tb.clk = 1'b0;
     forever #1 tb.clk = ~tb.clk;
   end

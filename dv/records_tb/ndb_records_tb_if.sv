@@ -5,6 +5,7 @@ interface ndb_records_tb_if;
   import ndb_records_tb_pkg::*;
 
   logic clk;
+  logic block_rst_n;
   logic rst_n;
   logic soft_rst;
   cas_role_e role;

@@ -549,8 +549,9 @@ bind ndb_ram_2p ndb_ram_2p_chk #(
 );
 
 // The cascade checkers that compare the cascade with the units that rst_n
-// clears at once also take the block reset. ndb_cascade sits only in ndb_top,
-// so an upward reference reaches its synchronizer.
+// clears at once also take the block reset. The cascade and its units sit
+// only in ndb_top, so an upward reference reaches its synchronizer. The
+// record testbench has a synchronizer of the same name for the record unit.
 bind ndb_cascade ndb_cascade_link_chk #(
     .NumBeam(NumBeam)
 ) u_cascade_link_chk (
@@ -616,9 +617,10 @@ bind ndb_cascade_delay ndb_cascade_delay_chk #(
     .NumBeam   (NumBeam),
     .FixedDelay(FixedDelay)
 ) u_cascade_delay_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .soft_rst (soft_rst),
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .block_rst_n(u_reset_sync.rst_sync_n),
+    .soft_rst   (soft_rst),
     .enable   (enable),
     .lag      (lag),
     .in_valid (in.valid),
@@ -650,6 +652,7 @@ bind ndb_cascade_records ndb_cascade_records_chk #(
 ) u_cascade_records_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .block_rst_n  (u_reset_sync.rst_sync_n),
     .soft_rst     (soft_rst),
     .role         (role),
     .timeout_merge(timeout_merge),

@@ -9,6 +9,7 @@ module ndb_cascade_delay_chk
 ) (
     input logic                                                         clk,
     input logic                                                         rst_n,
+    input logic                                                         block_rst_n,
     input logic                                                         soft_rst,
     input logic                                                         enable,
     input logic   [LagWidth-1:0]                                        lag,
@@ -63,20 +64,24 @@ module ndb_cascade_delay_chk
   always_ff @(posedge clk) begin
     hist_q <= {hist_q[HistDepth-2:0], now_in};
     lag_q  <= lag;
-    if (!rst_n || soft_rst || !enable || lag != lag_q) begin
+    if (!rst_n || !block_rst_n || soft_rst || !enable || lag != lag_q) begin
       settled_q <= 0;
     end else if (settled_q < HistDepth) begin
       settled_q <= settled_q + 1;
     end
   end
 
+  // rst_n clears the combiner, CAS_CTRL and CAS_LAG on the first edge and
+  // the line on the third, so in between the line still delays by the lag it
+  // had while its inputs show their reset values. The delay checks stop on
+  // the block reset.
   a_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+  assert property (@(posedge clk) disable iff (!rst_n || !block_rst_n || !powered)
       enable && !soft_rst && settled_q >= delay |-> out_valid == expected.valid)
   else $error("ndb_cascade_delay_chk: delayed valid %0b, expected %0b", out_valid, expected.valid);
 
   a_beat :
-  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+  assert property (@(posedge clk) disable iff (!rst_n || !block_rst_n || !powered)
       enable && !soft_rst && settled_q >= delay && expected.valid |->
       out_frame == expected.frame && out_index == expected.index &&
       out_data[0][0][0] == expected.first &&
@@ -87,7 +92,7 @@ module ndb_cascade_delay_chk
     );
 
   a_index_runs :
-  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+  assert property (@(posedge clk) disable iff (!rst_n || !block_rst_n || !powered)
       enable && !soft_rst && settled_q >= delay |-> out_index == expected.index)
   else
     $error(
@@ -102,9 +107,9 @@ module ndb_cascade_delay_chk
   else $error("ndb_cascade_delay_chk: beat out of a disabled delay");
 
   c_lag_zero :
-  cover property (@(posedge clk) disable iff (!rst_n || !powered) enable && lag == '0 && out_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !block_rst_n || !powered) enable && lag == '0 && out_valid);
 
   c_lag_max :
-  cover property (@(posedge clk) disable iff (!rst_n || !powered) enable && lag == '1 && out_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !block_rst_n || !powered) enable && lag == '1 && out_valid);
 
 endmodule

@@ -55,11 +55,25 @@ module ndb_cascade_link_chk
     standalone_q <= role == RoleStandalone;
   end
 
+  // The role before the block reset. rst_n returns the role to standalone on
+  // the first edge and clears the cascade on the third, and the link outputs
+  // may change until then. So a role that the block reset changed asks
+  // nothing of the outputs before the cascade's own reset does, while a chip
+  // that was standalone before stays quiet throughout.
+  cas_role_e block_role_q;
+  logic      role_known;
+
+  always_ff @(posedge clk) begin
+    if (block_rst_n) block_role_q <= role;
+  end
+
+  assign role_known = block_rst_n || role == block_role_q;
+
   // The output flops clear on the clock edge after the reset or the
   // standalone role reaches the unit, and from the first clock of a soft
-  // reset. The register file takes rst_n at once, so the role can turn
-  // standalone two clocks before the cascade's own reset arrives.
-  assign link_quiet = (!rst_n && !rst_n_q) || soft_rst || (role == RoleStandalone && standalone_q);
+  // reset
+  assign link_quiet = (!rst_n && !rst_n_q) || soft_rst ||
+      (role == RoleStandalone && standalone_q && role_known);
   assign all_zero = !cas_out_valid && !cas_out_marker && cas_out_index == '0 &&
       cas_out_data == '0 && !cas_out_rec_valid && cas_out_rec == '0 && !ret_out_valid &&
       ret_out_rec == '0;

@@ -10,6 +10,7 @@ module ndb_cascade_records_chk
 ) (
     input logic                       clk,
     input logic                       rst_n,
+    input logic                       block_rst_n,
     input logic                       soft_rst,
     input cas_role_e                  role,
     input logic       [         15:0] timeout_merge,
@@ -54,6 +55,14 @@ module ndb_cascade_records_chk
   endclocking
 
   default disable iff (!rst_n || !powered || soft_rst);
+
+  // rst_n clears the register file and the engine on the first edge and the
+  // unit on the third. In between, the role and CAS_TIMEOUT hold their reset
+  // values and the engine takes nothing, while the merge still holds what
+  // it was doing, so the checks that compare the two stop on the block reset.
+  logic block_off;
+
+  assign block_off = !rst_n || !block_rst_n || !powered || soft_rst;
 
   logic sends;
   logic merges;
@@ -173,20 +182,20 @@ module ndb_cascade_records_chk
   // CAS_TIMEOUT.MERGE clocks, once the other FIFO has been empty and the head
   // unchanged for a clock and the output is free
   a_own_timeout :
-  assert property (merges && own_valid && !up_valid && $past(
+  assert property (disable iff (block_off) merges && own_valid && !up_valid && $past(
       own_valid && !up_valid && !own_pop
   ) && out_free && own_age >= timeout_merge && own_age != '1 |-> own_pop)
   else $error("ndb_cascade_records_chk: own head waited %0d clocks", own_age);
 
   a_up_timeout :
-  assert property (merges && up_valid && !own_valid && $past(
+  assert property (disable iff (block_off) merges && up_valid && !own_valid && $past(
       up_valid && !own_valid && !up_pop
   ) && out_free && up_age >= timeout_merge && up_age != '1 |-> up_pop)
   else $error("ndb_cascade_records_chk: upstream head waited %0d clocks", up_age);
 
   // Hand-off to the engine
   a_merged_held :
-  assert property (merged_valid && !merged_ready |=> merged_valid && $stable(merged))
+  assert property (disable iff (block_off) merged_valid && !merged_ready |=> merged_valid && $stable(merged))
   else $error("ndb_cascade_records_chk: merged record changed before it was taken");
 
   // One update record per decision on a last chip, in the next clock
@@ -200,9 +209,8 @@ module ndb_cascade_records_chk
   ))
   else $error("ndb_cascade_records_chk: update records and decisions differ");
 
-  // An update record is taken by the role of the clock before. rst_n resets
-  // the role in the register file two edges before the cascade's reset, and
-  // this checker has no block reset to stop on.
+  // An update record is taken by the role of the clock before, which also
+  // holds while the role has its reset value and the unit not yet
   a_update_received :
   assert property ($past(role != RoleLast) |-> update_valid == received)
   else $error("ndb_cascade_records_chk: update record without a received record");

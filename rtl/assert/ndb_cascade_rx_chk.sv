@@ -76,8 +76,10 @@ module ndb_cascade_rx_chk
       index_err || marker_lost |-> !aligned || align_done)
   else $error("ndb_cascade_rx_chk: link still aligned after a loss");
 
+  // The beat in the sort paired on the CAS_LAG of the clock before, and rst_n
+  // clears CAS_LAG two edges before the cascade
   a_pairs_again :
-  assert property (@(posedge clk) disable iff (!rst_n || !powered)
+  assert property (@(posedge clk) disable iff (!rst_n || !block_rst_n || !powered)
       sorted && fits |-> ##1 !(index_err || marker_lost) || align_done)
   else $error("ndb_cascade_rx_chk: lost marker beat not paired in its clock");
 
