@@ -3778,6 +3778,12 @@ merges its data files as the suite ``dv/records_tb``.
        the next, one clock before, at and after the decision's edge. The
        update record leaves in the clock after the decision exactly when that
        edge still saw the last role, and no bound checker fires
+   * - ``rst_merged_held``
+     - ``rst_n`` on a last chip while a merged record waits for the engine.
+       As in ``ndb_top``, the test lowers the block reset, turns the role
+       standalone at the next edge and lowers the unit's ``rst_n`` after the
+       one after. Nothing is taken, no bound checker fires, and a pair after
+       the rejoin merges as the model gives
 
 Results
 ~~~~~~~

@@ -102,7 +102,7 @@ that measured it.
   trips and a common thaw. New registers `CAS_APPLY_LEAD`, `CAS_TIMEOUT` and
   seven record counters. Record protocol model-checked in Murphi
   (`make model`), arithmetic in the chained C model (`make -C dv/model
-  test`), the record path in its own testbench (`dv/records_tb`, 33 tests),
+  test`), the record path in its own testbench (`dv/records_tb`, 34 tests),
   the chain of one and two and four engines with their record paths on link
   models in `dv/chain_tb`, and two full-size and four reduced chips at the top
   (`cas_adapt`, `cas_adapt_reset`, `cas_adapt_regs`, `cas_records`), all in
@@ -175,7 +175,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Distributed adaptation, four chips of 16 elements on 16-clock hops, use case 1 over 64 elements | as above | longest gap 363 clocks and every chip bit-exact, but the beams end 3.8 to 4.0 dB below the 21.78 dB optimum after 4,096 updates (missed, known issues) | `make test` (`chain4_uc1`) |
 | Four chips, snapshots every 64 clocks (review finding CR-1) | drops the same on every chip, no merge void | 657 of 800 snapshots dropped, each on every chip at once, no merge time-out, no trip, bit-exact | `make test` (`chain4_snap64`) |
 | Two full-size chips adapting through the real links, last chip's beam output | every beat bit-exact, every commit live on the same instant on both chips | 59,445 and 59,460 beats bit-exact, 43, 22, 15 and 11 commits on beams 0 to 3 (K = 1 to 4), each live on the same instant on both chips | `make test` (`dv/tb_cascade` `cas_adapt`, full) |
-| Record path of one chip against the specification and the model's record arithmetic | every test passes | 33 of 33 at 4 and at 2 beams | `make test` (`dv/records_tb`) |
+| Record path of one chip against the specification and the model's record arithmetic | every test passes | 34 of 34 at 4 and at 2 beams | `make test` (`dv/records_tb`) |
 | Null depth of the cascade in the finite-precision study, W = 24, G = 4 | at least 50 dB | 74.6 dB at 2 chips, 81.5 dB at 4 chips | `make -C dv/model precision` |
 | Line coverage of the shipped RTL, top-level, engine, record-path and small multi-chip testbenches | at least 90% | 99.8% (2,172 of 2,177) | `make coverage` |
 | Branch coverage of the shipped RTL | at least 90% | 98.3% (1,116 of 1,135) | `make coverage` |
