@@ -440,5 +440,6 @@ package ndb_tb_pkg;
   `include "ndb_tests_cov_kept.sv"
   `include "ndb_tests_cov_restart.sv"
   `include "ndb_tests_reset_phase.sv"
+  `include "ndb_tests_page_random.sv"
 
 endpackage

@@ -8,6 +8,7 @@ typedef class ndb_tests_guard;
 typedef class ndb_tests_small;
 typedef class ndb_tests_repairs;
 typedef class ndb_tests_reset_phase;
+typedef class ndb_tests_page_random;
 
 class ndb_tests;
   ndb_env env;
@@ -66,6 +67,7 @@ class ndb_tests;
         if (!found) ndb_tests_cov_kept::dispatch(env, name, found);
         if (!found) ndb_tests_restart_rules::dispatch(env, name, found);
         if (!found) ndb_tests_reset_phase::dispatch(env, name, found);
+        if (!found) ndb_tests_page_random::dispatch(env, name, found);
         if (!found) ndb_log::error($sformatf("unknown test %s", name));
       end
     endcase
