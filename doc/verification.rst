@@ -165,6 +165,21 @@ Tests
        and leave the page as it was, and writes are taken again once both
        events are applied
      - Pages, page locks
+   * - ``page_lock_random``, ``page_lock_random_2``, ``page_lock_random_3``
+     - One test under three seeds. Every beam adapts at ``L = 40`` with
+       snapshots 40 clocks apart, so passes are busy and snapshots drop.
+       Random engine-control events (random beam, page, ``RUN`` and
+       ``CLEAR_WA``, pushed or immediate, up to three of one beam at least 20
+       clocks apart) meet random ``PAGE_CMD`` writes and reads. Each write is
+       judged against the lock rule in clock ``W − 3``, from the events'
+       clocks ``c`` and the ``AD_STATUS`` reads around it, and read back.
+       Writes the reads cannot place on one side of an apply are counted as
+       open. The run fails with fewer than 10 judged writes of any kind
+       (page in use, one event pending, several pending, frozen, other page
+       in use, only the other page's events pending), fewer than 3 locked
+       by an older event alone, or fewer than 2 at ``c + 10`` and at
+       ``c + 11``
+     - Pages, page locks
    * - ``reset_soft``
      - ``CTRL.SOFT_RESET`` in mid traffic with one beam holding a beat. The
        beat stays valid through the soft reset and is then delivered.

@@ -11,7 +11,7 @@ class ndb_tests_page_random extends ndb_tests_adapt;
   localparam int SnapClocks = 40;
   localparam int NumAux = 40;
   localparam int CommitPeriod = 2;
-  localparam int StimulusClocks = 60000;
+  localparam int StimulusClocks = 150000;
   localparam int SettleClocks = 3000;
   localparam int StageAmplitude = 30000;
   localparam int FullCheckEvery = 6;
@@ -275,6 +275,12 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     end
   endtask
 
+  // Mostly the beam of the latest event, which is likely to have some pending
+  function int recent_beam();
+    if (events.size() > 0 && env.rng.chance(60)) return events[$].beam;
+    return env.rng.range(0, env.num_beam - 1);
+  endfunction
+
   // A pushed event and a write to its page timed to complete near c + 10
   task automatic edge_write();
     int beam;
@@ -336,10 +342,12 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     return text;
   endfunction
 
-  // AD_STATUS reads bound the number of applied events in every clock: a read
-  // completing in R shows clock R - 1. Events apply in sample order, so the
-  // states after each event are known, and a write is decided when every
-  // count the reads allow in clock W - 3 gives the same lock.
+  // AD_STATUS reads bound the number of applied events in every clock, since
+  // a read completing in R shows clock R - 1 and events apply in sample order.
+  // A write is judged only when every count the reads allow in clock W - 3
+  // gives the same lock, and is otherwise counted as open. An event that
+  // leaves FROZEN and PAGE as they were widens the allowed counts, so writes
+  // near it are often open rather than judged.
   task automatic evaluate(int beam);
     lock_event_t beam_events[$];
     status_read_t beam_reads[$];
@@ -476,7 +484,7 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     int num_aux;
     int word_count;
     string kinds[NumKinds];
-    env.max_cycles = 600000;
+    env.max_cycles = 800000;
     start();
     entries = 4 * env.num_elem;
     num_aux = NumAux < entries - 1 ? NumAux : entries - 1;
@@ -543,8 +551,7 @@ class ndb_tests_page_random extends ndb_tests_adapt;
         word = env.rng.range(0, 63);
         check_word(beam, page, word, 0, "PAGE_CMD read");
       end else if (choice < 46) read_status(env.rng.range(0, env.num_beam - 1));
-      else page_write(env.rng.range(0, env.num_beam - 1), env.rng.range(0, 1),
-                      env.rng.range(0, 63));
+      else page_write(recent_beam(), env.rng.range(0, 1), env.rng.range(0, 63));
       if (env.rng.chance(20)) env.clocks(env.rng.range(1, 40));
     end
 
