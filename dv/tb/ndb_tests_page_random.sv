@@ -37,8 +37,9 @@ class ndb_tests_page_random extends ndb_tests_adapt;
   localparam int KindOtherPending = 5;
   localparam int NumKinds = 6;
 
-  // A run counts only with at least this many decided writes of every kind,
-  // and of writes locked by an older event only
+  // A run counts only with at least this many judged writes of every kind, of
+  // writes locked by an older event alone, and of writes completing in c + 10
+  // and in c + 11 of an event for their page
   localparam int MinKind = 10;
   localparam int MinOlderOnly = 3;
   localparam int MinEdge = 2;
@@ -112,19 +113,35 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     return (e.page << 1) | frozen;
   endfunction
 
+  // Strings chosen with if, since a conditional operator on two literals of
+  // different lengths pads the shorter one
   function string state_name(int state);
-    return $sformatf("%s on page %0d", state[0] ? "frozen" : "running", state >> 1);
+    string run;
+    if (state[0]) run = "frozen";
+    else run = "running";
+    return $sformatf("%s on page %0d", run, state >> 1);
+  endfunction
+
+  function string outcome(bit err);
+    if (err) return "with PSLVERR";
+    return "without PSLVERR";
   endfunction
 
   function string event_text(lock_event_t e);
     string run;
+    string clear;
+    string source;
     case (e.run)
       RunFreeze: run = "freeze";
       RunThaw: run = "thaw";
       default: run = "keep";
     endcase
-    return $sformatf("%s page %0d%s at index %0d (c %0d, %s)", run, e.page, e.clear ? " clear" : "",
-                     e.index, e.clock, e.immediate ? "IMM_EVENT" : "pushed");
+    clear = "";
+    if (e.clear) clear = " clear";
+    source = "pushed";
+    if (e.immediate) source = "IMM_EVENT";
+    return $sformatf("%s page %0d%s at index %0d (c %0d, %s)", run, e.page, clear, e.index,
+                     e.clock, source);
   endfunction
 
   // Status, staging and page words
@@ -202,8 +219,7 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     write.word = word;
     writes.push_back(write);
     if (!write.err) for (int k = 0; k < entries; k++) mirror[beam][page][word][k] = staging[k];
-    what = $sformatf("write %0d in clock %0d, %s", writes.size(), write.done,
-                     write.err ? "refused" : "taken");
+    what = $sformatf("write %0d in clock %0d %s", writes.size(), write.done, outcome(write.err));
     check_word(beam, page, word, changed, what);
   endtask
 
@@ -463,8 +479,8 @@ class ndb_tests_page_random extends ndb_tests_adapt;
           ndb_log::error($sformatf(
                          "beam %0d: PAGE_CMD write to page %0d word %0d completed in clock W = %0d %s, expected %s. In clock W - 3 the reads allow %0d to %0d of %0d events applied, state %s; pending then:%s",
                          beam, writes[w].page, writes[w].word, writes[w].done,
-                         writes[w].err ? "with PSLVERR" : "without PSLVERR",
-                         locked ? "PSLVERR" : "no PSLVERR", low_t, high_t, beam_events.size(),
+                         outcome(writes[w].err), outcome(locked), low_t, high_t,
+                         beam_events.size(),
                          state_name(states[low_t]),
                          pending_text(beam_events, low_t, high_t, t)));
       end
