@@ -17,6 +17,10 @@ class ndb_tests_page_random extends ndb_tests_adapt;
   localparam int FullCheckEvery = 6;
   localparam int MaxReported = 12;
   localparam int WeightAmplitude = 12000;
+  localparam int NumSoftResets = 6;
+  localparam int SoftClocks = 240;
+  localparam int SoftMaxDelay = 24;
+  localparam int AlignMargin = 40;
 
   // Interface specification, Pages and Timed events at a soft reset: an
   // event is pending from c + 8, the write checks the lock of clock W - 3,
@@ -43,6 +47,8 @@ class ndb_tests_page_random extends ndb_tests_adapt;
   localparam int MinKind = 10;
   localparam int MinOlderOnly = 3;
   localparam int MinEdge = 2;
+  // and of writes in a soft reset to the free page of an event it cleared
+  localparam int MinCleared = 3;
 
   typedef struct {
     int beam;
@@ -52,6 +58,7 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     bit clear;
     int run;
     bit immediate;
+    int epoch;
   } lock_event_t;
 
   typedef struct {
@@ -71,6 +78,9 @@ class ndb_tests_page_random extends ndb_tests_adapt;
   lock_event_t events[$];
   status_read_t reads[$];
   page_write_t writes[$];
+  // Clocks S in which each soft reset starts and W of the CTRL write that ends it
+  longint soft_starts[$];
+  longint soft_ends[$];
 
   int mirror[MaxBeam][2][64][64];
   int staging[64];
@@ -88,6 +98,8 @@ class ndb_tests_page_random extends ndb_tests_adapt;
   int edge_before;
   int edge_from;
   int mismatches;
+  int cleared_free;
+  int cleared_in_use;
 
   function new(ndb_env env);
     super.new(env);
@@ -225,12 +237,14 @@ class ndb_tests_page_random extends ndb_tests_adapt;
 
   // Engine-control events
 
-  task automatic add_event(int beam, bit immediate, longint at, output longint index);
+  task automatic add_event(input int beam, input bit immediate, input longint at,
+                           output longint index, input int page = -1);
     lock_event_t e;
     bit err;
     int op;
     e.beam = beam;
-    e.page = env.rng.range(0, 1);
+    e.page = page >= 0 ? page : env.rng.range(0, 1);
+    e.epoch = soft_starts.size();
     e.clear = env.rng.chance(30);
     e.run = env.rng.chance(30) ? 0 : env.rng.chance(45) ? RunFreeze : RunThaw;
     e.immediate = immediate;
@@ -313,6 +327,51 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     page_write(beam, page, env.rng.range(0, 63), planned - 1 - idle_waits);
   endtask
 
+  // Soft reset
+
+  // A soft reset while an event for the page a beam does not use is pending.
+  // Writes in the soft reset then find the event cleared, and after it the
+  // queue, the slots and the last pushed index are empty again.
+  task automatic soft_reset_round();
+    int beam;
+    int page;
+    int state;
+    longint at;
+    longint index;
+    longint start;
+    longint start_index;
+    longint pulse;
+    beam = env.rng.range(0, env.num_beam - 1);
+    state = -1;
+    foreach (reads[i]) if (reads[i].beam == beam) state = reads[i].state;
+    page = state >= 0 && !state[0] ? 1 - (state >> 1) : env.rng.range(0, 1);
+    at = next_push(beam, 0);
+    add_event(beam, 0, at, index, page);
+    if (index < 0) return;
+    at = env.sb.clock_of(index) + PendingFrom + env.rng.range(0, SoftMaxDelay);
+    if (at > ndb_log::cycle) env.clocks(int'(at - ndb_log::cycle));
+
+    env.sb.end_window = 1;
+    env.apb.wr(AddrCtrl, ResetCtrl | 32'h1);
+    start = env.apb.last_done;
+    start_index = env.sb.index_at(start);
+    soft_starts.push_back(start);
+    for (int b = 0; b < env.num_beam; b++) read_status(b);
+    page_write(beam, page, env.rng.range(0, 63));
+    page_write(beam, 1 - page, env.rng.range(0, 63));
+    page_write(beam, page, env.rng.range(0, 63));
+    if (start + SoftClocks > ndb_log::cycle) env.clocks(int'(start + SoftClocks - ndb_log::cycle));
+    for (int b = 0; b < env.num_beam; b++) read_status(b);
+    env.sb.end_window = 0;
+    env.apb.wr(AddrCtrl, ResetCtrl);
+    soft_ends.push_back(env.apb.last_done);
+    ndb_dpi_soft_reset(start_index);
+    last_push = 0;
+    for (int b = 0; b < MaxBeam; b++) last_index[b] = -1;
+    env.align(pulse, AlignMargin);
+    env.wait_aligned(pulse);
+  endtask
+
   // Prediction
 
   // What the rule says of page p of the beam in clock t with n of its events applied
@@ -358,13 +417,37 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     return text;
   endfunction
 
+  // Allowed counts of applied events in clock t, from the reads around it
+  function void counts_at(status_read_t beam_reads[$], int low[$], int high[$],
+                          lock_event_t beam_events[$], longint t, output int low_t,
+                          output int high_t);
+    int bound;
+    low_t = 0;
+    high_t = beam_events.size();
+    foreach (beam_reads[i]) begin
+      if (beam_reads[i].clock <= t) low_t = low[i];
+      if (beam_reads[i].clock >= t) begin
+        high_t = high[i];
+        break;
+      end
+    end
+    bound = shown_limit(beam_events, t);
+    if (high_t > bound) high_t = bound;
+    if (high_t < low_t) high_t = low_t;
+  endfunction
+
   // AD_STATUS reads bound the number of applied events in every clock, since
   // a read completing in R shows clock R - 1 and events apply in sample order.
   // A write is judged only when every count the reads allow in clock W - 3
   // gives the same lock, and is otherwise counted as open. An event that
   // leaves FROZEN and PAGE as they were widens the allowed counts, so writes
   // near it are often open rather than judged.
-  task automatic evaluate(int beam);
+  //
+  // Soft resets split the run into epochs. Epoch e holds the events pushed
+  // after soft reset e - 1, the reads from its S on, and the writes that
+  // check their lock after its S + 1. Its first state is the one read right
+  // after S, and the events it cleared lock nothing in the next epoch.
+  task automatic evaluate(input int beam, input int epoch, inout int cleared);
     lock_event_t beam_events[$];
     status_read_t beam_reads[$];
     int states[$];
@@ -373,25 +456,38 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     int bound;
     int j;
     int first;
-    int last;
     int kind;
     int kind_low;
     int low_t;
     int high_t;
+    bit last_epoch;
     bit locked;
     bit same_lock;
     bit same_kind;
     bit older;
     bit all_older;
     bit consistent;
+    longint from;
+    longint ending;
     longint t;
 
-    foreach (events[i]) if (events[i].beam == beam) beam_events.push_back(events[i]);
-    foreach (reads[i]) if (reads[i].beam == beam) beam_reads.push_back(reads[i]);
+    last_epoch = epoch == soft_starts.size();
+    from = epoch == 0 ? -1 : soft_starts[epoch-1];
+    ending = last_epoch ? 64'h7FFF_FFFF_FFFF_FFFF : soft_ends[epoch];
+    foreach (events[i])
+      if (events[i].beam == beam && events[i].epoch == epoch) beam_events.push_back(events[i]);
+    foreach (reads[i])
+      if (reads[i].beam == beam && reads[i].clock >= from && reads[i].clock < ending)
+        beam_reads.push_back(reads[i]);
     for (int k = 1; k < beam_events.size(); k++)
       if (beam_events[k].index <= beam_events[k-1].index)
         ndb_log::error($sformatf("beam %0d: events %0d and %0d out of sample order", beam, k - 1, k));
-    states.push_back(ResetState);
+    if (epoch == 0) states.push_back(ResetState);
+    else if (beam_reads.size() > 0) states.push_back(beam_reads[0].state);
+    else begin
+      ndb_log::error($sformatf("beam %0d: no AD_STATUS read after soft reset %0d", beam, epoch));
+      return;
+    end
     foreach (beam_events[k]) states.push_back(state_after(states[k], beam_events[k]));
 
     // lowest and highest applied counts that each read allows
@@ -403,8 +499,9 @@ class ndb_tests_page_random extends ndb_tests_adapt;
       while (j <= bound && states[j] != beam_reads[i].state) j++;
       if (j > bound) begin
         ndb_log::error($sformatf(
-                       "beam %0d: AD_STATUS in clock %0d shows %s, which no count of applied events from %0d to %0d gives",
-                       beam, beam_reads[i].clock, state_name(beam_reads[i].state), first, bound));
+                       "beam %0d: AD_STATUS in clock %0d shows %s, which no count of applied events from %0d to %0d gives (epoch %0d)",
+                       beam, beam_reads[i].clock, state_name(beam_reads[i].state), first, bound,
+                       epoch));
         consistent = 0;
         j = first;
       end
@@ -422,32 +519,22 @@ class ndb_tests_page_random extends ndb_tests_adapt;
       high.push_front(bound);
       j = bound;
     end
-    if (beam_reads.size() == 0 || high[$] != beam_events.size()) begin
+    if (last_epoch && (beam_reads.size() == 0 || high[$] != beam_events.size())) begin
       ndb_log::error($sformatf("beam %0d: the last AD_STATUS read does not show all %0d events applied",
                                beam, beam_events.size()));
       consistent = 0;
     end
     if (!consistent) begin
-      ndb_log::error($sformatf("beam %0d: writes not judged, AD_STATUS inconsistent with the events",
-                               beam));
+      ndb_log::error($sformatf("beam %0d: writes of epoch %0d not judged, AD_STATUS inconsistent with the events",
+                               beam, epoch));
       return;
     end
 
     foreach (writes[w]) begin
-      if (writes[w].beam != beam) continue;
       t = writes[w].done - CheckedBefore;
-      low_t = 0;
-      high_t = beam_events.size();
-      foreach (beam_reads[i]) begin
-        if (beam_reads[i].clock <= t) low_t = low[i];
-        if (beam_reads[i].clock >= t) begin
-          high_t = high[i];
-          break;
-        end
-      end
-      bound = shown_limit(beam_events, t);
-      if (high_t > bound) high_t = bound;
-      if (high_t < low_t) high_t = low_t;
+      if (writes[w].beam != beam || t <= from + 1 || (!last_epoch && t > soft_starts[epoch] + 1))
+        continue;
+      counts_at(beam_reads, low, high, beam_events, t, low_t, high_t);
 
       same_lock = 1;
       same_kind = 1;
@@ -468,6 +555,10 @@ class ndb_tests_page_random extends ndb_tests_adapt;
       end
       if (same_kind) decided[kind_low]++;
       if (locked && all_older) older_only++;
+      if (epoch > 0 && writes[w].done <= soft_ends[epoch-1] && cleared[writes[w].page]) begin
+        if (locked) cleared_in_use++;
+        else cleared_free++;
+      end
       foreach (beam_events[k]) begin
         if (beam_events[k].page != writes[w].page || k < high_t) continue;
         if (writes[w].done == beam_events[k].clock + PendingFrom + CheckedBefore - 1) edge_before++;
@@ -477,13 +568,21 @@ class ndb_tests_page_random extends ndb_tests_adapt;
         mismatches++;
         if (mismatches <= MaxReported)
           ndb_log::error($sformatf(
-                         "beam %0d: PAGE_CMD write to page %0d word %0d completed in clock W = %0d %s, expected %s. In clock W - 3 the reads allow %0d to %0d of %0d events applied, state %s; pending then:%s",
+                         "beam %0d: PAGE_CMD write to page %0d word %0d completed in clock W = %0d %s, expected %s. In clock W - 3 the reads allow %0d to %0d of %0d events of epoch %0d applied, state %s; pending then:%s",
                          beam, writes[w].page, writes[w].word, writes[w].done,
                          outcome(writes[w].err), outcome(locked), low_t, high_t,
-                         beam_events.size(),
-                         state_name(states[low_t]),
+                         beam_events.size(), epoch, state_name(states[low_t]),
                          pending_text(beam_events, low_t, high_t, t)));
       end
+    end
+
+    // pages of the events surely pending in S, which the soft reset clears
+    cleared = 0;
+    if (!last_epoch) begin
+      t = soft_starts[epoch];
+      counts_at(beam_reads, low, high, beam_events, t, low_t, high_t);
+      for (int k = high_t; k < beam_events.size(); k++)
+        if (beam_events[k].clock + PendingFrom <= t) cleared[beam_events[k].page] = 1;
     end
   endtask
 
@@ -493,6 +592,7 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     longint pulse;
     longint index;
     longint stop;
+    longint next_soft;
     longint latest;
     longint snap;
     logic [31:0] drops;
@@ -553,8 +653,13 @@ class ndb_tests_page_random extends ndb_tests_adapt;
 
     // random events, writes and reads
     stop = ndb_log::cycle + StimulusClocks;
+    next_soft = ndb_log::cycle + StimulusClocks / (NumSoftResets + 1);
     while (ndb_log::cycle < stop) begin
       int choice;
+      if (ndb_log::cycle >= next_soft && soft_starts.size() < NumSoftResets) begin
+        soft_reset_round();
+        next_soft += StimulusClocks / (NumSoftResets + 1);
+      end
       choice = env.rng.range(0, 99);
       if (choice < 22) random_events();
       else if (choice < 32) edge_write();
@@ -583,7 +688,11 @@ class ndb_tests_page_random extends ndb_tests_adapt;
       for (int p = 0; p < 2; p++) page_write(b, p, env.rng.range(0, 63));
     end
 
-    for (int b = 0; b < env.num_beam; b++) evaluate(b);
+    for (int b = 0; b < env.num_beam; b++) begin
+      int cleared;
+      cleared = 0;
+      for (int epoch = 0; epoch <= soft_starts.size(); epoch++) evaluate(b, epoch, cleared);
+    end
 
     kinds[KindInUse] = "locked by the page in use";
     kinds[KindEvent] = "locked by the one pending event";
@@ -606,7 +715,13 @@ class ndb_tests_page_random extends ndb_tests_adapt;
                             edge_before, edge_from));
     ndb_log::info($sformatf("%0d writes in clocks the reads leave open, %0d taken and %0d refused",
                             open_taken + open_refused, open_taken, open_refused));
+    ndb_log::info($sformatf("%0d soft resets, %0d writes in them to the page of a cleared event, %0d taken as free and %0d refused with the page in use",
+                            soft_starts.size(), cleared_free + cleared_in_use, cleared_free,
+                            cleared_in_use));
     ndb_log::info($sformatf("%0d writes against the rule", mismatches));
+    if (cleared_free < MinCleared)
+      ndb_log::error($sformatf("only %0d writes in a soft reset to the free page of a cleared event, at least %0d needed",
+                               cleared_free, MinCleared));
     if (older_only < MinOlderOnly)
       ndb_log::error($sformatf("only %0d writes locked by an older event alone, at least %0d needed",
                                older_only, MinOlderOnly));
