@@ -174,11 +174,14 @@ Tests
        judged against the lock rule in clock ``W − 3``, from the events'
        clocks ``c`` and the ``AD_STATUS`` reads around it, and read back.
        Writes the reads cannot place on one side of an apply are counted as
-       open. The run fails with fewer than 10 judged writes of any kind
-       (page in use, one event pending, several pending, frozen, other page
-       in use, only the other page's events pending), fewer than 3 locked
-       by an older event alone, or fewer than 2 at ``c + 10`` and at
-       ``c + 11``
+       open. Six soft resets start while an event is pending, and writes
+       in each soft reset to the page of the cleared event must be taken
+       unless the beam uses that page. The run fails with fewer than 10
+       judged writes of any kind (page in use, one event pending, several
+       pending, frozen, other page in use, only the other page's events
+       pending), fewer than 3 locked by an older event alone, fewer than 2
+       at ``c + 10`` and at ``c + 11``, or fewer than 3 taken in a soft
+       reset on the page of a cleared event
      - Pages, page locks
    * - ``reset_soft``
      - ``CTRL.SOFT_RESET`` in mid traffic with one beam holding a beat. The
