@@ -278,10 +278,9 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     return last_index[beam] < 0 || env.sb.clock_of(last_index[beam]) + 2 < ndb_log::cycle;
   endfunction
 
-  function longint next_push(int beam, longint earliest);
+  function longint next_push(int beam);
     longint at;
     at = env.sb.index_at(ndb_log::cycle) + 2 * PushLead;
-    if (at < earliest) at = earliest;
     if (at < last_push) at = last_push;
     if (last_index[beam] >= 0 && at < last_index[beam] + BeamSpacing)
       at = last_index[beam] + BeamSpacing;
@@ -299,7 +298,7 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     for (int i = 0; i < count; i++) begin
       if (i == 0 && env.rng.chance(30) && immediate_free(beam)) add_event(beam, 1, 0, index);
       else begin
-        at = next_push(beam, 0) + env.rng.range(0, 2 * (i == 0 ? MaxSpread : BurstSpread));
+        at = next_push(beam) + env.rng.range(0, 2 * (i == 0 ? MaxSpread : BurstSpread));
         add_event(beam, 0, at, index);
       end
     end
@@ -319,7 +318,7 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     longint index;
     longint planned;
     beam = env.rng.range(0, env.num_beam - 1);
-    at = next_push(beam, 0);
+    at = next_push(beam);
     add_event(beam, 0, at, index);
     if (index < 0) return;
     page = events[$].page;
@@ -345,7 +344,7 @@ class ndb_tests_page_random extends ndb_tests_adapt;
     state = -1;
     foreach (reads[i]) if (reads[i].beam == beam) state = reads[i].state;
     page = state >= 0 && !state[0] ? 1 - (state >> 1) : env.rng.range(0, 1);
-    at = next_push(beam, 0);
+    at = next_push(beam);
     add_event(beam, 0, at, index, page);
     if (index < 0) return;
     at = env.sb.clock_of(index) + PendingFrom + env.rng.range(0, SoftMaxDelay);
