@@ -169,8 +169,9 @@ Tests
      - One test under three seeds. Every beam adapts at ``L = 40`` with
        snapshots 40 clocks apart, so passes are busy and snapshots drop.
        Random engine-control events (random beam, page, ``RUN`` and
-       ``CLEAR_WA``, pushed or immediate, up to three of one beam at least 20
-       clocks apart) meet random ``PAGE_CMD`` writes and reads. Each write is
+       ``CLEAR_WA``, pushed or immediate, up to three of one beam with the
+       pushed ones at least 20 clocks after the beam's previous event) meet
+       random ``PAGE_CMD`` writes and reads. Each write is
        judged against the lock rule in clock ``W − 3``, from the events'
        clocks ``c`` and the ``AD_STATUS`` reads around it, and read back.
        Writes the reads cannot place on one side of an apply are counted as
