@@ -479,12 +479,18 @@ weakness found, with its reason.
   partner of its own kind, and the specification does not fix which
   snapshots a chip drops for want of a buffer, so a testbench that plays
   the chips around it cannot send that partner. No test runs two chips
-  that drop. Each new multi-chip test runs with one seed. `cas_rst_phase`
-  resets one chip at a time, so the hold-off of `a_incomplete_role` for a
-  middle or last chip that takes `rst_n` while the chip before it is in
-  reset was reached only by a probe that is not in the suite. The delay
-  line's checker is held off through `rst_n` only because `CAS_CTRL.ROLE`
-  resets to standalone at the first edge.
+  that drop. Each new multi-chip test runs with one seed. `cas_rst_pair`
+  resets a middle chip and then the chip after it, on the small build only
+  and with one set of hop latencies, and resets no chip while an update
+  record is in flight on its `ret_in`. A word taken in reset that the reset
+  then clears shows at no port, so no test can see it.
+- Cascade checkers in the two edges by which `rst_n` reaches the cascade
+  after the other units: the delay, record time-out, merged-record,
+  pairing and quiet-link checks are held off through the block reset, but
+  only `a_merged_held` has a legal input that fired it before (the record
+  path testbench's `rst_merged_held`). The others are held off on an
+  argument, and `a_pairs_again` has no case that reaches the skew at all.
+  The cascade checks of `ndb_adapt_chk` were not audited for the skew.
 - Covariance at a restart: a block's result pass can end up to
   `NumElem/2 + 11` clocks later than `t + NumElem/2 + 13` after a restart,
   as the specification allows. The top-level tests reach 15 clocks of
