@@ -2980,6 +2980,12 @@ To see that the link watch can fail, a copy of the test in which every link
 output had to be zero from the first edge after the assertion was run on
 cases 0 to 3. It reported each of the eight assertions, and nothing else.
 
+The test reaches the hold-off of ``a_incomplete_role`` (``ndb_cascade_link_chk``)
+through the block reset. As a deliberate test bug on a copy of ``aa469fe``,
+the checker's disable without ``block_rst_n`` stopped ``cas_rst_pair`` on
+chip 2 at 161,159,244 ps with "incomplete beat outside a receiving role"
+(``make -C dv/tb_cascade run TEST=cas_rst_pair SIZE=small``).
+
 ``cas_page_lock_random`` passed on the small build for seeds 1 to 6 (``make
 -C dv/tb_cascade run TEST=cas_page_lock_random SIZE=small SEED=n``). With
 seed 1 it made 365 writes: 302 locked (41 by the page in use alone, 40 by
