@@ -2981,7 +2981,7 @@ output had to be zero from the first edge after the assertion was run on
 cases 0 to 3. It reported each of the eight assertions, and nothing else.
 
 The test reaches the hold-off of ``a_incomplete_role`` (``ndb_cascade_link_chk``)
-through the block reset. As a deliberate test bug on a copy of ``aa469fe``,
+through the block reset. As a deliberate test bug on a copy of ``a60e136``,
 the checker's disable without ``block_rst_n`` stopped ``cas_rst_pair`` on
 chip 2 at 161,159,244 ps with "incomplete beat outside a receiving role"
 (``make -C dv/tb_cascade run TEST=cas_rst_pair SIZE=small``).
