@@ -3248,6 +3248,151 @@ package ndb_engine_env_pkg;
       check_status("end");
     endtask
 
+    // A soft reset clears every event that waits for the engine, and the page
+    // it selects stays locked through S + 1, S being the first clock of the
+    // engine's soft reset (Pages). Beam 0 runs on page 0 and a lone event for
+    // page 1 waits in one of four places when the soft reset begins: in the
+    // former (the tb drives its report), behind two snapshots, attached to the
+    // second of two snapshots, or at the head while the pass before it writes
+    // back. A PAGE_CMD write to page 1 then checks its lock in S - 1 to S + 3.
+    task test_pending_lock_soft_reset();
+      const int NumPlaces = 4;
+      const int FirstOffset = -1;
+      const int LastOffset = 3;
+      const int LockWord = 9;
+      string place_name[4] = '{"in the former", "behind two snapshots", "with a snapshot",
+                               "at the head"};
+      int x_re[64];
+      int x_im[64];
+      int re[64];
+      int im[64];
+      setting_t s;
+      ectl_t ops[NumBeam];
+      ectl_t none[NumBeam];
+      bit rejected;
+      int refused[4][5];
+      int taken[4][5];
+
+      reset_dut();
+      s = default_setting();
+      s.guard = -1;
+      apply_setting(0, s);
+      for (int w = 0; w < 64; w++) write_random_word(0, 0, w, 14, 1'b1, rejected);
+      for (int b = 0; b < NumBeam; b++) begin
+        none[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+        ops[b] = none[b];
+      end
+      ops[0] = make_op(RUN_THAW, 1'b1, 1'b0);
+      send_events(NumBeam'(1), ops);
+      wait_idle(8);
+      check_status("beam 0 running on page 0");
+      refused = '{default: 0};
+      taken = '{default: 0};
+
+      for (int place = 0; place < NumPlaces; place++) begin
+        for (int offset = FirstOffset; offset <= LastOffset; offset++) begin
+          int clocks;
+          int lock_clock;
+          bit expect_refused;
+          string what;
+          what = $sformatf("event %s, write %0d clocks from S", place_name[place], offset);
+          stage_random(re, im);
+          ops[0] = make_op(RUN_KEEP, 1'b0, 1'b1);
+
+          // The event and the work ahead of it
+          case (place)
+            0: tb.pending_pages[0][1] = 1'b1;
+            1: begin
+              for (int n = 0; n < 2; n++) begin
+                random_snapshot(x_re, x_im);
+                send_snapshot(x_re, x_im);
+              end
+              send_events(NumBeam'(1), ops);
+              tick(20);
+            end
+            2: begin
+              random_snapshot(x_re, x_im);
+              send_snapshot(x_re, x_im);
+              random_snapshot(x_re, x_im);
+              send(1'b1, x_re, x_im, NumBeam'(1), ops);
+              tick(20);
+            end
+            default: begin
+              random_snapshot(x_re, x_im);
+              send_snapshot(x_re, x_im);
+              send_events(NumBeam'(1), ops);
+              tick(120);
+            end
+          endcase
+
+          // The engine's soft reset begins in the clock after tb.soft_rst is
+          // driven, and a write whose request is driven k clocks after it
+          // checks the lock of S + k plus any clocks it waited for the RAM
+          fork
+            begin
+              if (offset < 0) tick(-offset);
+              tb.soft_rst = 1'b1;
+              if (place == 0) begin
+                tick(2);
+                tb.pending_pages = '0;
+              end
+            end
+            begin
+              if (offset > 0) tick(offset);
+              mem_write(AddrPageCmd, 32'(LockWord) | (32'(1) << 8), rejected, clocks);
+            end
+          join
+          lock_clock = offset + clocks - 4;
+          expect_refused = lock_clock <= 1;
+          if (rejected != expect_refused) begin
+            board.error($sformatf("%s: lock checked in S%0s%0d, write refused %0d, expected %0d",
+                                  what, lock_clock < 0 ? " - " : " + ",
+                                  lock_clock < 0 ? -lock_clock : lock_clock, rejected,
+                                  expect_refused));
+          end
+          if (lock_clock - FirstOffset >= 0 && lock_clock - FirstOffset < $size(refused, 2)) begin
+            if (rejected) refused[place][lock_clock-FirstOffset]++;
+            else taken[place][lock_clock-FirstOffset]++;
+          end
+          if (!rejected) void'(ndb_em_write_page(0, 1, LockWord, re, im, 0));
+
+          // The cleared event leaves beam 0 on page 0, which the model
+          // learns by an event of its own
+          tick(4);
+          board.flush();
+          ndb_em_soft_reset();
+          ndb_em_event(0, int'(RUN_KEEP), 0, 0);
+          buffer_free[0] = 1'b1;
+          buffer_free[1] = 1'b1;
+          buffer_released[0] = 1'b0;
+          buffer_released[1] = 1'b0;
+          tb.soft_rst = 1'b0;
+          tick(2);
+          if (tb.stat.page[0] !== 1'b0 || tb.stat.frozen[0] !== 1'b0) begin
+            board.error($sformatf("%s: beam 0 frozen %0d on page %0d after the soft reset", what,
+                                  tb.stat.frozen[0], tb.stat.page[0]));
+          end
+          wait_idle(8);
+          check_status(what);
+        end
+      end
+
+      for (int place = 0; place < NumPlaces; place++) begin
+        string line;
+        line = $sformatf("event %s, lock checked in S - 1 to S + %0d:", place_name[place],
+                         LastOffset);
+        for (int k = 0; k <= LastOffset - FirstOffset; k++) begin
+          line = {line, $sformatf(" %0d/%0d", refused[place][k], taken[place][k])};
+          if (refused[place][k] + taken[place][k] == 0 && k + FirstOffset >= 0) begin
+            board.error($sformatf("event %s: no write checked its lock in S + %0d",
+                                  place_name[place], k + FirstOffset));
+          end
+        end
+        $display("%s (refused/taken)", line);
+      end
+      check_status("end");
+    endtask
+
     task run();
       void'($urandom(seed));
       if (ndb_em_init(NumElem, NumBeam) != 0) begin
@@ -3270,6 +3415,7 @@ package ndb_engine_env_pkg;
         "held_page_release": test_held_page_release();
         "pending_lock_edge": test_pending_lock_edge();
         "pending_lock_merged": test_pending_lock_merged();
+        "pending_lock_soft_reset": test_pending_lock_soft_reset();
         "cascade_loop": test_cascade_loop();
         "cascade_mark": test_cascade_mark();
         "cascade_first": test_cascade_first(ndb_cascade_pkg::RoleFirst);
