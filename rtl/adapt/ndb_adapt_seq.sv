@@ -569,22 +569,37 @@ module ndb_adapt_seq
   end
 
   // Pages that events still to be applied select, merged ones included
+  logic [NumBeam-1:0][1:0] waiting_pages;
+  logic [NumBeam-1:0][1:0] cleared_pages;
+
   always_comb begin
-    page_held = '0;
+    waiting_pages = '0;
     for (int beam = 0; beam < NumBeam; beam++) begin
       if (cur_active && cur_ev_valid[beam]) begin
-        page_held[beam] |= cur_ev_pages[beam];
+        waiting_pages[beam] |= cur_ev_pages[beam];
       end
       if (loose_valid[beam]) begin
-        page_held[beam] |= loose_pages[beam];
+        waiting_pages[beam] |= loose_pages[beam];
       end
       for (int item = 0; item < 2; item++) begin
         if (2'(item) < item_count && items[item].ev_valid[beam]) begin
-          page_held[beam] |= items[item].ev_pages[beam];
+          waiting_pages[beam] |= items[item].ev_pages[beam];
         end
       end
     end
   end
+
+  // A soft reset clears the events at the end of its first clock, but their
+  // pages stay locked through the clock after it, as the former's do
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cleared_pages <= '0;
+    end else begin
+      cleared_pages <= soft_rst ? waiting_pages : '0;
+    end
+  end
+
+  assign page_held = waiting_pages | cleared_pages;
 
   // Buffer release once the last word of the snapshot has been multiplied
   logic [1:0] release_valid;

@@ -20,8 +20,10 @@ module ndb_page_lock #(
 
   logic [NumBeam-1:0][1:0] pending_pages_q;
 
-  // An event moves from the former to the engine in one clock, so the
-  // former's report is also held for one clock to cover the hand-over.
+  // The former's report is held for one clock. A soft reset clears its
+  // events at the end of the first soft-reset clock, and their pages must
+  // stay locked through the clock after it. At a hand-over to the engine the
+  // sequencer already holds the event in the next clock.
   always_ff @(posedge clk) begin
     pending_pages_q <= pending_pages;
   end
