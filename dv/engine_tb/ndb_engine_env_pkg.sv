@@ -3393,6 +3393,139 @@ package ndb_engine_env_pkg;
       check_status("end");
     endtask
 
+    // The pages of a pending event stay locked through the clock in which the
+    // engine applies it and are free from the next one, which is the first
+    // clock whose status shows the change (Pages). Beam 0 runs on page 0, and
+    // a freeze on page 1 follows a snapshot, alone or merged with a later
+    // event for page 0. PAGE_CMD writes to both pages run back to back until
+    // the freeze shows, and each is judged by the clock of its lock check.
+    task test_pending_lock_apply_edge();
+      const int Rounds = 24;
+      int x_re[64];
+      int x_im[64];
+      int re[64];
+      int im[64];
+      setting_t s;
+      ectl_t ops[NumBeam];
+      bit rejected;
+      bit watch;
+      longint now;
+      longint shown;
+      int edge_hits[2];
+      int refused_total;
+      int taken_total;
+      int done_clock[$];
+      bit done_error[$];
+
+      reset_dut();
+      s = default_setting();
+      s.guard = -1;
+      apply_setting(0, s);
+      for (int w = 0; w < 64; w++) write_random_word(0, 0, w, 14, 1'b1, rejected);
+      edge_hits = '{0, 0};
+
+      // Clocks are counted a quarter clock after each falling edge, after the
+      // monitor and the drivers, and a write checks the lock two clocks
+      // before the clock of its done
+      watch = 1'b0;
+      fork
+        forever begin
+          @(negedge tb.clk);
+          #(SamplePoint);
+          if (watch) begin
+            now++;
+            if (shown < 0 && tb.stat.frozen[0] === 1'b1) shown = now;
+            if (mem.done) begin
+              done_clock.push_back(int'(now));
+              done_error.push_back(mem.error);
+            end
+          end
+        end
+      join_none
+      refused_total = 0;
+      taken_total = 0;
+
+      for (int round = 0; round < Rounds; round++) begin
+        bit merged;
+        int writes;
+        string what;
+        merged = round % 2 == 1;
+        what = $sformatf("round %0d, freeze on page 1%s", round,
+                         merged ? " merged with a keep on page 0" : "");
+
+        for (int b = 0; b < NumBeam; b++) ops[b] = make_op(RUN_KEEP, 1'b0, 1'b0);
+        ops[0] = make_op(RUN_THAW, 1'b1, 1'b0);
+        send_events(NumBeam'(1), ops);
+        wait_idle(8);
+        if (tb.stat.frozen[0] !== 1'b0 || tb.stat.page[0] !== 1'b0) begin
+          board.error($sformatf("%s: beam 0 not running on page 0", what));
+        end
+        stage_random(re, im);
+
+        now = 0;
+        shown = -1;
+        done_clock.delete();
+        done_error.delete();
+        watch = 1'b1;
+        random_snapshot(x_re, x_im);
+        send_snapshot(x_re, x_im);
+        ops[0] = make_op(RUN_FREEZE, 1'b0, 1'b1);
+        send_events(NumBeam'(1), ops);
+        if (merged) begin
+          tick(2);
+          ops[0] = make_op(RUN_KEEP, 1'b0, 1'b0);
+          send_events(NumBeam'(1), ops);
+        end
+        tick(rand_range(0, 5));
+
+        writes = 0;
+        while (shown < 0 || now < shown + 8) begin
+          int page;
+          int clocks;
+          page = rand_range(0, 1);
+          mem_write(AddrPageCmd, 32'(1 + writes % 63) | (32'(page) << 8), rejected, clocks);
+          if (!rejected) void'(ndb_em_write_page(0, page, 1 + writes % 63, re, im, 0));
+          writes++;
+          if (now > 4 * StallLimit) break;
+          // The writes meet the pass's one free RAM clock, so a random pause
+          // after each one moves them against the apply clock
+          tick(rand_range(0, 4));
+        end
+        watch = 1'b0;
+        tick(2);
+        if (shown < 0) begin
+          board.error($sformatf("%s: the freeze never showed", what));
+          continue;
+        end
+
+        // Applied in shown - 1, so locked through it and free from shown
+        foreach (done_clock[i]) begin
+          longint lock_clock;
+          bit expect_refused;
+          lock_clock = done_clock[i] - 2;
+          expect_refused = lock_clock < shown;
+          if (done_error[i] != expect_refused) begin
+            board.error($sformatf(
+                        "%s: lock checked %0d clocks from the apply clock, write refused %0d, expected %0d",
+                        what, lock_clock - (shown - 1), done_error[i], expect_refused));
+          end
+          if (lock_clock == shown - 1) edge_hits[0]++;
+          if (lock_clock == shown) edge_hits[1]++;
+          if (done_error[i]) refused_total++;
+          else taken_total++;
+        end
+        wait_idle(8);
+        check_status(what);
+      end
+
+      $display("writes %0d refused and %0d taken, %0d checked in the apply clock, %0d in the next",
+               refused_total, taken_total, edge_hits[0], edge_hits[1]);
+      if (edge_hits[0] == 0 || edge_hits[1] == 0) begin
+        board.error("no write checked its lock in the apply clock or in the clock after it");
+      end
+      check_status("end");
+    endtask
+
     task run();
       void'($urandom(seed));
       if (ndb_em_init(NumElem, NumBeam) != 0) begin
@@ -3416,6 +3549,7 @@ package ndb_engine_env_pkg;
         "pending_lock_edge": test_pending_lock_edge();
         "pending_lock_merged": test_pending_lock_merged();
         "pending_lock_soft_reset": test_pending_lock_soft_reset();
+        "pending_lock_apply_edge": test_pending_lock_apply_edge();
         "cascade_loop": test_cascade_loop();
         "cascade_mark": test_cascade_mark();
         "cascade_first": test_cascade_first(ndb_cascade_pkg::RoleFirst);
