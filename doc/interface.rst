@@ -504,7 +504,13 @@ locked in a clock when either of these holds:
   pending from clock ``c + 8``, where ``c`` is the clock in which its sample
   is at the ingest output, through the clock in which the engine applies it
   (``AD_STATUS`` shows the change from the next clock on). A soft reset
-  clears the event, and the lock then ends after clock ``S + 1``.
+  clears the event, and the lock then ends after clock ``S + 1``. An event
+  with ``c + 8`` later than ``S`` is cleared before it becomes pending and
+  locks nothing.
+
+In the clock in which the engine applies an event, the beam still uses the
+page and freeze state that it had before, so for an unfrozen beam both its
+old page and the event's page are locked in that clock.
 
 A command that is still in the schedule queue or in an armed slot locks
 nothing. So a ``PAGE_CMD`` write to the page of an event that is not yet
