@@ -706,6 +706,22 @@ Tests
        judged pending must be refused, each page at least once, and both
        pages must be writable once the engine is idle
      - Page write protection
+   * - ``pending_lock_soft_reset``
+     - Beam 0 runs on page 0 and a lone event for page 1 waits in one of four
+       places when a soft reset begins: in the former (the testbench drives
+       its report), behind two snapshots, with the second of two snapshots,
+       or at the head while the pass before it writes back. A ``PAGE_CMD``
+       write to page 1 checks its lock in ``S − 1`` to ``S + 3``. It must be
+       refused through ``S + 1`` and taken from ``S + 2``
+     - Page write protection, soft reset
+   * - ``pending_lock_apply_edge``
+     - Beam 0 runs on page 0, and a freeze on page 1 follows a snapshot,
+       alone or merged with a later event for page 0. ``PAGE_CMD`` writes to
+       both pages run back to back until the freeze shows in the status, and
+       each is judged by the clock of its lock check. The pages stay locked
+       through the clock in which the engine applies the event and are free
+       from the next
+     - Page write protection
    * - ``cascade_trip_pass_start``
      - First role, chip 0 of a chain of two, beams 0 to 2 at ``L = 1`` and
        beam 3 at ``L = 63``, the guard off. A stale ``TRIP`` for beam 3 (the
