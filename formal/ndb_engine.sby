@@ -1,19 +1,23 @@
 [tasks]
 bmc
+pages
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 32
+pages: mode prove
 cover: mode cover
 cover: depth 22
 
 [engines]
 bmc: abc bmc3
+pages: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top ndb_engine_prop ndb_pkg.sv ndb_regmap_pkg.sv ndb_cascade_pkg.sv ndb_snap_if.sv ndb_commit_if.sv ndb_traj_if.sv ndb_mem_if.sv ndb_page_if.sv ndb_adapt_pkg.sv ndb_engine.sv ndb_adapt.sv ndb_adapt_beams.sv ndb_adapt_seq.sv ndb_adapt_contrib.sv ndb_adapt_hold.sv ndb_adapt_decide.sv ndb_adapt_mac.sv ndb_adapt_tail.sv ndb_adapt_sums.sv ndb_adapt_norm.sv ndb_adapt_step.sv ndb_adapt_update.sv ndb_adapt_update_mul.sv ndb_recip.sv ndb_page_lock.sv ndb_cstore.sv ndb_commit.sv ndb_commit_hold.sv ndb_engine_status.sv ndb_ram_sp.sv ndb_reset_stage.sv fakeram7_256x256.sv ndb_engine_prop.sv
+pages: read_slang -D FORMAL -D PAGES --top ndb_engine_prop ndb_pkg.sv ndb_regmap_pkg.sv ndb_cascade_pkg.sv ndb_snap_if.sv ndb_commit_if.sv ndb_traj_if.sv ndb_mem_if.sv ndb_page_if.sv ndb_adapt_pkg.sv ndb_engine.sv ndb_adapt.sv ndb_adapt_beams.sv ndb_adapt_seq.sv ndb_adapt_contrib.sv ndb_adapt_hold.sv ndb_adapt_decide.sv ndb_adapt_mac.sv ndb_adapt_tail.sv ndb_adapt_sums.sv ndb_adapt_norm.sv ndb_adapt_step.sv ndb_adapt_update.sv ndb_adapt_update_mul.sv ndb_recip.sv ndb_page_lock.sv ndb_cstore.sv ndb_commit.sv ndb_commit_hold.sv ndb_engine_status.sv ndb_ram_sp.sv ndb_reset_stage.sv fakeram7_256x256.sv ndb_engine_prop.sv
+~pages: read_slang -D FORMAL --top ndb_engine_prop ndb_pkg.sv ndb_regmap_pkg.sv ndb_cascade_pkg.sv ndb_snap_if.sv ndb_commit_if.sv ndb_traj_if.sv ndb_mem_if.sv ndb_page_if.sv ndb_adapt_pkg.sv ndb_engine.sv ndb_adapt.sv ndb_adapt_beams.sv ndb_adapt_seq.sv ndb_adapt_contrib.sv ndb_adapt_hold.sv ndb_adapt_decide.sv ndb_adapt_mac.sv ndb_adapt_tail.sv ndb_adapt_sums.sv ndb_adapt_norm.sv ndb_adapt_step.sv ndb_adapt_update.sv ndb_adapt_update_mul.sv ndb_recip.sv ndb_page_lock.sv ndb_cstore.sv ndb_commit.sv ndb_commit_hold.sv ndb_engine_status.sv ndb_ram_sp.sv ndb_reset_stage.sv fakeram7_256x256.sv ndb_engine_prop.sv
 prep -top ndb_engine_prop
 
 # Tail cut out, its reports come from free values under the harness contract

@@ -31,7 +31,9 @@ module ndb_engine_prop
     input logic       [AddrWidth-1:0]                               mem_addr,
     input logic       [         31:0]                               mem_wdata,
     input logic       [          3:0]                               mem_strb,
-    input logic                                                     pick
+    input logic                                                     pick,
+    input logic                                                     pick_event,
+    input logic       [          1:0]                               pick_beam
 );
 
   localparam int unsigned BeamIndexWidth = (NumBeam > 1) ? $clog2(NumBeam) : 1;
@@ -304,6 +306,127 @@ module ndb_engine_prop
     end
   end
 
+  // Engine-control events taken and not yet applied, as page masks of the
+  // places an event can wait: lone, in one of the two queued snapshots, or
+  // in the sequencer's current snapshot. A snapshot takes the lone events
+  // with it, and a lone event meets no snapshot once the sequencer took it.
+  logic                              accept_any;
+  logic                              take_loose;
+  logic [          2:0]              queue_level;
+  logic                              queue_slot;
+  logic [  NumBeam-1:0][1:0]         snap_mask;
+  logic [  NumBeam-1:0][1:0]         pend_loose;
+  logic [          1:0][NumBeam-1:0][1:0] pend_item;
+  logic [  NumBeam-1:0][1:0]         pend_cur;
+  logic [  NumBeam-1:0][1:0]         pend_any;
+  logic [  NumBeam-1:0][1:0]         page_held;
+
+  assign accept_any  = live && snap_valid && snap.ready;
+  assign take_loose  = live && dut.u_adapt.u_seq.take_loose;
+  assign queue_level = accepted_count - taken_count;
+  assign queue_slot  = queue_level[0] ^ take_item;
+  assign page_held   = dut.page_held;
+
+  for (genvar b = 0; b < NumBeam; b++) begin : g_pend
+    assign snap_mask[b] = snap_event_valid[b] ? snap_event_pages[b] : 2'b00;
+    assign pend_any[b]  = pend_loose[b] | pend_item[0][b] | pend_item[1][b] | pend_cur[b];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      pend_loose <= '0;
+      pend_item  <= '0;
+      pend_cur   <= '0;
+    end else begin
+      logic [NumBeam-1:0][1:0] loose;
+      loose = take_loose ? '0 : pend_loose;
+      if (applied) begin
+        pend_cur <= '0;
+      end
+      if (take_item) begin
+        pend_cur     <= pend_item[0];
+        pend_item[0] <= pend_item[1];
+        pend_item[1] <= '0;
+      end else if (take_loose) begin
+        pend_cur <= pend_loose;
+      end
+      if (accept_data) begin
+        pend_item[queue_slot] <= loose | snap_mask;
+        loose = '0;
+      end else if (accept_any) begin
+        loose = loose | snap_mask;
+      end
+      pend_loose <= loose;
+    end
+  end
+
+  // One event tracked from the clock after the engine takes it to the clock
+  // in which it is applied, or to the soft reset that discards it
+  typedef enum logic [1:0] {
+    AtLoose,
+    AtItem0,
+    AtItem1,
+    AtCurrent
+  } place_e;
+
+  logic       tracked_start;
+  logic       tracked_active;
+  logic       tracked_applied;
+  place_e     tracked_place;
+  logic [1:0] tracked_beam;
+  logic [1:0] tracked_pages;
+  logic       tracked_merged;
+  logic       tracked_waited;
+  logic [1:0] tracked_held;
+  logic       tracked_cur_valid;
+  logic [1:0] tracked_cur_pages;
+  logic       pass_running;
+  place_e     item_place;
+
+  assign tracked_start = accept_any && pick_event && !tracked_active && 32'(pick_beam) < NumBeam
+      && snap_event_valid[BeamIndexWidth'(pick_beam)];
+  assign tracked_applied = tracked_active && applied && tracked_place == AtCurrent;
+  assign tracked_held = page_held[BeamIndexWidth'(tracked_beam)];
+  assign tracked_cur_valid = dut.u_adapt.u_seq.cur_ev_valid[BeamIndexWidth'(tracked_beam)];
+  assign tracked_cur_pages = dut.u_adapt.u_seq.cur_ev_pages[BeamIndexWidth'(tracked_beam)];
+  assign pass_running = iss_valid && !iss_guard;
+  assign item_place = queue_slot ? AtItem1 : AtItem0;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      tracked_active <= 1'b0;
+    end else if (tracked_start) begin
+      tracked_active <= 1'b1;
+      tracked_place  <= snap_has_data ? item_place : AtLoose;
+      tracked_beam   <= pick_beam;
+      tracked_pages  <= snap_event_pages[BeamIndexWidth'(pick_beam)];
+      tracked_merged <= 1'b0;
+      tracked_waited <= 1'b0;
+    end else if (tracked_active) begin
+      unique case (tracked_place)
+        AtLoose: begin
+          if (take_loose) begin
+            tracked_place <= AtCurrent;
+          end else if (accept_data) begin
+            tracked_place <= item_place;
+          end
+        end
+        AtItem0: if (take_item) tracked_place <= AtCurrent;
+        AtItem1: if (take_item) tracked_place <= AtItem0;
+        default: if (applied) tracked_active <= 1'b0;
+      endcase
+
+      // A newer event of the beam merges into a lone one
+      if (tracked_place == AtLoose && accept_any && !take_loose
+          && snap_event_valid[BeamIndexWidth'(tracked_beam)]) begin
+        tracked_merged <= 1'b1;
+      end
+      if (pass_running) begin
+        tracked_waited <= 1'b1;
+      end
+    end
+  end
+
 `ifdef FORMAL
   // Environment
   always_comb begin
@@ -340,6 +463,27 @@ module ndb_engine_prop
     end
   end
 
+`ifdef PAGES
+  // The tracked event's pages are held through the clock of its apply, also
+  // in the first clock of a soft reset, and the apply carries them
+  always_comb begin
+    if (started && rst_n) begin
+      a_tracked_held : assert (!tracked_active || (tracked_held & tracked_pages) == tracked_pages);
+      a_tracked_applied :
+      assert (!tracked_applied || (tracked_cur_valid
+          && (tracked_cur_pages & tracked_pages) == tracked_pages));
+    end
+  end
+
+  // No page held without a pending event of the beam that selects it
+  for (genvar b = 0; b < NumBeam; b++) begin : g_held_pending
+    always_comb begin
+      if (started && rst_n) begin
+        a_held_pending : assert ((page_held[b] & ~pend_any[b]) == '0);
+      end
+    end
+  end
+`else
   always_comb begin
     if (started && rst_n) begin
       // Harness pipeline against the unit
@@ -369,6 +513,7 @@ module ndb_engine_prop
       end
     end
   end
+`endif
 
   always_comb begin
     if (started && live) begin
@@ -376,6 +521,11 @@ module ndb_engine_prop
       c_old_write_before : cover (token_active && commit.valid && !commit_old);
       c_guard_commit : cover (commit.valid && commit.swap && !token_active && started);
       c_event_after_guard : cover (token_start && guard_old != '0);
+      c_tracked_merged : cover (tracked_applied && tracked_merged);
+      c_tracked_waits_pass : cover (tracked_applied && tracked_waited);
+    end
+    if (started && rst_n) begin
+      c_tracked_discarded : cover (tracked_active && soft_rst);
     end
   end
 `else
@@ -417,6 +567,23 @@ module ndb_engine_prop
     a_tail_done_owed_sva :
     assert property (done_valid && 32'(done_beam) == b |-> owed[b] != '0)
     else $error("ndb_engine_prop: tail report for beam %0d without a streamed pass", b);
+  end
+
+  a_tracked_held_sva :
+  assert property (disable iff (!rst_n) tracked_active |-> (tracked_held & tracked_pages) == tracked_pages)
+  else $error("ndb_engine_prop: pages %b of the tracked event of beam %0d not held", tracked_pages,
+              tracked_beam);
+
+  a_tracked_applied_sva :
+  assert property (tracked_applied |-> tracked_cur_valid
+      && (tracked_cur_pages & tracked_pages) == tracked_pages)
+  else $error("ndb_engine_prop: tracked event of beam %0d applied without its pages", tracked_beam);
+
+  for (genvar b = 0; b < NumBeam; b++) begin : g_held
+    a_held_pending_sva :
+    assert property (disable iff (!rst_n) (page_held[b] & ~pend_any[b]) == '0)
+    else $error("ndb_engine_prop: beam %0d holds pages %b without a pending event", b,
+                page_held[b] & ~pend_any[b]);
   end
 
   a_tail_release_sva :

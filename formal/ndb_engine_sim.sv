@@ -30,6 +30,8 @@ module ndb_engine_sim
   logic       [          1:0][Entries-1:0][SampleWidth-1:0] snap_x = '0;
   logic       [  NumBeam-1:0][        1:0]                  pending_pages = '0;
   logic                                                     pick = 1'b0;
+  logic                                                     pick_event = 1'b0;
+  logic       [          1:0]                               pick_beam = '0;
   logic                                                     mem_req = 1'b0;
   logic                                                     mem_write = 1'b0;
   logic       [AddrWidth-1:0]                               mem_addr = '0;
@@ -57,7 +59,9 @@ module ndb_engine_sim
       .mem_addr        (mem_addr),
       .mem_wdata       (mem_wdata),
       .mem_strb        (4'hF),
-      .pick            (pick)
+      .pick            (pick),
+      .pick_event      (pick_event),
+      .pick_beam       (pick_beam)
   );
 
   always #1 clk = !clk;
@@ -70,6 +74,8 @@ module ndb_engine_sim
     rst_sync_n     <= clock_count >= 2 && $urandom_range(4999) != 0;
     soft_rst_early <= $urandom_range(2999) == 0;
     pick        <= $urandom_range(3) == 0;
+    pick_event  <= $urandom_range(3) == 0;
+    pick_beam   <= 2'($urandom_range(NumBeam - 1));
 
     // Descriptors, held until taken
     if (!snap_valid || u_prop.snap.ready || !u_prop.rst_n || u_prop.soft_rst) begin
@@ -142,6 +148,10 @@ module ndb_engine_sim
   int unsigned guard_writes;
   int unsigned waits_on_commit;
   int unsigned trips;
+  int unsigned tracked_applied;
+  int unsigned tracked_merged;
+  int unsigned tracked_waited;
+  int unsigned tracked_discarded;
 
   always @(posedge clk) begin
     if (u_prop.rst_n && !u_prop.soft_rst) begin
@@ -155,12 +165,23 @@ module ndb_engine_sim
         waits_on_commit++;
       end
       if (u_prop.done_valid && u_prop.done_trip) trips++;
+      if (u_prop.tracked_applied) tracked_applied++;
+      if (u_prop.tracked_applied && u_prop.tracked_merged) tracked_merged++;
+      if (u_prop.tracked_applied && u_prop.tracked_waited) tracked_waited++;
+    end
+    if (u_prop.rst_n && u_prop.soft_rst && u_prop.tracked_active) begin
+      tracked_discarded++;
     end
     if (clock_count == Clocks) begin
       $display(
           "ndb_engine_sim: %0d clocks, tracked events applied %0d, later commit writes %0d, guard writes %0d, trips %0d, events waiting on a pass %0d",
           Clocks, applied, new_writes, guard_writes, trips, waits_on_commit);
-      if (applied == 0 || new_writes == 0 || guard_writes == 0 || waits_on_commit == 0) begin
+      $display(
+          "ndb_engine_sim: held events applied %0d, merged with a newer one %0d, behind a pass %0d, discarded by a soft reset %0d",
+          tracked_applied, tracked_merged, tracked_waited, tracked_discarded);
+      if (applied == 0 || new_writes == 0 || guard_writes == 0 || waits_on_commit == 0
+          || tracked_applied == 0 || tracked_merged == 0 || tracked_waited == 0
+          || tracked_discarded == 0) begin
         $fatal(1, "ndb_engine_sim: stimulus did not reach every antecedent");
       end
       $display("ndb_engine_sim: PASS");

@@ -11,7 +11,14 @@ module ndb_adapt_chk
     input logic                    snap_valid,
     input logic                    snap_ready,
     input logic                    snap_has_data,
+    input logic                    snap_dropped,
     input logic                    snap_buffer,
+    input logic [NumBeam-1:0]      snap_event_valid,
+    input logic [NumBeam-1:0][1:0] snap_event_pages,
+    // Sequencer steps that take and apply engine-control events
+    input logic                    take_item,
+    input logic                    take_loose,
+    input logic                    apply_events,
     input logic [        1:0]      release_buffer,
     // Page words of the passes
     input logic                    page_valid,
@@ -112,6 +119,77 @@ module ndb_adapt_chk
       && !page_held[BeamIndexWidth'(ram_write_beam)][ram_write_page])
   else
     $error("ndb_adapt_chk: write to locked page %0d of beam %0d", ram_write_page, ram_write_beam);
+
+  // Pages held for engine-control events. Every accepted descriptor gets a
+  // number, and an apply covers every descriptor numbered below the limit of
+  // the events it applies: the queued snapshot's own number plus one, or for
+  // lone events every descriptor taken before. The engine must hold exactly
+  // the pages of the events taken and not yet applied, through the clock of
+  // the apply and the first clock of a soft reset.
+  localparam int unsigned SeqWidth = 16;
+
+  typedef logic [SeqWidth-1:0] seq_t;
+
+  function automatic logic seq_below(input seq_t number, input seq_t limit);
+    return seq_t'(limit - number - 1'b1) < seq_t'(1 << (SeqWidth - 1));
+  endfunction
+
+  logic accept;
+  logic accept_item;
+  seq_t desc_count;
+  seq_t [3:0] item_limit;
+  logic [1:0] item_in;
+  logic [1:0] item_out;
+  seq_t cur_limit;
+  logic [NumBeam-1:0][1:0] pend_valid;
+  seq_t [NumBeam-1:0][1:0] pend_seq;
+
+  assign accept = snap_valid && snap_ready;
+  assign accept_item = accept && (snap_has_data || (cascade && snap_dropped));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      desc_count <= '0;
+      item_in    <= '0;
+      item_out   <= '0;
+      pend_valid <= '0;
+    end else begin
+      desc_count <= desc_count + seq_t'(accept);
+      if (accept_item) begin
+        item_limit[item_in] <= desc_count + 1'b1;
+        item_in <= item_in + 1'b1;
+      end
+      if (take_item) begin
+        cur_limit <= item_limit[item_out];
+        item_out  <= item_out + 1'b1;
+      end else if (take_loose) begin
+        cur_limit <= desc_count;
+      end
+      for (int beam = 0; beam < NumBeam; beam++) begin
+        for (int page = 0; page < 2; page++) begin
+          if (apply_events && seq_below(pend_seq[beam][page], cur_limit)) begin
+            pend_valid[beam][page] <= 1'b0;
+          end
+          if (accept && snap_event_valid[beam] && snap_event_pages[beam][page]) begin
+            pend_valid[beam][page] <= 1'b1;
+            pend_seq[beam][page]   <= desc_count;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar beam = 0; beam < NumBeam; beam++) begin : g_held
+    a_page_held_pending :
+    assert property (disable iff (!rst_n) (pend_valid[beam] & ~page_held[beam]) == '0)
+    else $error("ndb_adapt_chk: pages %b of a pending event of beam %0d not held",
+                pend_valid[beam] & ~page_held[beam], beam);
+
+    a_page_held_only_pending :
+    assert property (disable iff (!rst_n) (page_held[beam] & ~pend_valid[beam]) == '0)
+    else $error("ndb_adapt_chk: beam %0d holds pages %b without a pending event", beam,
+                page_held[beam] & ~pend_valid[beam]);
+  end
 
   // PAGE_CMD answered within its bound
   logic page_cmd;
@@ -218,5 +296,8 @@ module ndb_adapt_chk
 
   c_page_write :
   cover property (ram_write);
+
+  c_page_held_both :
+  cover property (page_held[0] == 2'b11);
 
 endmodule
