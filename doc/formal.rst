@@ -5,7 +5,7 @@ Five units carry rules that a simulation only samples, so we prove them with
 SymbiYosys on small builds: swap atomicity in the weight banks, the fate of
 every command in the beam schedule, the descriptor channel of the snapshot
 former, the order of engine-control events against commit writes in the
-adaptation engine, and the merge of cascade contribution records. Each proof has a harness in ``formal/ndb_<unit>_prop.sv``
+adaptation engine and the pages it holds for those events, and the merge of cascade contribution records. Each proof has a harness in ``formal/ndb_<unit>_prop.sv``
 that instantiates the unit with its interfaces, drives every input the unit
 reads from a free top-level port and constrains those ports only where the
 specification gives the environment a rule. ``make formal`` runs every
@@ -80,7 +80,8 @@ sharply with a free 64-bit start (see Gaps below).
 To follow one command or one event we use a tracked token. The harness picks
 one accepted push (schedule), one engine event of beam 0 (snapshot) or one
 applied engine-control event (engine) through a free ``pick`` input and
-follows it to its end. For the snapshot token the pick is made only when beam
+follows it to its end. The engine's ``pages`` task picks one event as the
+engine takes it in the same way (see Engine page holds). For the snapshot token the pick is made only when beam
 0 has no event in flight, and no soft reset arrives while it is tracked.
 Later beam 0 events may arrive. The checks of a single delivery (at most
 once, with its own operand) apply only to runs without a later event, and the
@@ -138,6 +139,56 @@ of a trip in an old pass. The age travels with the words along a copy of the
 issue-to-write delay (2 clocks to the page bus, 6 through the commit
 pipeline), and two harness assertions tie that copy to the unit's own valid
 bits.
+
+Engine page holds
+-----------------
+
+A ``PAGE_CMD`` write is refused while an engine-control event that selects its
+page is pending, and the engine's share of that lock is ``page_held`` of the
+sequencer. It must hold the page of every event the engine has taken from
+the former, from the clock after the take through the clock in which the
+event is applied, and nothing else. In the clock of the take the event is
+still the former's, and ``pending_pages`` (held one clock more in
+``ndb_page_lock``) covers it. A soft reset flushes the sequencer's queue at
+the end of its first clock, so the hold lasts through that clock and not
+after it.
+
+The ``pages`` task checks this in two ways. First, the harness picks one
+event as the engine takes it, through the free inputs ``pick_event`` and
+``pick_beam``, and follows it by the sequencer's own steps: lone, in one of
+the two queued snapshots or in the current one. A lone event goes into the
+next snapshot the engine takes, or becomes the current one when the
+sequencer takes it alone, and a queued snapshot moves up when the head is
+taken. The tracked event ends when the current snapshot's events are applied
+or when the engine leaves reset or soft reset. In every clock in between,
+including the clock of the apply and the first clock of a soft reset,
+``page_held`` of its beam must contain its whole page mask
+(``a_tracked_held``), and the apply must carry that mask for the beam
+(``a_tracked_applied``). The mask of a descriptor that the former merged has
+both pages, and a lone event that later events of its beam meet in the
+engine keeps its own page, so merges on either side are covered.
+
+Second, the harness keeps the page masks of every event taken and not yet
+applied, sorted by the same places, and asserts that ``page_held`` holds no
+page outside them (``a_held_pending``). So a hold may not outlast the apply
+by a single clock, nor appear for a beam with no event pending.
+
+The task runs ``abc pdr`` and proves all four assertions for every depth,
+with the tail cut out under the contract above. We tried ``abc bmc3`` first.
+It needed 36 seconds to reach 22 clocks with each clock slower than the one
+before, and we stopped it there. An earlier harness that numbered the
+descriptors, as the checker below does, took 25 minutes to reach 24 clocks
+in the ``bmc`` task.
+
+The bound checker ``ndb_adapt_chk`` has the same rule for every simulation of
+the engine testbench and the top testbench (``a_page_held_pending``,
+``a_page_held_only_pending``). It numbers every accepted descriptor and
+notes, when the sequencer takes a snapshot or the lone events, the number
+below which its apply will cover every descriptor. The pages it expects held
+are those of events whose descriptor number is not yet covered, in both
+directions, so it is a second formulation of the harness's model rather
+than a copy of it. A dropped snapshot of a cascade role is queued like one
+with data there.
 
 Proof tasks
 -----------
@@ -212,14 +263,20 @@ reset, counting the reset clock.
      - bmc
      - abc bmc3
      - 32
-     - 23 s
-     - 18 s
+     - 16 s
+     - 24 s
+   * - ``ndb_engine`` ``pages``
+     - prove
+     - abc pdr
+     - unbounded (PDR)
+     - 20 s
+     - 37 s
    * - ``ndb_engine`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 22
-     - 73 s
-     - 79 s
+     - 165 s
+     - 187 s
    * - ``ndb_cascade_merge`` ``prove``
      - prove
      - smtbmc yices
@@ -242,7 +299,10 @@ and that task went from 2 s to 50 s of process time. The three
 ``ndb_snapshot`` rows and the two ``ndb_engine`` rows come from ``make -C
 formal ndb_snapshot`` and ``make -C formal ndb_engine`` after the harnesses
 took the page masks (load average 13 to 15, beside two layouts), and are not
-part of the total either.
+part of the total either. The three ``ndb_engine`` rows are from a later
+``make -C formal ndb_engine`` after the ``pages`` task and its covers were
+added (2 minutes 46 seconds of wall time for the target, load average 3 to
+5). The cover task grew from 73 s with the three new covers.
 
 Properties
 ----------
@@ -362,6 +422,16 @@ Properties
        (``a_page_tracked``, ``a_write_tracked``, ``a_one_pass_per_beam``)
      - engine ``bmc``
      - pass, bounded
+   * - The tracked engine-control event's pages are held from the clock after
+       the engine takes it through the clock of its apply, also in the first
+       clock of a soft reset, and the apply carries them
+       (``a_tracked_held``, ``a_tracked_applied``)
+     - engine ``pages``
+     - pass
+   * - No page is held that no event taken and not yet applied selects
+       (``a_held_pending``)
+     - engine ``pages``
+     - pass
 
 The progress bound is thus exact to the clock for every step a command takes
 once it is due, and the firing itself lands in the beat that holds its index.
@@ -379,8 +449,10 @@ snapshot, carried by a dropped snapshot, delivered after a later beam 0 event,
 merged with one, delivered with both pages in its mask, and taken while a
 later one holds the other page, both pages of beam 0 pending, both snapshot
 buffers owned, a drop lost to a full queue, an applied event with a snapshot,
-a commit write of a new pass after the tracked event, a guard commit, and an
-event applied after a guard pass of an old trip.
+a commit write of a new pass after the tracked event, a guard commit, an
+event applied after a guard pass of an old trip, and a held event that a
+newer event of its beam met while lone, one applied after it waited behind a
+running pass, and one discarded by a soft reset.
 
 Simulation of the SVA copies
 ----------------------------
@@ -419,8 +491,11 @@ after the harnesses took the page masks.
        clocks
    * - ``ndb_engine_sim``
      - 1,000,000
-     - tracked events applied 438, later commit writes 9,493, guard writes
-       1,293, trips 1,296, events waiting on a pass 39,420
+     - tracked events applied 455, later commit writes 9,382, guard writes
+       1,245, trips 1,247, events waiting on a pass 40,224, held events
+       applied 1,529, of which 77 met a newer event of their beam while lone
+       and 840 waited behind a pass, held events discarded by a soft reset
+       47. From ``make -C formal sim`` after the ``pages`` task was added.
    * - ``ndb_cascade_merge_sim``
      - 1,000,000
      - merged pairs 5,806, tracked own and upstream records out 390 and
@@ -485,6 +560,42 @@ part of ``make formal``, and the product RTL was not changed.
        the slot's mask
      - snapshot ``prove``
      - caught, ``a_event_pending`` fails at step 5
+   * - A snapshot queued in the engine keeps only its own events' pages
+       when it takes lone events of the same beam (``loose_now_pages`` left
+       out of the merged ``ev_pages`` in ``ndb_adapt_seq.sv``)
+     - engine ``pages``
+     - caught, ``a_tracked_held`` fails at step 4
+   * - The lone events' pages are no longer held in the clock in which the
+       sequencer takes them (``page_held`` drops ``loose_pages`` when
+       ``take_loose`` is high)
+     - engine ``pages``
+     - caught, ``a_tracked_held`` fails at step 2, and
+       ``ndb_adapt_chk.a_page_held_pending`` stops ``pending_lock_merged``
+       of the engine testbench
+   * - The current snapshot's events are no longer held in the clock of
+       their apply (``page_held`` drops ``cur_ev_pages`` when
+       ``apply_events`` is high)
+     - engine ``pages``
+     - caught, ``a_tracked_held`` fails at step 3, and
+       ``ndb_adapt_chk.a_page_held_pending`` stops ``pending_lock_merged``
+       and ``held_page_release``
+   * - ``page_held`` also reads the queue entry just past the queued ones
+       (``<=`` for ``<`` against ``item_count``)
+     - engine ``pages``
+     - caught, ``a_held_pending`` fails at step 1, and
+       ``ndb_adapt_chk.a_page_held_only_pending`` stops
+       ``pending_lock_merged`` and ``held_page_release`` in their first
+       clocks after reset
+
+The four engine ``pages`` rows were run on copies of the tree under
+``build/`` with ``sby -f ndb_engine.sby pages``. For the checker, the engine
+testbench was built from each copy and ran ``pending_lock_merged`` and
+``held_page_release``. With the first of the four, every test of the engine
+testbench gave the same result as on the product tree (all pass but the
+known failure ``uc1_multiuser``), so no test there reaches a lone event that
+a queued snapshot takes with an event of the same beam. Run through ``make -C
+formal sim`` on its copy, it stops the engine simulation on
+``a_tracked_held_sva`` within 16,000 clocks.
 
 The head-arming bug needs a second command on a target whose first command is
 still armed. The push rule keeps a command at least one lookahead after the
@@ -551,6 +662,9 @@ proofs do not replace them, and the checkers do not replace the proofs.
    * - ``a_event_after_commits``, ``a_snapshots_in_order``,
        ``a_passes_after_events``
      - none
+   * - ``a_tracked_held``, ``a_held_pending``
+     - ``ndb_adapt_chk.a_page_held_pending`` and
+       ``a_page_held_only_pending``, for every event at once
 
 Gaps
 ----
@@ -584,10 +698,13 @@ Gaps
   could go out alone in the clock in which the tracked one is queued with a
   dropped snapshot. Because the first beam 0 descriptor ends the tracking,
   ``a_event_pending`` checks nothing after it.
-* The engine proof draws ``event_pages`` freely, with the op's page set, but
-  no property checks the sequencer's ``page_held``. The engine testbench test
-  ``pending_lock_merged`` checks it through ``PAGE_CMD`` for one merge of two
-  lone events.
+* The ``pages`` task checks ``page_held`` of the sequencer only. That
+  ``ndb_page_lock`` ORs it with the in-use pages and ``pending_pages``, and
+  that the page store refuses a write by the lock of clock ``W − 3``, is left
+  to the engine testbench (``pending_lock_edge``, ``pending_lock_merged``,
+  ``held_page_release``). Like the ``bmc`` task it is proved for the
+  standalone role with one element and two beams, so a dropped snapshot
+  queued in a cascade role is checked only by ``ndb_adapt_chk``.
 * A soft reset drops an engine event in flight in the former. The proof
   excludes it while an event is tracked, and the specification does not say
   whether such an event must survive.

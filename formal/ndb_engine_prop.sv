@@ -1,4 +1,5 @@
-// Adaptation engine proof harness: engine-control events wait for every earlier commit write
+// Adaptation engine proof harness: engine-control events wait for every earlier commit write, and
+// the engine holds exactly the pages of the events it has taken and not yet applied
 
 // Harness state is read by one branch only, and the proof needs its first-clock flag
 /* verilator lint_off UNUSEDSIGNAL */
@@ -310,16 +311,16 @@ module ndb_engine_prop
   // places an event can wait: lone, in one of the two queued snapshots, or
   // in the sequencer's current snapshot. A snapshot takes the lone events
   // with it, and a lone event meets no snapshot once the sequencer took it.
-  logic                              accept_any;
-  logic                              take_loose;
-  logic [          2:0]              queue_level;
-  logic                              queue_slot;
-  logic [  NumBeam-1:0][1:0]         snap_mask;
-  logic [  NumBeam-1:0][1:0]         pend_loose;
-  logic [          1:0][NumBeam-1:0][1:0] pend_item;
-  logic [  NumBeam-1:0][1:0]         pend_cur;
-  logic [  NumBeam-1:0][1:0]         pend_any;
-  logic [  NumBeam-1:0][1:0]         page_held;
+  logic                                   accept_any;
+  logic                                   take_loose;
+  logic [      2:0]                       queue_level;
+  logic                                   queue_slot;
+  logic [NumBeam-1:0][        1:0]        snap_mask;
+  logic [NumBeam-1:0][        1:0]        pend_loose;
+  logic [      1:0][NumBeam-1:0][1:0]     pend_item;
+  logic [NumBeam-1:0][        1:0]        pend_cur;
+  logic [NumBeam-1:0][        1:0]        pend_any;
+  logic [NumBeam-1:0][        1:0]        page_held;
 
   assign accept_any  = live && snap_valid && snap.ready;
   assign take_loose  = live && dut.u_adapt.u_seq.take_loose;
@@ -570,7 +571,8 @@ module ndb_engine_prop
   end
 
   a_tracked_held_sva :
-  assert property (disable iff (!rst_n) tracked_active |-> (tracked_held & tracked_pages) == tracked_pages)
+  assert property (disable iff (!rst_n)
+      tracked_active |-> (tracked_held & tracked_pages) == tracked_pages)
   else $error("ndb_engine_prop: pages %b of the tracked event of beam %0d not held", tracked_pages,
               tracked_beam);
 
