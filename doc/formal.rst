@@ -159,8 +159,9 @@ event as the engine takes it, through the free inputs ``pick_event`` and
 the two queued snapshots or in the current one. A lone event goes into the
 next snapshot the engine takes, or becomes the current one when the
 sequencer takes it alone, and a queued snapshot moves up when the head is
-taken. The tracked event ends when the current snapshot's events are applied
-or when the engine leaves reset or soft reset. In every clock in between,
+taken. The tracked event ends when the current snapshot's events are applied,
+or at the end of the first clock of a reset or soft reset. In every clock in
+between,
 including the clock of the apply and the first clock of a soft reset,
 ``page_held`` of its beam must contain its whole page mask
 (``a_tracked_held``), and the apply must carry that mask for the beam
@@ -173,7 +174,7 @@ applied, sorted by the same places, and asserts that ``page_held`` holds no
 page outside them (``a_held_pending``). So a hold may not outlast the apply
 by a single clock, nor appear for a beam with no event pending.
 
-The task runs ``abc pdr`` and proves all four assertions for every depth,
+The task runs ``abc pdr`` and proves its assertions for every depth,
 with the tail cut out under the contract above. We tried ``abc bmc3`` first.
 It needed 36 seconds to reach 22 clocks with each clock slower than the one
 before, and we stopped it there. An earlier harness that numbered the
