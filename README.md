@@ -414,9 +414,24 @@ weakness found, with its reason.
   the NLMS tail under a contract that only the formal simulation checks
   against the real tail. How long a late command can wait behind others with
   the same index is not proved. The snapshot proof takes both roles with a
-  drop queue of 3, and its bounded proof took 342 s under load (`make -C formal ndb_snapshot`). No property checks
-  the engine's own page holds, which `pending_lock_merged` checks for one
-  merge of two lone events.
+  drop queue of 3, and its bounded proof took 342 s under load (`make -C formal ndb_snapshot`). The engine's page
+  holds are proved unbounded (`pages` task) for the standalone role with one
+  element and two beams only, and the OR with the in-use pages and the
+  former's report in `ndb_page_lock` is left to the engine tests. No engine
+  testbench test takes a lone engine-control event into a queued snapshot
+  with another event of its beam. The `pages` task and the formal harness
+  simulation cover that case.
+- Page lock tests: `page_lock_random` (top level, three seeds) leaves about a
+  fifth of its `PAGE_CMD` writes undecided, because a `PAGE_CMD` waits for
+  the same gaps between passes in which the engine applies events, so the
+  `AD_STATUS` reads around a write cannot always place an application
+  against clock `W − 3`. It runs with the adaptation model and auto-swap off,
+  and with one APB master no write can check its lock in clock `S` or
+  `S + 1` of a soft reset, which only the engine test
+  `pending_lock_soft_reset` checks. `cas_page_lock_random` (first chip,
+  small and full build) places no event that leaves `AD_STATUS` unchanged,
+  runs no soft reset and no middle chip, and checks writes near `c + 8` by
+  PSLVERR only.
 - `guard_trip_soft_reset` tells an aborted trip from a completed one by
   `AD_UPDATE_CNT`, not by the clock of the count, and polls `FROZEN` for up to
   40 clocks.
