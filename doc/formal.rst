@@ -169,8 +169,11 @@ engine keeps its own page, so merges on either side are covered.
 
 Second, the harness keeps the page masks of every event taken and not yet
 applied, sorted by the same places, and asserts that ``page_held`` holds no
-page outside them (``a_held_pending``). So a hold may not outlast the apply
-by a single clock, nor appear for a beam with no event pending.
+page outside them (``a_held_pending``). The only exception is the clock
+after the first clock of a soft reset, in which the pages of the events that
+the soft reset cleared are still held (Pages in doc/interface.rst). So a
+hold may not outlast the apply by a single clock, nor appear for a beam with
+no event pending.
 
 The task runs ``abc pdr`` and proves its assertions for every depth,
 with the tail cut out under the contract above. We tried ``abc bmc3`` first.
@@ -262,20 +265,20 @@ reset, counting the reset clock.
      - bmc
      - abc bmc3
      - 32
-     - 16 s
-     - 24 s
+     - 21 s
+     - 35 s
    * - ``ndb_engine`` ``pages``
      - prove
      - abc pdr
      - unbounded (PDR)
-     - 20 s
-     - 37 s
+     - 12 s
+     - 25 s
    * - ``ndb_engine`` ``cover``
      - cover
      - smtbmc bitwuzla
      - 22
-     - 165 s
-     - 187 s
+     - 123 s
+     - 147 s
    * - ``ndb_cascade_merge`` ``prove``
      - prove
      - smtbmc yices
@@ -300,10 +303,10 @@ and that task took 50 s of process time. The ``ndb_snapshot``
 that task of ``make -C formal ndb_snapshot`` run alone (``sby -f
 ndb_snapshot.sby order`` in ``formal``) at ``a2ad004``, at a load average
 of 10 to 18 beside other builds. None of these rows is part of the total.
-The three ``ndb_engine`` rows come from ``make -C formal ndb_engine`` with
-the ``pages`` task and its covers (2 minutes 46 seconds of wall time for the
-target, load average 3 to 5), in which the cover task took 165 s against 73 s
-before the three new covers.
+The three ``ndb_engine`` rows come from ``make -C formal ndb_engine`` at
+``f10ce79`` with the soft-reset exception of ``a_held_pending``, beside a
+full-size synthesis and a layout. The cover task took 73 s before its three
+new covers.
 
 Properties
 ----------
@@ -429,8 +432,8 @@ Properties
        (``a_tracked_held``, ``a_tracked_applied``)
      - engine ``pages``
      - pass
-   * - No page is held that no event taken and not yet applied selects
-       (``a_held_pending``)
+   * - No page is held that no event taken and not yet applied selects,
+       but for one clock after a soft reset clears them (``a_held_pending``)
      - engine ``pages``
      - pass
 

@@ -320,6 +320,8 @@ module ndb_engine_prop
   logic [      1:0][NumBeam-1:0][1:0]     pend_item;
   logic [NumBeam-1:0][        1:0]        pend_cur;
   logic [NumBeam-1:0][        1:0]        pend_any;
+  logic [NumBeam-1:0][        1:0]        pend_cleared;
+  logic [NumBeam-1:0][        1:0]        pend_held;
   logic [NumBeam-1:0][        1:0]        page_held;
 
   assign accept_any  = live && snap_valid && snap.ready;
@@ -331,6 +333,16 @@ module ndb_engine_prop
   for (genvar b = 0; b < NumBeam; b++) begin : g_pend
     assign snap_mask[b] = snap_event_valid[b] ? snap_event_pages[b] : 2'b00;
     assign pend_any[b]  = pend_loose[b] | pend_item[0][b] | pend_item[1][b] | pend_cur[b];
+    assign pend_held[b] = pend_any[b] | pend_cleared[b];
+  end
+
+  // Pages of the events that a soft reset clears stay held one clock longer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_cleared <= '0;
+    end else begin
+      pend_cleared <= soft_rst ? pend_any : '0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -476,11 +488,12 @@ module ndb_engine_prop
     end
   end
 
-  // No page held without a pending event of the beam that selects it
+  // No page held without a pending event of the beam that selects it, or one
+  // that a soft reset cleared in the clock before
   for (genvar b = 0; b < NumBeam; b++) begin : g_held_pending
     always_comb begin
       if (started && rst_n) begin
-        a_held_pending : assert ((page_held[b] & ~pend_any[b]) == '0);
+        a_held_pending : assert ((page_held[b] & ~pend_held[b]) == '0);
       end
     end
   end
@@ -583,9 +596,9 @@ module ndb_engine_prop
 
   for (genvar b = 0; b < NumBeam; b++) begin : g_held
     a_held_pending_sva :
-    assert property (disable iff (!rst_n) (page_held[b] & ~pend_any[b]) == '0)
+    assert property (disable iff (!rst_n) (page_held[b] & ~pend_held[b]) == '0)
     else $error("ndb_engine_prop: beam %0d holds pages %b without a pending event", b,
-                page_held[b] & ~pend_any[b]);
+                page_held[b] & ~pend_held[b]);
   end
 
   a_tail_release_sva :

@@ -125,7 +125,7 @@ module ndb_adapt_chk
   // the events it applies: the queued snapshot's own number plus one, or for
   // lone events every descriptor taken before. The engine must hold exactly
   // the pages of the events taken and not yet applied, through the clock of
-  // the apply and the first clock of a soft reset.
+  // the apply and the clock after the first clock of a soft reset.
   localparam int unsigned SeqWidth = 16;
 
   typedef logic [SeqWidth-1:0] seq_t;
@@ -142,6 +142,7 @@ module ndb_adapt_chk
   logic [1:0] item_out;
   seq_t cur_limit;
   logic [NumBeam-1:0][1:0] pend_valid;
+  logic [NumBeam-1:0][1:0] pend_cleared;
   seq_t [NumBeam-1:0][1:0] pend_seq;
 
   assign accept = snap_valid && snap_ready;
@@ -179,6 +180,15 @@ module ndb_adapt_chk
     end
   end
 
+  // Pages of the events that a soft reset clears stay held one clock longer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_cleared <= '0;
+    end else begin
+      pend_cleared <= soft_rst ? pend_valid : '0;
+    end
+  end
+
   for (genvar beam = 0; beam < NumBeam; beam++) begin : g_held
     a_page_held_pending :
     assert property (disable iff (!rst_n) (pend_valid[beam] & ~page_held[beam]) == '0)
@@ -186,9 +196,10 @@ module ndb_adapt_chk
                 pend_valid[beam] & ~page_held[beam], beam);
 
     a_page_held_only_pending :
-    assert property (disable iff (!rst_n) (page_held[beam] & ~pend_valid[beam]) == '0)
+    assert property (disable iff (!rst_n)
+        (page_held[beam] & ~(pend_valid[beam] | pend_cleared[beam])) == '0)
     else $error("ndb_adapt_chk: beam %0d holds pages %b without a pending event", beam,
-                page_held[beam] & ~pend_valid[beam]);
+                page_held[beam] & ~(pend_valid[beam] | pend_cleared[beam]));
   end
 
   // PAGE_CMD answered within its bound
