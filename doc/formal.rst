@@ -304,7 +304,7 @@ that task of ``make -C formal ndb_snapshot`` run alone (``sby -f
 ndb_snapshot.sby order`` in ``formal``) at ``a2ad004``, at a load average
 of 10 to 18 beside other builds. None of these rows is part of the total.
 The three ``ndb_engine`` rows come from ``make -C formal ndb_engine`` at
-``f10ce79`` with the soft-reset exception of ``a_held_pending``, beside a
+``10ab6f4``, beside a
 full-size synthesis and a layout. The cover task took 73 s before its three
 new covers.
 
