@@ -42,7 +42,7 @@ Release checks
        started from X in Icarus leaves reset with every control output known
      - passing
      - both checks passed on a netlist of one element and one beam of
-       ``a2ad004``, whose RTL is that of this revision (``make gates``,
+       ``df03faf``, whose RTL is that of this revision (``make gates``,
        doc/verification.rst)
    * - Every feature of the requirements built, no known data corruption or
        hang
@@ -510,12 +510,12 @@ limit of the specification, if there is one.
    * - Synthesized netlist against the model, one top-level test
      - passes
      - ``uc2_bitexact_small`` passes on the ``NumElem=1 NumBeam=1`` netlist,
-       2,059 beats bit-exact (revision ``a2ad004``)
+       2,059 beats bit-exact (revision ``df03faf``)
      - ``make gates``
    * - Netlist started from X in Icarus, control outputs after reset
      - every control output known
      - 13 of 13 known in every clock, on the PDK's cell models (revision
-       ``a2ad004``)
+       ``df03faf``)
      - ``make gates``
 
 Not tested or not measured

@@ -4480,9 +4480,10 @@ time-out of a run, is a ``FAIL``.
 Results
 ~~~~~~~
 
-Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Seven revisions
-were run, the last ``a2ad004``, whose RTL is that of this revision, with the
-snapshot former's drop queue and page masks and the engine's page holds.
+Both checks pass on the ``NumElem=1 NumBeam=1`` netlist. Eight revisions
+were run, the last ``df03faf``, whose RTL is that of this revision, with the
+sequencer's page hold through a soft reset. ``a2ad004`` had the snapshot
+former's drop queue and page masks and the engine's page holds.
 ``5510632`` had the engine's update stage, page locks and status decode in
 submodules, and ``1e5dbe2`` the capture unit's column access, the cascade
 receive that sorts at arrival and the engine's sequencer and tail in
@@ -4500,6 +4501,27 @@ is that of ``a33e91b`` with the registered reset stages of every unit.
      - Result
      - Wall time
      - Peak memory
+   * - ``df03faf``, netlist
+     - 405,240 cells in the design hierarchy, in 100 modules. ``check
+       -assert`` found no problem.
+     - 507 s
+     - 1.3 GB
+   * - ``df03faf``, ``gates-reset``
+     - ``PASS``, 13 control outputs known in every clock, 4 clocks in reset
+       and 64 after. Icarus build 44 s at 4.3 GB, then the run.
+     - 34 s
+     - 1.7 GB
+   * - ``df03faf``, ``gates-tb``
+     - ``PASS``, 2,059 beats checked with ``+UC2_CLOCKS=600`` in 3,102
+       clocks. 42 cell types written as functions, and the 40 combinational
+       ones each proved equal to their Liberty view. The Verilator build, C++
+       included, took 461 s at 3.3 GB.
+     - 2 s
+     - 42 MB
+   * - ``df03faf``, whole ``make gates``
+     - Both ``PASS``
+     - 1,059 s
+     - 4.3 GB
    * - ``a2ad004``, netlist
      - 405,262 cells in the design hierarchy, in 100 modules. ``check
        -assert`` found no problem.

@@ -204,8 +204,8 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Layout under this revision's constraints of every unit whose RTL changed since its last closed run or that had none: covariance (2 elements, 38,057 cells, 25% utilization), snapshot (4 elements, 1 beam, 21,823 cells with the 24-entry drop queue, 20%), engine_seq (5,337 cells, 10%), engine_mac (2 lanes, 17,236 cells), engine_sums (20,915 cells), engine_norm (8,999 cells), engine_step (29,274 cells), engine_update (14,167 cells), engine_update_mul (22,461 cells), engine_commit (1 lane, 14,679 cells), engine_lock (4 beams, 1,504 cells, 20%), cascade_merge (8 records, 25,813 cells, 30%), combiner (1 tap, 21,182 cells), schedule (4 elements, 24,165 cells), regs (4 elements, 19,631 cells), ingest (2 elements, 13,350 cells) and capture (16 rows, 1 column and RAM macro, 16,785 cells), at 1 element and 1 beam where the size allows | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all 17; worst WC setup +139 ps (engine_sums) and +158 ps (engine_step), worst WC hold +11 ps and BC hold +9 ps (capture); 3 to 45 minutes each, at most 12.8 GB (covariance). Each unit's revision is in the results file, and the RTL of every unit is that of this revision | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_contrib (1 beam, 5,535 cells), engine_hold (1 beam, 2,496 cells) and engine_commit_hold (1 element, 1 beam, 1,101 cells) under this revision's constraints | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all three; WC setup/hold +818/+37, +814/+26 and +600/+31 ps; BC +909/+31, +905/+28 and +791/+38 ps; 26, 13 and 5 minutes, at most 2.7 GB | `make pnr` (syn/pnr_results.rst) |
 | Layout of engine_decide (1 beam, 3,824 cells, 20% utilization for its port bits), weight_bank (4 elements, 1 beam, 10,674 cells, 20%) and engine_cstore (the constraint store at 1 element and 1 beam, 2,655 cells, one RAM macro, 30%) under this revision's constraints, revision `a2ad004` | routed, no DRC, no negative slack at WC and BC | 0 DRC and 0 unrouted in all three; WC setup/hold +192/+43, +385/+38 and +1,217/+31 ps; BC +624/+27, +661/+38 and +1,461/+9 ps; 17, 47 and 25 minutes, at most 4.6 GB | `make pnr` (syn/pnr_results.rst) |
-| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (405,262 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `a2ad004`, whose RTL is that of this revision) | `make gates` (doc/verification.rst) |
-| Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `a2ad004`) | `make gates` (doc/verification.rst) |
+| Gate-level reset from X, netlist of `NumElem=1 NumBeam=1` (405,240 cells) in Icarus on the PDK's cell models | every control output known | 13 of 13 control outputs known in every clock, 4 clocks in reset and 64 after (revision `df03faf`, whose RTL is that of this revision) | `make gates` (doc/verification.rst) |
+| Gate-level `uc2_bitexact_small`, the same netlist against the model | passes | 2,059 beats bit-exact, none lost or duplicated (revision `df03faf`) | `make gates` (doc/verification.rst) |
 
 The step-size sweep (`mu_sweep`, mean SINR in dB over updates 2,048 to 3,072,
 interferer angular rate in degrees per update against the tracking step
