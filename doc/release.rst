@@ -35,8 +35,9 @@ Release checks
        (syn/pnr_results.rst)
    * - ``make synth``: the full-size design synthesized and timed
      - passing
-     - every unit and the whole block in one timing run at ``a2ad004``, whose
-       RTL is that of this revision, with no negative setup slack at the slow
+     - every unit and the whole block in one timing run at ``df03faf``
+       (units other than the engine kept from ``a2ad004``, whose RTL they
+       share), which is the RTL of this revision, with no negative setup slack at the slow
        corner (syn/results.rst)
    * - Gate-level: the synthesized netlist passes one top-level test, and
        started from X in Icarus leaves reset with every control output known
@@ -497,7 +498,7 @@ limit of the specification, if there is one.
    * - Synthesis and timing of the full-size design, whole block in one
        timing run, before placement
      - synthesized and timed, failing paths fixed in the RTL
-     - 5.75 million cells at revision ``a2ad004``, +208 ps worst setup at
+     - 5.76 million cells at revision ``df03faf``, +208 ps worst setup at
        the slow corner, total negative slack 0, no failing path, resets timed
        as ordinary paths, every unit positive on its own (+206 ps to
        +1,179 ps)

@@ -181,6 +181,7 @@ unit_done() {
 
 failed=()
 skipped=()
+kept=()
 background_pids=()
 background_names=()
 order=("${BACKGROUND_UNITS[@]}")
@@ -195,6 +196,7 @@ for unit in "${order[@]}"; do
   fi
   if [[ $TOP_ONLY == 1 || $RESUME == 1 ]] && unit_done "$unit"; then
     echo "synth: $unit kept from an earlier run"
+    kept+=("$unit")
     continue
   fi
   if [[ $TOP_ONLY == 1 ]] || ! selected "$unit"; then
@@ -246,6 +248,7 @@ for name in fir_whole fir_composed; do
   [[ $name == fir_composed ]] && blackboxes="${BLOCKS[*]}"
   if [[ $TOP_ONLY == 1 || $RESUME == 1 ]] && [[ -s $BUILD/$name/sta/summary.txt ]]; then
     echo "synth: $name kept from an earlier run"
+    kept+=("$name")
     continue
   fi
   if [[ $TOP_ONLY == 1 ]] || ! selected "$name"; then
@@ -256,6 +259,6 @@ for name in fir_whole fir_composed; do
 done
 
 # Report
-SYNTH_BACKGROUND_UNITS="${BACKGROUND_UNITS[*]}" python3 syn/synth_report.py "$BUILD" "$REPORT" "${UNITS[*]}" "${skipped[*]}" "${failed[*]}" \
+SYNTH_BACKGROUND_UNITS="${BACKGROUND_UNITS[*]}" SYNTH_KEPT_UNITS="${kept[*]}" python3 syn/synth_report.py "$BUILD" "$REPORT" "${UNITS[*]}" "${skipped[*]}" "${failed[*]}" \
   "${SYNTH_REVISION:-$(git describe --always --dirty 2>/dev/null || echo unknown)}" \
   "$TOP_PARAMS"

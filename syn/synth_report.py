@@ -217,10 +217,18 @@ def main():
     out += prose(
         f"The units add up to {sum(results[unit]['cells'] for unit in measured):,} cells "
         f"and {sum(results[unit]['area'] for unit in measured):,.0f} µm². The top level's own "
-        "glue is given below. The tool steps took "
+        "glue is given below. The tool steps"
+        f"{' of this run and the kept units' if os.environ.get('SYNTH_KEPT_UNITS') else ''} took "
         f"{sum(seconds for seconds, _ in costs.values()) / 60:.0f} minutes in all, and no step "
         f"needed more than {max(kb for _, kb in costs.values()) * 1024 / 1e9:.1f} GB. "
         f"{background} ran beside the other units, which ran one at a time.")
+    kept = os.environ.get("SYNTH_KEPT_UNITS", "").split()
+    if kept:
+        out += prose(
+            f"The figures of {', '.join(kept)} come from an earlier run in the same build "
+            "folder (SYNTH_RESUME=1), whose revision the RTL of these units must share. "
+            "Only the other units were synthesized again, and the top level was timed again "
+            "with all of them.")
     composed = [unit for unit in measured if results[unit]["notes"]]
     if composed:
         out += ["The composed units contain these blocks:", ""]

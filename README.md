@@ -185,8 +185,8 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | CI wall time, 8 cores | under 30 minutes | 1,785 s (30 minutes) from a clean clone of `9bc34b7` with an empty HOME, two layouts running beside it: lint 35 s, elab 176 s, test and coverage 1,199 s, X-initialization 134 s, formal 858 s (beside the tests), mutants 449 s. The mutant step failed there on two rows whose lines the page masks had moved or made ambiguous (M018, M020); after the mend of `bfa7ede` (M018 following its line, stale page masks in the engine testbench) `make mutants-ci` passed alone in 288 s | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
-| Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.75 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement, revision `a2ad004` | no negative slack | +208 ps (cascade receive's expected index to the record path's drop count), total negative slack 0. Hold −22 ps with ideal clocks and the synthesis SDC's 70 ps hold margin, on flops into the write data of the cascade's alignment RAM macro; synthesis inserts no hold buffers, and the layout runs repair hold | `make synth` (syn/results.rst) |
-| Worst setup slack at the slow corner, per unit at full size with 30% port budgets, revision `a2ad004` | no negative slack | +206 ps (cascade) to +1,179 ps (combiner), every unit positive | `make synth` (syn/results.rst) |
+| Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.76 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement, revision `df03faf` (the engine and the top run there, the other units kept from the run of `a2ad004`, whose RTL outside the engine is the same) | no negative slack | +208 ps (cascade receive's expected index to the record path's drop count), total negative slack 0. Hold −22 ps with ideal clocks and the synthesis SDC's 70 ps hold margin, on flops into the write data of the cascade's alignment RAM macro; synthesis inserts no hold buffers, and the layout runs repair hold | `make synth` (syn/results.rst) |
+| Worst setup slack at the slow corner, per unit at full size with 30% port budgets, revisions as in the row above | no negative slack | +206 ps (cascade) to +1,179 ps (combiner), every unit positive | `make synth` (syn/results.rst) |
 | Covariance result of a raw block when `COV_CFG` switches to the calibrated source 1 to 16 clocks after its last snapshot | the exact raw block (specification) | all 272 words exact for every case | `make test` (`cov_source_switch`) |
 | Complete calibrated block kept over a second restart while it waits for its pass, second write 9 to 20 clocks after the raw block's last snapshot `t0`, and its end `F = t0 + 42` after a switch 1 to 5 clocks after `t0` | the exact block, from `F + 1` on (specification) | 7 of 7 cases: a read acting in `F + 1` holds the exact calibrated block, one acting in `F` holds the raw block and misses it | `make test` (`cov_restart_block`) |
 | Exponential latch request at a restart | dropped unless its pass has started by the restart clock, kept ones exact (specification) | 6 of 6 cases, among them restarts 1 clock before and in the latch pass's start clock, and a second latch behind a running one | `make test` (`cov_restart_latch`) |
@@ -250,7 +250,7 @@ weakness found, with its reason.
   through the receive's same-clock sort. cascade_merge is laid out at 8 of its 16
   records, because at full depth detailed routing ran out of memory. No
   layout needed an ECO or a metal change, so the tree has no such scripts.
-- Full-size `make synth` (`syn/results.rst`, revision `a2ad004`) times
+- Full-size `make synth` (`syn/results.rst`, revision `df03faf`) times
   ideal clocks and inserts no hold buffers, so its worst hold slack of
   −22 ps (flops into the write data of the cascade's alignment RAM macro,
   against the synthesis SDC's 70 ps hold margin) is left to the layout's hold
