@@ -541,8 +541,9 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
   longint drop_pass_apply[longint];
   longint drop_pass_at[longint];
 
-  // Takes every whole record that chip 0 has sent so far
-  task automatic drop_collect(string phase);
+  // Takes every whole record that chip 0 has sent so far, frozen records
+  // too where the test freezes beams
+  task automatic drop_collect(string phase, bit frozen_ok = 0);
     ndb_cas_link link;
     link = env.links[1];
     while (link.rec_seen.size() - drop_read >= 8) begin
@@ -591,8 +592,8 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
         ndb_log::error($sformatf("%s: record of beam %0d snapshot 0x%07h, expected beam %0d snapshot 0x%07h",
                                  phase, words[0][1:0], words[1][27:0], drop_beam, 28'(drop_snap_index)));
       dropped = words[0][2] && !words[0][3];
-      if (words[0][5:3] != 3'b000)
-        ndb_log::error($sformatf("%s: snapshot 0x%07h beam %0d: word 0 0x%08h is no pass or dropped record",
+      if (words[0][5:4] != 2'b00 || (words[0][3] && !(frozen_ok && words[0][2])))
+        ndb_log::error($sformatf("%s: snapshot 0x%07h beam %0d: word 0 0x%08h is no record of an allowed kind",
                                  phase, words[1][27:0], drop_beam, words[0]));
       if (drop_beam == 0) begin
         instant = drop_snap_index - env.chips[0].index_offset;
@@ -643,10 +644,10 @@ class ndb_cas_hop_tests extends ndb_cas_adapt_tests;
     end
   endtask
 
-  task automatic drop_run_until(longint stop, string phase);
+  task automatic drop_run_until(longint stop, string phase, bit frozen_ok = 0);
     while (env.cycle < stop) begin
       env.clocks(1);
-      drop_collect(phase);
+      drop_collect(phase, frozen_ok);
     end
   endtask
 

@@ -81,111 +81,13 @@ class ndb_cas_page_random_tests extends ndb_cas_reset_pair_tests;
     endcase
   endtask
 
-  // Records of chip 0 as drop_collect takes them, with frozen records
-  // allowed, because the events here freeze and thaw the beams
-  task automatic lock_collect(string phase);
-    ndb_cas_link link;
-    link = env.links[1];
-    while (link.rec_seen.size() - drop_read >= 8) begin
-      logic [31:0] words[8];
-      longint last_at;
-      longint decision;
-      longint send_at;
-      longint apply;
-      bit dropped;
-      bit bad;
-      bad = 0;
-      for (int i = 0; i < 8; i++) words[i] = link.rec_seen[drop_read+i];
-      last_at = link.rec_seen_at[drop_read+7];
-      for (int i = 1; i < 8; i++) begin
-        if (link.rec_seen_at[drop_read+i] != link.rec_seen_at[drop_read+i-1] + 1 ||
-            words[i][31:29] != words[i-1][31:29] + 3'd1 || words[i][28])
-          bad = 1;
-      end
-      if (!words[0][28] || bad) begin
-        ndb_log::error($sformatf("%s: chip 0 sent a broken record, words from clock %0d", phase,
-                                 link.rec_seen_at[drop_read]));
-        drop_read += 8;
-        continue;
-      end
-      drop_read += 8;
-      drop_records++;
-
-      if (drop_beam == 0 && words[1][27:0] != 28'(drop_snap_index)) begin
-        logic [27:0] ahead;
-        ahead = words[1][27:0] - 28'(drop_snap_index);
-        if (!ahead[27] && longint'(ahead) % (2 * drop_interval) == 0 && longint'(ahead) / (2 * drop_interval) <= 64) begin
-          for (longint j = longint'(ahead) / (2 * drop_interval); j > 0; j--) begin
-            ndb_log::error($sformatf("%s: no record of snapshot 0x%07h", phase, 28'(drop_snap_index)));
-            ndb_casad_snapshot(drop_snap_index - env.chips[0].index_offset, 1);
-            drop_missing++;
-            drop_snap_index += 2 * drop_interval;
-          end
-        end
-      end
-
-      if (words[0][1:0] != 2'(drop_beam) || words[1][27:0] != 28'(drop_snap_index))
-        ndb_log::error($sformatf("%s: record of beam %0d snapshot 0x%07h, expected beam %0d snapshot 0x%07h",
-                                 phase, words[0][1:0], words[1][27:0], drop_beam, 28'(drop_snap_index)));
-      dropped = words[0][2] && !words[0][3];
-      if (words[0][5:4] != 2'b00 || (words[0][3] && !words[0][2]))
-        ndb_log::error($sformatf("%s: snapshot 0x%07h beam %0d: word 0 0x%08h is no pass, frozen or dropped record",
-                                 phase, words[1][27:0], drop_beam, words[0]));
-      if (drop_beam == 0) begin
-        ndb_casad_snapshot(drop_snap_index - env.chips[0].index_offset, int'(dropped));
-        drop_current = dropped;
-        if (dropped) drop_dropped++;
-        else drop_taken++;
-      end else if (dropped != drop_current) begin
-        ndb_log::error($sformatf("%s: snapshot 0x%07h dropped on some beams only", phase, words[1][27:0]));
-      end
-      for (int i = 0; i < 8; i++) begin
-        logic [28:0] expected;
-        expected = 29'(ndb_casad_own_word(0, drop_beam, i));
-        if (words[i][28:0] != expected)
-          ndb_log::error($sformatf("%s: snapshot 0x%07h beam %0d record word %0d 0x%07h, model 0x%07h", phase,
-                                   words[1][27:0], drop_beam, i, words[i][28:0], expected));
-      end
-
-      decision = last_at + 2;
-      apply = env.chips[0].index_of(decision) + 2 * drop_lead;
-      send_at = decision + longint'(env.rng.range(ReturnLow, ReturnHigh));
-      if (send_at < drop_ret_free) send_at = drop_ret_free;
-      if (send_at <= env.cycle) ndb_log::error($sformatf("%s: update record planned in the past", phase));
-      for (int i = 0; i < 5; i++)
-        put_ret(0, send_at + i, {3'(drop_ret_seq + i), 29'(ndb_casad_update_word(drop_beam, int'(apply[27:0]), i))});
-      drop_ret_seq += 5;
-      drop_ret_free = send_at + 5;
-      drop_kind[drop_snap_index] = dropped;
-
-      drop_beam++;
-      if (drop_beam == env.num_beam) begin
-        drop_beam = 0;
-        drop_snap_index += 2 * drop_interval;
-      end
-    end
-  endtask
-
-  task automatic lock_collect_start(string phase);
-    collecting = 1;
-    fork
-      while (collecting) begin
-        env.clocks(1);
-        lock_collect(phase);
-      end
-    join_none
-  endtask
-
   task automatic lock_stop(string phase);
     longint stop;
     collecting = 0;
     env.clocks(2);
     env.chips[0].apb.wr(AddrEngCtrl, 0);
     stop = env.cycle + 1500;
-    while (env.cycle < stop) begin
-      env.clocks(1);
-      lock_collect(phase);
-    end
+    drop_run_until(stop, phase, 1);
     env.check(env.links[1].rec_seen.size() == drop_read, $sformatf("%s: %0d words of a record left over", phase,
                                                                     env.links[1].rec_seen.size() - drop_read));
   endtask
@@ -724,7 +626,7 @@ class ndb_cas_page_random_tests extends ndb_cas_reset_pair_tests;
 
     drop_snapshots(env.cycle + 100, LockInterval);
     first_snapshot = drop_snap_index;
-    lock_collect_start("random");
+    collect_start("random", 1);
     wait_clock(ingest_clock(first_snapshot) + 200);
 
     for (int op = 0; op < ops; op++) begin

@@ -52,12 +52,12 @@ class ndb_cas_page_tests extends ndb_cas_reset_tests;
   endfunction
 
   // Records answered in the background while the firmware accesses run
-  task automatic collect_start(string phase);
+  task automatic collect_start(string phase, bit frozen_ok = 0);
     collecting = 1;
     fork
       while (collecting) begin
         env.clocks(1);
-        drop_collect(phase);
+        drop_collect(phase, frozen_ok);
       end
     join_none
   endtask

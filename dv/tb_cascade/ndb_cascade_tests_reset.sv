@@ -434,19 +434,10 @@ class ndb_cas_reset_tests extends ndb_cas_hop_tests;
     else ndb_log::info($sformatf("%s: failed with %0d errors", name, ndb_log::errors - errors));
   endtask
 
-  // rst_n of the first, a middle and the last chip of an adapting chain at
-  // each clock after a frame-marked beat and with records in flight. The
-  // range +RST_FIRST to +RST_LAST runs part of the list.
-  task automatic rst_phase();
-    int first;
-    int last_case;
-    int failed;
+  // Adapting chain for the reset sweeps, and the clock period
+  task automatic sweep_start();
     longint t0;
     longint t1;
-    if (env.num_chips < 4) begin
-      ndb_log::error("cas_rst_phase needs a middle chip, four chips");
-      return;
-    end
     env.max_cycles = 4000000;
     for (int c = 0; c < env.num_chips; c++)
       env.cas_timeout[c] = {16'(SpecHoldTimeout + 48 * env.num_chips),
@@ -460,6 +451,20 @@ class ndb_cas_reset_tests extends ndb_cas_hop_tests;
     t1 = longint'($time);
     period = int'(t1 - t0);
     env.clocks(1);
+  endtask
+
+  // rst_n of the first, a middle and the last chip of an adapting chain at
+  // each clock after a frame-marked beat and with records in flight. The
+  // range +RST_FIRST to +RST_LAST runs part of the list.
+  task automatic rst_phase();
+    int first;
+    int last_case;
+    int failed;
+    if (env.num_chips < 4) begin
+      ndb_log::error("cas_rst_phase needs a middle chip, four chips");
+      return;
+    end
+    sweep_start();
     build_cases();
     if (!$value$plusargs("RST_FIRST=%d", first)) first = 0;
     if (!$value$plusargs("RST_LAST=%d", last_case)) last_case = cases.size() - 1;

@@ -701,25 +701,11 @@ class ndb_cas_reset_pair_tests extends ndb_cas_page_tests;
     int first;
     int last_case;
     int failed;
-    longint t0;
-    longint t1;
     if (env.num_chips < 4) begin
       ndb_log::error("cas_rst_pair needs two middle chips, four chips");
       return;
     end
-    env.max_cycles = 4000000;
-    for (int c = 0; c < env.num_chips; c++)
-      env.cas_timeout[c] = {16'(SpecHoldTimeout + 48 * env.num_chips),
-                            16'(SpecMergeTimeout + 48 * (c > 0 ? c - 1 : 0))};
-    adapt_start(QuietPhase);
-    env.wait_u(snap_u + 4 * Interval);
-
-    @(posedge env.chips[0].link_vif.clk);
-    t0 = longint'($time);
-    @(posedge env.chips[0].link_vif.clk);
-    t1 = longint'($time);
-    period = int'(t1 - t0);
-    env.clocks(1);
+    sweep_start();
     build_pairs();
     if (!$value$plusargs("PAIR_FIRST=%d", first)) first = 0;
     if (!$value$plusargs("PAIR_LAST=%d", last_case)) last_case = pairs.size() - 1;
