@@ -619,24 +619,26 @@ bind ndb_cascade ndb_cascade_rx_chk #(
     .align_done  (stat.align_done)
 );
 
-bind ndb_cascade_delay ndb_cascade_delay_chk #(
-    .NumBeam   (NumBeam),
-    .FixedDelay(FixedDelay)
+// Bound in ndb_cascade, which only ndb_top contains, for the upward
+// reference to the synchronizer. The checker's own fixed delay of 4 clocks is
+// the specification's, so it is not taken from the delay line.
+bind ndb_cascade ndb_cascade_delay_chk #(
+    .NumBeam(NumBeam)
 ) u_cascade_delay_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (u_delay.rst_n),
     .block_rst_n(u_reset_sync.rst_sync_n),
-    .soft_rst   (soft_rst),
-    .enable   (enable),
-    .lag      (lag),
-    .in_valid (in.valid),
-    .in_index (in.index),
-    .in_frame (in.frame),
-    .in_data  (in.data),
-    .out_valid(out_valid),
-    .out_index(out_index),
-    .out_frame(out_frame),
-    .out_data (out_data)
+    .soft_rst   (u_delay.soft_rst),
+    .enable     (u_delay.enable),
+    .lag        (u_delay.lag),
+    .in_valid   (part.valid),
+    .in_index   (part.index),
+    .in_frame   (part.frame),
+    .in_data    (part.data),
+    .out_valid  (u_delay.out_valid),
+    .out_index  (u_delay.out_index),
+    .out_frame  (u_delay.out_frame),
+    .out_data   (u_delay.out_data)
 );
 
 bind ndb_cascade_elastic ndb_cascade_elastic_chk #(
