@@ -7,6 +7,14 @@ module ndb_chain_tb;
   ndb_chain_tb_if tb ();
 
   for (genvar c = 0; c < Chips; c++) begin : g_chip
+    // The top's block reset synchronizer, which the record checker takes by
+    // name. The engine and the record unit share one reset here.
+    ndb_reset_sync u_reset_sync (
+        .clk       (tb.clk),
+        .rst_n     (tb.rst_n[c]),
+        .rst_sync_n()
+    );
+
     ndb_snap_if #(
         .NumElem(NumElem),
         .NumBeam(NumBeam)
