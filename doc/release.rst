@@ -476,9 +476,9 @@ limit of the specification, if there is one.
    * - Formal proofs
      - swap atomicity, queue ordering and progress, snapshot and commit
        hand-over, a bounded proof stating its depth
-     - 12 of 12 tasks (4 unbounded, the record merge's by k-induction, 4
-       bounded at 14, 20, 20 and 32 clocks, 4 cover), and the Verilator run
-       of every SVA copy
+     - 13 of 13 tasks (5 unbounded, the record merge's by k-induction and
+       the engine's page holds by PDR, 4 bounded at 14, 20, 20 and 32 clocks,
+       4 cover), and the Verilator run of every SVA copy
      - ``make formal``
    * - CI wall time, 8 cores
      - aims at half an hour

@@ -181,7 +181,7 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Branch coverage of the shipped RTL | at least 90% | 98.3% (1,116 of 1,135) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
 | Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows: 39 killed, 2 waived (M026, M034), 0 survived, in 288 s on 8 cores beside two layouts, in a run after the CI run below | `make mutants-ci` |
-| Formal proofs | every task passes | 12 of 12 tasks: 4 unbounded (the record merge's by k-induction with 21 invariants of its harness), 4 bounded at 14, 20, 20 and 32 clocks, 4 cover, and the Verilator run of every SVA copy | `make formal` |
+| Formal proofs | every task passes | 13 of 13 tasks: 5 unbounded (the record merge's by k-induction with 21 invariants of its harness, the engine's page holds by PDR), 4 bounded at 14, 20, 20 and 32 clocks, 4 cover, and the Verilator run of every SVA copy | `make formal` |
 | CI wall time, 8 cores | under 30 minutes | 1,785 s (30 minutes) from a clean clone of `9bc34b7` with an empty HOME, two layouts running beside it: lint 35 s, elab 176 s, test and coverage 1,199 s, X-initialization 134 s, formal 858 s (beside the tests), mutants 449 s. The mutant step failed there on two rows whose lines the page masks had moved or made ambiguous (M018, M020); after the mend of `bfa7ede` (M018 following its line, stale page masks in the engine testbench) `make mutants-ci` passed alone in 288 s | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
