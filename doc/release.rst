@@ -458,11 +458,11 @@ limit of the specification, if there is one.
    * - Line coverage of the shipped RTL, top-level, engine, record-path and
        small multi-chip testbenches
      - at least 90%
-     - 99.8% (2,172 of 2,177)
+     - 99.8% (2,173 of 2,178)
      - ``make coverage``
    * - Branch coverage of the shipped RTL
      - at least 90%
-     - 98.3% (1,116 of 1,135), a lower bound
+     - 98.3% (1,120 of 1,139), a lower bound
      - ``make coverage``
    * - Test-plan cover points
      - every cover point of the test plan
@@ -482,8 +482,7 @@ limit of the specification, if there is one.
      - ``make formal``
    * - CI wall time, 8 cores
      - aims at half an hour
-     - 1,785 s at ``9bc34b7``, measured with two layouts beside it (its
-       mutant step then failed on two rows, which passed after ``bfa7ede``)
+     - 1,754 s at ``f70ff1f``, from a clean clone with an empty HOME
      - ``bash .ci/run``
    * - CI wall time, pinned to 2 cores
      - none

@@ -177,12 +177,12 @@ earlier ones (2,713 ps clock, no clock uncertainty).
 | Two full-size chips adapting through the real links, last chip's beam output | every beat bit-exact, every commit live on the same instant on both chips | 59,445 and 59,460 beats bit-exact, 43, 22, 15 and 11 commits on beams 0 to 3 (K = 1 to 4), each live on the same instant on both chips | `make test` (`dv/tb_cascade` `cas_adapt`, full) |
 | Record path of one chip against the specification and the model's record arithmetic | every test passes | 34 of 34 at 4 and at 2 beams | `make test` (`dv/records_tb`) |
 | Null depth of the cascade in the finite-precision study, W = 24, G = 4 | at least 50 dB | 74.6 dB at 2 chips, 81.5 dB at 4 chips | `make -C dv/model precision` |
-| Line coverage of the shipped RTL, top-level, engine, record-path and small multi-chip testbenches | at least 90% | 99.8% (2,172 of 2,177) | `make coverage` |
-| Branch coverage of the shipped RTL | at least 90% | 98.3% (1,116 of 1,135) | `make coverage` |
+| Line coverage of the shipped RTL, top-level, engine, record-path and small multi-chip testbenches | at least 90% | 99.8% (2,173 of 2,178) | `make coverage` |
+| Branch coverage of the shipped RTL | at least 90% | 98.3% (1,120 of 1,139) | `make coverage` |
 | Test-plan cover points | every point hit | 24 of 24 hit | `make coverage` |
-| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows: 39 killed, 2 waived (M026, M034), 0 survived, in 288 s on 8 cores beside two layouts, in a run after the CI run below | `make mutants-ci` |
+| Mutants (deliberate test bugs on copies) | 30 rows, at most two waived | 41 rows: 39 killed, 2 waived (M026, M034), 0 survived, in 519 s on 8 cores in the CI run below | `make mutants-ci` |
 | Formal proofs | every task passes | 13 of 13 tasks: 5 unbounded (the record merge's by k-induction with 21 invariants of its harness, the engine's page holds by PDR), 4 bounded at 14, 20, 20 and 32 clocks, 4 cover, and the Verilator run of every SVA copy | `make formal` |
-| CI wall time, 8 cores | under 30 minutes | 1,785 s (30 minutes) from a clean clone of `9bc34b7` with an empty HOME, two layouts running beside it: lint 35 s, elab 176 s, test and coverage 1,199 s, X-initialization 134 s, formal 858 s (beside the tests), mutants 449 s. The mutant step failed there on two rows whose lines the page masks had moved or made ambiguous (M018, M020); after the mend of `bfa7ede` (M018 following its line, stale page masks in the engine testbench) `make mutants-ci` passed alone in 288 s | `bash .ci/run` |
+| CI wall time, 8 cores | under 30 minutes | 1,754 s (29 minutes) from a clean clone of `f70ff1f` with an empty HOME: lint 33 s, elab 147 s, test and coverage 1,139 s, X-initialization 96 s, formal 695 s (beside the tests), mutants 519 s | `bash .ci/run` |
 | CI wall time, pinned to 2 cores (`taskset -c 0,1`) | well inside two hours | 3,781 s (63 minutes) from a clean clone of `adef413` with an empty HOME, two layouts and two other builds running on the machine beside it: every step of the 8-core row, 34 mutant rows in 1,523 s | `bash .ci/run` |
 | Worst setup slack at the slow corner, whole block in one timing run (units, paths between them, top-level glue), reduced build, before placement | no negative slack | +833 ps (synchronized reset to `m_axi_wvalid`) | `make synth-reduced` (syn/results_reduced.rst) |
 | Worst setup slack at the slow corner, whole block at full size in one timing run (12 units with the cascade, 5.76 million cells, paths between units, top-level glue, resets timed as ordinary paths), before placement, revision `df03faf` (the engine and the top run there, the other units kept from the run of `a2ad004`, whose RTL outside the engine is the same) | no negative slack | +208 ps (cascade receive's expected index to the record path's drop count), total negative slack 0. Hold −22 ps with ideal clocks and the synthesis SDC's 70 ps hold margin, on flops into the write data of the cascade's alignment RAM macro; synthesis inserts no hold buffers, and the layout runs repair hold | `make synth` (syn/results.rst) |
@@ -338,8 +338,8 @@ weakness found, with its reason.
   RTL of the readers, not proved. The k-induction proof that once backed M026
   was of the earlier row packer and was not rerun. The beam output unit has
   no row.
-- CI took 1,785 s on 8 cores beside two layouts, just inside the half-hour
-  aim, and on two cores it stays far over it.
+- CI took 1,754 s on 8 cores, just inside the half-hour aim, and on two
+  cores it stays far over it.
   `make formal` pinned to two cores (`taskset -c 6,7 make -j2 formal`) took
   307 s of wall time and 438 s of user CPU time at a load of 20 to 23 on 8
   cores, with the merge proved by k-induction in 46 s of process time. The
