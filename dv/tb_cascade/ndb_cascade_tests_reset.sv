@@ -382,24 +382,7 @@ class ndb_cas_reset_tests extends ndb_cas_hop_tests;
     name = case_name(number);
     errors = ndb_log::errors;
 
-    // Every case starts from cleared counters on chip and model, so that a
-    // mismatch in one case does not carry into the next. The engine counts
-    // are cleared first, well before the next snapshot's updates.
-    quiet_settle();
-    for (int c = 0; c < env.num_chips; c++) begin
-      for (int b = 0; b < env.num_beam; b++) begin
-        env.chips[c].apb.wr(AddrAdUpdateCnt + 18'(BeamStride * b), 0);
-        env.chips[c].apb.wr(AddrAdCommitCnt + 18'(BeamStride * b), 0);
-        env.chips[c].apb.wr(AddrAdTripCnt + 18'(BeamStride * b), 0);
-      end
-      ndb_casad_reset_counts(c);
-    end
-    for (int c = 0; c < env.num_chips; c++) begin
-      env.clear_cascade(c);
-      clear_adapt_counts(c);
-    end
-    for (int c = 0; c < env.num_chips; c++)
-      for (int b = 0; b < env.num_beam; b++) guard_before[c][b] = ndb_casad_guard_live(c, b);
+    case_clear(guard_before);
     reset_at(number, reset_u, done);
     if (!done) return;
     ndb_log::info($sformatf("%s: rst_n in clock %0d, %0d after the frame start", name, reset_u,
@@ -432,6 +415,27 @@ class ndb_cas_reset_tests extends ndb_cas_hop_tests;
 
     if (ndb_log::errors == errors) ndb_log::info($sformatf("%s: passed", name));
     else ndb_log::info($sformatf("%s: failed with %0d errors", name, ndb_log::errors - errors));
+  endtask
+
+  // Every case starts from cleared counters on chip and model, so that a
+  // mismatch in one case does not carry into the next. The engine counts
+  // are cleared first, well before the next snapshot's updates.
+  task automatic case_clear(output int guard_before[MaxChips][MaxBeam]);
+    quiet_settle();
+    for (int c = 0; c < env.num_chips; c++) begin
+      for (int b = 0; b < env.num_beam; b++) begin
+        env.chips[c].apb.wr(AddrAdUpdateCnt + 18'(BeamStride * b), 0);
+        env.chips[c].apb.wr(AddrAdCommitCnt + 18'(BeamStride * b), 0);
+        env.chips[c].apb.wr(AddrAdTripCnt + 18'(BeamStride * b), 0);
+      end
+      ndb_casad_reset_counts(c);
+    end
+    for (int c = 0; c < env.num_chips; c++) begin
+      env.clear_cascade(c);
+      clear_adapt_counts(c);
+    end
+    for (int c = 0; c < env.num_chips; c++)
+      for (int b = 0; b < env.num_beam; b++) guard_before[c][b] = ndb_casad_guard_live(c, b);
   endtask
 
   // Adapting chain for the reset sweeps, and the clock period

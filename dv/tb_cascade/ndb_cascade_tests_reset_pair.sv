@@ -631,22 +631,7 @@ class ndb_cas_reset_pair_tests extends ndb_cas_page_tests;
     name = pair_name(number);
     errors = ndb_log::errors;
 
-    // cleared counters on chip and model, as in cas_rst_phase
-    quiet_settle();
-    for (int c = 0; c < env.num_chips; c++) begin
-      for (int b = 0; b < env.num_beam; b++) begin
-        env.chips[c].apb.wr(AddrAdUpdateCnt + 18'(BeamStride * b), 0);
-        env.chips[c].apb.wr(AddrAdCommitCnt + 18'(BeamStride * b), 0);
-        env.chips[c].apb.wr(AddrAdTripCnt + 18'(BeamStride * b), 0);
-      end
-      ndb_casad_reset_counts(c);
-    end
-    for (int c = 0; c < env.num_chips; c++) begin
-      env.clear_cascade(c);
-      clear_adapt_counts(c);
-    end
-    for (int c = 0; c < env.num_chips; c++)
-      for (int b = 0; b < env.num_beam; b++) guard_before[c][b] = ndb_casad_guard_live(c, b);
+    case_clear(guard_before);
     checked_from = env.last().checked;
     position_from = env.last().last_u;
 
